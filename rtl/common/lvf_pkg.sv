@@ -2,6 +2,10 @@
 
 package lvf_pkg;
 
+  // Every unit and testbench imports this package, and no single build uses
+  // all of its constants, so unused ones are not reported.
+  /* verilator lint_off UNUSEDPARAM */
+
   // Addresses and contexts
   localparam int unsigned XLEN = 64;
   localparam int unsigned VADDR_W = 50;
@@ -14,7 +18,6 @@ package lvf_pkg;
   localparam int unsigned PMP_ADDR_W = 54;
 
   // Fetch blocks
-  localparam int unsigned BLOCK_BYTES = 32;
   localparam int unsigned BLOCK_PARCELS = 16;
   localparam int unsigned WINDOW_PARCELS = 17;
   localparam int unsigned WINDOW_BITS = WINDOW_PARCELS * 16;
@@ -37,6 +40,8 @@ package lvf_pkg;
   localparam int unsigned AXI_ADDR_W = PADDR_W;
   localparam int unsigned WALK_ID_W = 1;
   localparam int unsigned APB_ADDR_W = 12;
+
+  /* verilator lint_on UNUSEDPARAM */
 
   typedef logic [VADDR_W-1:0] vaddr_t;
   typedef logic [PADDR_W-1:0] paddr_t;

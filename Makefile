@@ -1,0 +1,170 @@
+# Lavenham-FE build and checks
+
+SHELL := bash
+.SHELLFLAGS := -o pipefail -c
+.DEFAULT_GOAL := test
+.DELETE_ON_ERROR:
+
+BUILD ?= build
+override BUILD := $(patsubst %/,%,$(BUILD))
+
+include tools/flow.mk
+
+FLATTEN      := dv/common/flatten_filelist.sh
+RUN_CHECK    := dv/common/run_check.sh
+SUMMARY      := dv/common/summary.sh
+KNOWN_ISSUES := dv/known_issues.txt
+CHECK_TIMEOUT ?= 900
+
+# Lists added to every simulation and lint build
+MACRO_LIST   := rtl/macros/macros.f
+SIM_LISTS    := $(MACRO_LIST)
+
+# Top-level build
+ELAB_TOP      ?= lvf_top
+ELAB_LIST     ?= rtl/lvf_top.f
+ELAB_PARAMS   ?=
+TOP_CHECKERS  ?= $(sort $(wildcard rtl/chk/*.f))
+
+.PHONY: FORCE
+FORCE:
+
+# ---------------------------------------------------------------------------
+# Registration macros, called from dv/*/tests.mk
+# ---------------------------------------------------------------------------
+
+# Register a simulation test
+#   $(call lvf_sim_test,NAME,LISTS,TOP,C_SOURCES,SEEDS,PLUSARGS[,TIMEOUT_S])
+# LISTS are file lists relative to the repository root. Nested -f and -F
+# lists are flattened and repeated files dropped, and the macro models are
+# always added. Each seed is
+# one run in $(BUILD)/tests/NAME/seedN. PLUSARGS holds +plusargs for the
+# testbench and @random-init=MODULE, which starts the registers of MODULE from
+# random values drawn from the seed; it may not hold commas.
+lvf_sim_test = $(eval $(call lvf_sim_test_rules,$(strip $1),$(strip $2),$(strip $3),$(strip $4),$(strip $5),$(strip $6),$(strip $7)))
+
+define lvf_sim_test_rules
+$(if $(filter $1,$(LVF_TESTS)),$(error test $1 is registered twice))
+$(if $5,,$(error test $1 has no seed))
+LVF_TESTS += $1
+LVF_TEST_RESULTS_$1 := $(foreach s,$5,$(BUILD)/tests/$1/seed$s/result)
+LVF_TEST_RESULTS += $$(LVF_TEST_RESULTS_$1)
+$(foreach s,$5,$(eval $(call lvf_sim_seed_rule,$1,$s,$2,$3,$4,$6,$7)))
+.PHONY: test-$1
+test-$1: $$(LVF_TEST_RESULTS_$1)
+	@$(SUMMARY) "test $1" $(KNOWN_ISSUES) $$^
+endef
+
+define lvf_sim_seed_rule
+$(BUILD)/tests/$1/seed$2/result: FORCE
+	@SIM="$(SIM)" $(SIM_TEST) $1 $2 $(BUILD)/tests/$1/seed$2 $4 "$3 $(SIM_LISTS)" "$5" "$6" $(or $7,$(SIM_TIMEOUT))
+endef
+
+# Register a lint build: shipped file lists and their top module
+#   $(call lvf_lint_build,NAME,LISTS,TOP,CHECKER_LISTS[,TOP_PARAMETERS])
+# Both linters read the lists with the macro models and the checkers.
+# TOP_PARAMETERS are NAME=VALUE words for the top's parameters.
+lvf_lint_build = $(eval $(call lvf_lint_rules,$(strip $1),$(strip $2),$(strip $3),$(strip $4),$(strip $5)))
+
+define lvf_lint_rules
+$(if $(filter $1,$(LVF_LINT_BUILDS)),$(error lint build $1 is registered twice))
+LVF_LINT_BUILDS += $1
+LVF_LINT_RESULTS += $(BUILD)/lint/$1/verilator/result $(BUILD)/lint/$1/slang/result
+$(BUILD)/lint/$1/verilator/result: FORCE
+	@mkdir -p $$(@D)
+	@$(RUN_CHECK) lint-$1-verilator $$(@D) $(CHECK_TIMEOUT) \
+	  --flatten "$2 $(MACRO_LIST) $4" $$(@D)/files.f \
+	  $(LINT_VERILATOR) --top-module $3 $(addprefix -G,$5) -f $$(@D)/files.f
+$(BUILD)/lint/$1/slang/result: FORCE
+	@mkdir -p $$(@D)
+	@$(RUN_CHECK) lint-$1-slang $$(@D) $(CHECK_TIMEOUT) \
+	  --flatten "$2 $(MACRO_LIST) $4" $$(@D)/files.f \
+	  $(LINT_SLANG) --top $3 $(addprefix -G,$5) -f $$(@D)/files.f
+.PHONY: lint-$1
+lint-$1: $(BUILD)/lint/$1/verilator/result $(BUILD)/lint/$1/slang/result
+	@$(SUMMARY) "lint $1" $(KNOWN_ISSUES) $$^
+endef
+
+# ---------------------------------------------------------------------------
+# Registered builds and tests
+# ---------------------------------------------------------------------------
+
+$(call lvf_lint_build,top,$(ELAB_LIST),$(ELAB_TOP),$(TOP_CHECKERS))
+
+include $(sort $(wildcard dv/*/tests.mk))
+
+# ---------------------------------------------------------------------------
+# lint, test
+# ---------------------------------------------------------------------------
+
+.PHONY: lint
+lint: $(LVF_LINT_RESULTS)
+	@$(SUMMARY) lint $(KNOWN_ISSUES) $^
+
+.PHONY: test
+test: $(LVF_TEST_RESULTS)
+	@$(SUMMARY) tests $(KNOWN_ISSUES) $^
+
+.PHONY: list-tests
+list-tests:
+	@printf '%s\n' $(LVF_TESTS)
+
+# ---------------------------------------------------------------------------
+# elab: the whole design as synthesis reads it, macros as black boxes
+# ---------------------------------------------------------------------------
+
+ELAB_MACROS = $(shell $(FLATTEN) $(MACRO_LIST))
+
+.PHONY: elab
+elab: $(BUILD)/elab/result
+	@$(SUMMARY) elab $(KNOWN_ISSUES) $^
+
+$(BUILD)/elab/result: FORCE
+	@mkdir -p $(@D)
+	@$(RUN_CHECK) elab-$(ELAB_TOP) $(@D) $(CHECK_TIMEOUT) \
+	  --flatten "$(ELAB_LIST)" $(@D)/files.f \
+	  $(ELAB_LINT) --top $(ELAB_TOP) $(addprefix -G ,$(ELAB_PARAMS)) $(ELAB_BLACKBOX) -f $(@D)/files.f
+
+# ---------------------------------------------------------------------------
+# mutants: each row of the table applied to a copy of the tree and run
+# ---------------------------------------------------------------------------
+
+MUTANT_TABLE ?= dv/mutants/mutants.tsv
+MUTANT_UNITS_CI ?= dv/mutants/units_in_ci.txt
+MUTANT_RUN := dv/mutants/run_mutant.sh
+
+# Read the rows: id and unit
+mutant_rows = $(shell test -f $(MUTANT_TABLE) && awk -F'\t' 'NR > 1 && $$1 != "" {print $$1 ":" $$2}' $(MUTANT_TABLE))
+MUTANT_ROWS := $(mutant_rows)
+MUTANT_CI_UNITS := $(strip $(shell test -f $(MUTANT_UNITS_CI) && sed 's/#.*//' $(MUTANT_UNITS_CI)))
+MUTANT_IDS := $(strip $(foreach r,$(MUTANT_ROWS),$(firstword $(subst :, ,$r))))
+MUTANT_CI_IDS := $(strip $(foreach r,$(MUTANT_ROWS),$(if $(filter $(lastword $(subst :, ,$r)),$(MUTANT_CI_UNITS)),$(firstword $(subst :, ,$r)))))
+
+$(BUILD)/mutants/%/result: FORCE
+	+@$(MUTANT_RUN) $* $(BUILD)/mutants/$* $(abspath $(MUTANT_TABLE))
+
+.PHONY: mutants
+mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/result)
+	@$(if $(MUTANT_IDS),$(SUMMARY) mutants $(KNOWN_ISSUES) $^,echo "mutants: $(MUTANT_TABLE) has no rows yet, nothing was run")
+
+.PHONY: mutants-ci
+mutants-ci: $(MUTANT_CI_IDS:%=$(BUILD)/mutants/%/result)
+	@$(if $(MUTANT_CI_IDS),$(SUMMARY) "mutants of $(MUTANT_CI_UNITS)" $(KNOWN_ISSUES) $^,echo "mutants-ci: no mutant rows for the units in $(MUTANT_UNITS_CI) ($(or $(MUTANT_CI_UNITS),none listed)), nothing was run")
+
+# ---------------------------------------------------------------------------
+# Result files of each goal, for a summary across goals
+# ---------------------------------------------------------------------------
+
+RESULTS_lint := $(LVF_LINT_RESULTS)
+RESULTS_test := $(LVF_TEST_RESULTS)
+RESULTS_elab := $(BUILD)/elab/result
+RESULTS_mutants := $(MUTANT_IDS:%=$(BUILD)/mutants/%/result)
+RESULTS_mutants-ci := $(MUTANT_CI_IDS:%=$(BUILD)/mutants/%/result)
+
+.PHONY: print-results
+print-results:
+	@printf '%s\n' $(foreach goal,$(GOALS),$(RESULTS_$(goal)))
+
+.PHONY: clean
+clean:
+	rm -rf $(BUILD)

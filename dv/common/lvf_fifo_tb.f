@@ -1,0 +1,2 @@
+dv/common/lvf_fifo_harness.sv
+dv/common/lvf_fifo_tb.sv

@@ -1,0 +1,2 @@
+dv/common/lvf_plru_harness.sv
+dv/common/lvf_plru_tb.sv

@@ -1,0 +1,3 @@
+dv/common/lvf_sram_1rw_harness.sv
+dv/common/lvf_sram_1r1w_harness.sv
+dv/common/lvf_sram_tb.sv
