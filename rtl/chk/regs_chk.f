@@ -1,0 +1,2 @@
+rtl/chk/lvf_regs_checker.sv
+rtl/chk/lvf_regs_bind.sv

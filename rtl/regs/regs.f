@@ -1,0 +1,1 @@
+rtl/regs/lvf_regs.sv
