@@ -212,21 +212,24 @@ Prediction pipeline
      - Work
    * - s0
      - Next-PC select by priority: restart after a redirect, s3 override, s2
-       override, s1 prediction. SRAM read addresses for the FTB and the
-       bimodal table.
+       override, s1 prediction. SRAM read address for the FTB.
    * - s1
      - NLP and uBTB lookup in flops, s1 prediction, FTQ enqueue with the
-       snapshot.
+       snapshot. FTB tag match at the end of the stage, bimodal counters
+       read from flops.
    * - s2
-     - FTB tag match and entry decode, bimodal counters. Override when the
-       prediction differs from s1.
+     - FTB entry decode and the bimodal direction. Override when the
+       prediction or the history bits it shifts in differ from s1.
    * - s3
      - TAGE, SC, ITTAGE and the return stack when they are built. Final meta.
        Override when the prediction differs from s2.
 
 The BPU predicts one block per cycle. An s2 override costs one cycle and an s3
-override two. The BPU stalls s1 while the FTQ has no room and for one cycle
-when a predictor write buffer is full.
+override two. The BPU stalls s1 while the FTQ has no room, and ``enq_valid``
+drops for one cycle when an FTB write buffer is full. A training write that
+lands on the block waiting in s1 can change that block's prediction, but never
+its start PC or snapshot. ``s2_valid`` and ``s3_valid`` are not gated by a
+kill, and the FTQ drops the results that a redirect makes stale.
 
 Fetch pipeline
 --------------

@@ -1,0 +1,617 @@
+Branch prediction unit
+======================
+
+The branch prediction unit (BPU, ``lvf_bpu``) predicts one fetch block per
+cycle and writes it into the fetch target queue (FTQ). It is a four-stage
+overriding pipeline. s1 predicts from two small tables in flops, the
+next-line predictor (NLP) and the micro-BTB (uBTB), so that a taken branch
+costs no cycle. s2 checks that guess against the fetch target buffer (FTB)
+and the bimodal direction table, and restarts the pipeline when it disagrees.
+s3 carries the final prediction and the meta data used for training, and is
+where the tagged predictors will sit. Global, path and folded histories are
+updated speculatively at every stage, and each FTQ entry keeps a snapshot of
+them, so that a redirect restores them in one cycle.
+
+The predictors train only from the commit unit's update packet, exactly once
+per committed block.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - Clock and synchronous active-low reset.
+   * - ``boot_pc``
+     - in
+     - First block start. Registered while ``rst_n`` is low.
+   * - ``start``
+     - in
+     - Every unit has finished its array walk. The BPU remembers a pulse and
+       predicts from ``boot_pc`` once its own walk is also done.
+   * - ``init_done``
+     - out
+     - The BPU's own array walk is done.
+   * - ``cfg``
+     - in
+     - ``cfg.nlp`` and ``cfg.ubtb`` turn the NLP and uBTB predictions off.
+       The other enables are not used yet.
+   * - ``ftq``
+     - ``lvf_bpu_ftq_if.bpu``
+     - s1 enqueue, s2 and s3 results, kill and restart.
+   * - ``update``
+     - ``lvf_bpu_update_if.bpu``
+     - Training packets from the commit unit.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - s0
+     - Selects the next block start and its history, and sends the FTB
+       read address. s0 is not a register stage: it is the input side of the
+       s1 registers.
+   * - s1
+     - NLP and uBTB lookup, s1 prediction, FTQ enqueue with the snapshot.
+       FTB tag match on the read data and bimodal counter read.
+   * - s2
+     - FTB entry and bimodal prediction. Writes ``s2_*`` and overrides when
+       it differs from s1.
+   * - s3
+     - Writes ``s3_*`` with the final prediction, FTB entry and meta.
+       Overrides when it differs from s2.
+
+s0 takes the first valid source in this order:
+
+#. ``ftq.restart``, the cycle after a back-end or IFU redirect,
+#. an s3 override,
+#. an s2 override,
+#. the s1 prediction, in the cycle that s1 enqueues,
+#. ``boot_pc``, once after the walk and ``start``.
+
+Nothing enters s1 in a cycle with ``ftq.kill``, and ``kill`` clears s1, s2
+and s3 at the end of that cycle.
+
+Enqueue and stalls
+~~~~~~~~~~~~~~~~~~
+
+s1 raises ``enq_valid`` with its block while it holds one, and the block
+moves to s2 in the cycle that ``enq_ready`` is also high. ``enq_ptr`` is
+captured with the block and returned later as ``s2_ptr`` and ``s3_ptr``. s2
+and s3 never stall.
+
+``enq_valid`` is low in a cycle with ``kill``, with an s2 or s3 override, and
+in a cycle in which an FTB write buffer is full (see `Write buffers`_). While
+s1 waits, its start PC and snapshot stay fixed, but its prediction can change
+when a training write lands on the NLP or uBTB entry it reads.
+
+Overrides
+~~~~~~~~~
+
+s2 compares its prediction and history shift with the ones s1 enqueued. It
+flags ``s2_override`` when any of these differ:
+
+* ``taken``,
+* ``taken_offset``, when taken,
+* ``next_pc``,
+* the history bits the block shifts in (see `History`_).
+
+The last rule keeps every younger block's history exact at the price of one
+cycle. An s2 override drops the s1 block, and s0 restarts at the s2
+``next_pc`` with the history after the s2 block. s3 applies the same rule to
+s2's result and drops both younger blocks. s3 holds no predictor of its own
+yet, so ``s3_override`` stays low. An s3 override drops the s2 result of the
+same cycle (``s2_valid`` low).
+
+``s2_valid`` and ``s3_valid`` are not gated by ``kill``. In a redirect cycle
+the FTQ keeps the results for the redirected entry and older ones, as its
+own section specifies.
+
+.. list-table:: Cycles lost per event
+   :header-rows: 1
+
+   * - Event
+     - Blocks lost
+   * - s1 prediction confirmed
+     - 0
+   * - s2 override
+     - 1
+   * - s3 override
+     - 2
+   * - full FTB write buffer
+     - 1
+
+Predictions
+-----------
+
+Each stage writes a complete ``block_pred_t``. ``start_pc`` is the block
+start, and a not-taken block has ``next_pc = start_pc + 2 * fall_through``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Source
+     - ``taken``, ``taken_offset``, ``taken_is_rvc``, ``next_pc``
+     - ``fall_through``
+     - ``ftb_hit``, ``slot_valid``, ``slot_offset``
+   * - s1 uBTB hit (enabled)
+     - from the entry and its counters, as for the FTB
+     - entry
+     - 1, the entry's slots
+   * - s1 NLP hit (enabled, no uBTB hit), taken entry
+     - taken at the stored offset, target from the stored low bits
+     - 16
+     - 0, none
+   * - s1 NLP hit, fall-through entry
+     - not taken
+     - stored value
+     - 0, none
+   * - s1 miss
+     - not taken
+     - 16
+     - 0, none
+   * - s2 FTB hit
+     - first taken slot, else not taken
+     - entry
+     - 1, the entry's slots
+   * - s2 FTB miss
+     - not taken
+     - 16
+     - 0, none
+   * - s3
+     - s2's prediction
+     - s2's
+     - s2's
+
+A slot is taken when it is valid and is a jump, or is a branch with
+``always_taken`` set or a counter of 2 or more. The counter comes from the
+uBTB entry at s1 and from the bimodal table at s2. Slot 0 is tested before
+slot 1. ``s2_ftb_entry`` and ``s3_ftb_entry`` are the decoded FTB entry on a
+hit (invalid slots read as zero) and all zero on a miss.
+
+``s3_meta`` holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ``nlp_hit``
+     - the NLP tag matched at s1 and ``cfg.nlp`` was set
+   * - ``ubtb_hit``
+     - the uBTB provided the s1 prediction
+   * - ``ftb_hit``, ``ftb_way``
+     - the FTB hit at s2, and its way
+   * - ``bim_ctr``
+     - the two bimodal counters read for the block
+   * - ``tage_meta``, ``sc_meta``, ``ittage_meta``
+     - zero, kept for the tagged predictors
+
+Tables
+------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Size
+     - Storage
+     - Index
+     - Tag
+   * - NLP
+     - 128 entries, direct mapped
+     - flops, 4,096 bits
+     - ``pc[11:5] ^ pc[18:12]``
+     - ``{pc[4:1], pc[16:12]}``, 9 bits
+   * - uBTB
+     - 32 entries, fully associative, pseudo-LRU
+     - flops
+     - none
+     - ``pc[20:1] ^ pc[39:21] ^ pc[49:40]``, 20 bits, each term
+       zero-extended
+   * - FTB
+     - 2,048 entries, 2 banks of 256 sets of 4 ways, pseudo-LRU per set
+     - 8 single-port SRAMs of 256 x 102 (one per bank and way), each three
+       256 x 34 macros. Replacement state in flops
+     - bank ``pc[5]``, set ``pc[13:6] ^ pc[21:14]``
+     - ``{pc[49:14], pc[4:1]}``, 40 bits, so a hit is exact
+   * - bimodal
+     - 1,024 entries of two 2-bit counters, one per FTB slot
+     - flops, 4,096 bits
+     - ``pc[10:1] ^ pc[20:11]``
+     - none
+
+``pc`` is the block start PC. The FTB reads one bank in s0. In s1 it compares
+the tags of all eight ways, keeps the matches of the bank it read, and
+registers the decoded entry of the lowest matching way into s2. Two updates for the same
+missing block can fill two ways of a set, and the lowest way then wins until
+the other is replaced.
+
+Compressed targets
+~~~~~~~~~~~~~~~~~~
+
+The FTB, the uBTB and the NLP store a target as its low bits and a 2-bit
+region state. The upper bits are the block start's, plus or minus one, so
+every candidate is ready before the lookup and the lookup itself holds no
+adder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target of
+     - Low bits kept
+     - Region
+   * - FTB slot 0, NLP
+     - ``target[12:1]``
+     - 8 KiB (``pc[49:13]``)
+   * - FTB slot 1
+     - ``target[22:1]``
+     - 8 MiB (``pc[49:23]``)
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region state
+     - Upper target bits
+   * - 0 same
+     - those of the block start
+   * - 1 next
+     - the block start's plus one
+   * - 2 previous
+     - the block start's minus one
+   * - 3 far
+     - FTB and uBTB: those of the block start, so the prediction is wrong.
+       NLP: the entry is a fall-through entry.
+
+A direct branch always fits slot 0 and a ``jal`` always fits slot 1. A
+``jalr`` whose target lies further away is stored as far and mispredicts
+until the indirect predictor exists. The commit unit then sees the entry
+differ from the one it builds and writes it again on every commit.
+
+FTB entry
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - Entry valid.
+   * - ``tag``
+     - 40
+     - As above.
+   * - ``fall_through``
+     - 5
+     - 0 to 17.
+   * - slot 0: ``valid``, ``offset``, ``is_rvc``, ``always_taken``,
+       ``target_low``, ``region``
+     - 1, 4, 1, 1, 12, 2
+     - A conditional branch.
+   * - slot 1: ``valid``, ``offset``, ``is_rvc``, ``kind``, ``is_call``,
+       ``is_ret``, ``always_taken``, ``target_low``, ``region``
+     - 1, 4, 1, 2, 1, 1, 1, 22, 2
+     - A branch or a jump.
+
+The uBTB keeps the same fields without the FTB tag, with its own 20-bit tag
+and two 2-bit counters, 86 bits in all.
+
+NLP entry
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Taken entry
+     - Fall-through entry (region 3)
+   * - ``valid``, ``useful``
+     - 1, 1
+     - reset to 0
+     - reset to 0
+   * - ``tag``
+     - 9
+     - as above
+     - as above
+   * - ``offset``
+     - 4
+     - offset of the taken instruction
+     - ``fall_through``, 0 meaning 16
+   * - ``is_rvc``
+     - 1
+     - the taken instruction is compressed
+     - 0
+   * - ``br_before``
+     - 1
+     - a not-taken branch precedes it
+     - 1
+   * - ``taken_is_br``
+     - 1
+     - it is a conditional branch
+     - two not-taken branches
+   * - ``target_low``, ``region``
+     - 12, 2
+     - target
+     - 0, 3
+
+History
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Rule
+   * - global history buffer
+     - 512 bits, circular
+     - A shifted bit is written at ``ghist_ptr``, and the pointer then
+       increments modulo 512. Bit ``ghist_ptr - 1`` is the youngest.
+   * - ``ghist_ptr``
+     - 9
+     - Counts the bits shifted in since reset, modulo 512.
+   * - ``path_hist``
+     - 16
+     - On a block that ends taken,
+       ``path_hist = (path_hist << 1) ^ start_pc[16:1] ^ taken_offset``.
+   * - folded histories
+     - 89
+     - See below.
+
+Each block shifts in one bit per conditional branch slot up to and including
+the taken one: 0 for a not-taken branch and 1 for the taken branch. Jumps add
+no bit, and a block never shifts more than two. For an FTB or uBTB hit these
+are its branch slots by their predicted direction. An NLP taken entry shifts
+``br_before`` zeros followed by a 1 when ``taken_is_br`` is set. An NLP
+fall-through entry shifts one 0, or two when ``taken_is_br`` is set. A miss
+shifts nothing.
+
+The four tagged tables use history lengths 8, 21, 55 and 144. The history of
+length L is folded into width W as
+
+``fold[i mod W] ^= h[i]`` for ``i = 0 .. L-1``,
+
+where ``h[0]`` is the youngest bit. Shifting in bit b updates a fold
+incrementally: bit ``(L - 1) mod W`` is flipped by the bit that leaves the
+window, the fold rotates left by one, and b is added into bit 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Length
+     - Folds kept (width)
+   * - 0
+     - 8
+     - the 8 raw bits, which serve every width of 8 or more
+   * - 1, 2, 3
+     - 21, 55, 144
+     - ``index`` (10), ``tag`` (9), ``alt_tag`` (8)
+
+The statistical corrector and the indirect predictor are planned to index
+with these folds, so no further folds are kept.
+
+Snapshot
+~~~~~~~~
+
+``enq_snapshot`` is the state before the block.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``ghist_ptr``, ``path_hist``, ``folded_hist``
+     - 9, 16, 89
+     - As above.
+   * - ``hist_oldest``
+     - 8
+     - For each table, the two bits that the next two shifts drop:
+       ``ghist[ptr - L]`` in bit 0 and ``ghist[ptr - L + 1]`` in bit 1.
+       Restores use them and never read the buffer.
+   * - ``ras_ssp``, ``ras_sctr``, ``ras_tosr``, ``ras_tosw``, ``ras_top``
+     - 5, 5, 5, 5, 50
+     - Zero, for the return stack.
+
+Restore
+~~~~~~~
+
+A restart rebuilds the redirected block's bits from the snapshot, then uses
+the result in s0 of the same cycle. The bits are, in order:
+
+#. a 0 for each slot in ``restart.pred`` with ``slot_valid`` set and
+   ``slot_offset`` below ``restart.cfi_offset``,
+#. ``cfi_taken`` when ``cfi_valid`` is set and ``cfi_kind`` is a branch,
+
+keeping at most the first two. ``path_hist`` takes the block when
+``cfi_valid`` and ``cfi_taken`` are both set, with ``cfi_offset`` as the
+offset. The buffer bits of a block are written one cycle after it leaves
+s0, which is early enough because no window reads a bit younger than eight.
+Because the buffer holds 512 bits and at most 64 blocks of two bits are in
+flight, a restore never depends on a bit that a younger block overwrote.
+
+Training
+--------
+
+The BPU takes a packet when ``update.valid`` and ``update.ready`` are both
+high, holds it for one cycle, and applies it to every table in the cycle it
+leaves, once. ``update.ready`` is low only before ``init_done`` and while the
+packet held has an FTB write for a bank whose write buffer is full.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - Rule
+   * - FTB
+     - With ``ftb_write``, ``new_entry`` is written at ``start_pc``, into the
+       way ``meta.ftb_way`` when ``old_hit`` is set and into the
+       pseudo-LRU victim otherwise. The way written is touched. An s2 hit
+       also touches its way, before the write when both name one set.
+   * - bimodal
+     - The counter of each slot with ``br_valid`` steps toward
+       ``br_taken``, saturating at 0 and 3. The counters are read in the
+       same cycle, so back-to-back packets for one entry both count.
+   * - NLP
+     - See below.
+   * - uBTB
+     - On a tag hit the counters of the ``br_valid`` slots step as for the
+       bimodal table, and the entry takes the block's FTB entry when there is
+       one. Otherwise,
+       when the NLP asks for it (or ``cfg.nlp`` is off and the block ended
+       taken), the pseudo-LRU victim is filled with the block's FTB entry
+       and counters of 2, or 1 for a branch that was not taken. A hit or a
+       fill is touched, after the s1 touch of the same cycle.
+
+The block's FTB entry is ``new_entry`` with ``ftb_write`` and ``old_entry``
+with ``old_hit``. Without either the uBTB is not filled, and the NLP cannot
+build a fall-through entry. A block ends taken when ``cfi_valid`` and
+``cfi_taken`` are both set.
+
+NLP training
+~~~~~~~~~~~~
+
+The NLP wants a taken entry for a block that ended taken, and a fall-through
+entry for one that did not when the block's FTB entry has one or two branch
+slots, no jump and a ``fall_through`` of 1 to 16. It compares that with the
+entry at the block's index:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - no entry can be built (a far target, or a block that did not end
+       taken and whose FTB entry is unknown, has no branch slot, has a jump
+       or falls through past 16)
+     - invalidate the entry if its tag matches. A taken block also goes to
+       the uBTB unless it is there.
+   * - the entry matches in every field
+     - set ``useful``
+   * - tag matches, entry invalid, or ``useful`` clear
+     - write the wanted entry with ``useful`` set
+   * - another block's useful entry
+     - clear ``useful``. A taken block also goes to the uBTB unless it is
+       there.
+
+So the uBTB fills only with taken blocks that collide in the NLP, and an NLP
+entry that is not used again before the next collision is replaced.
+
+Write buffers
+~~~~~~~~~~~~~
+
+Each FTB bank has a write buffer of 4 entries (``lvf_fifo``). A bank's buffer
+writes its oldest entry in any cycle in which s0 does not read that bank.
+When either buffer is full, s1 does not enqueue for one cycle, so s0 reads
+nothing and both buffers drain, unless a restart or an override fires s0 in
+that cycle. A buffer never takes an entry while it is full, and no packet is
+dropped. The bimodal table, the NLP and the uBTB are flops and write in the
+cycle the packet is applied.
+
+Initialization
+--------------
+
+After reset the BPU walks the 256 rows of the FTB in 256 cycles, writing
+every way of both banks with ``valid`` 0. In the same cycles it sets the
+bimodal counters to 2, four entries per cycle, and clears the FTB
+replacement state. The NLP and uBTB valid bits, the NLP useful bits, the
+uBTB replacement state and the 512 history bits are reset. ``init_done``
+rises after the last row. In the first cycle in which ``init_done`` is high
+and ``start`` is or has been high, s0 takes ``boot_pc`` with all history
+zero, and the block is offered to the FTQ from the next cycle.
+``update.ready`` is low until ``init_done``, and ``enq_valid`` until that
+first block.
+
+Configuration
+-------------
+
+``cfg.nlp`` and ``cfg.ubtb`` act on the s1 lookups of the cycle in which they
+are seen. A disabled table still trains and keeps its entries. With both off,
+s1 predicts every block not taken and s2 overrides every taken block.
+
+Timing
+------
+
+The clock is 333 MHz at the slow corner. These paths are the longest by
+design:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Path
+     - Logic
+   * - s1 loop
+     - s1 PC, uBTB compare (32 x 20 bits) and select, region mux, slot
+       select, s0 priority mux, FTB bank and set address. The history follows
+       the same loop: the buffer reads for ``hist_oldest`` start at the s1
+       pointer in parallel with the lookup, and only the final choice of
+       fold waits for the prediction.
+   * - s2 override
+     - s2 entry and counters, slot select, fall-through add (6 bits),
+       compare with the s1 prediction, s0 mux, FTB address.
+   * - restart
+     - ``ftq.restart`` fields, offset compares, fold update, s0 mux.
+   * - FTB read
+     - SRAM output, 8 tag compares, one select, region mux, s2 registers.
+
+The region bases (start PC plus and minus one region, and the line
+increment) are computed from the stage register in parallel with the
+lookups, so no stage holds more than one add in series.
+
+Checks
+------
+
+``lvf_bpu_checker`` is bound to ``lvf_bpu`` by ``lvf_bpu_bind`` and
+asserts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - enqueue
+     - No ``enq_valid`` with ``kill`` or an override, none before
+       ``init_done``, and every enqueue refills s1 from s0, so a block is
+       enqueued once.
+   * - waiting block
+     - A block waiting in s1 keeps its start PC and snapshot.
+   * - s2 and s3 pointers
+     - ``s2_valid`` names the entry enqueued in the previous cycle, and
+       ``s3_valid`` the entry s2 held in the previous cycle without a
+       ``kill``.
+   * - overrides
+     - An override only with its stage valid, and no s2 override with an s3
+       override.
+   * - restart
+     - ``restart.valid`` only in the cycle after ``kill``.
+   * - no update dropped
+     - A packet is accepted only into a free or leaving slot, an accepted
+       packet is held until applied, and ``update.ready`` is low only while
+       the held packet waits for a full buffer.
+   * - write buffers
+     - No FTB write enters a full buffer.
+   * - known controls
+     - ``enq_valid``, ``s2_valid``, ``s2_override``, ``s3_valid``,
+       ``s3_override`` and ``update.ready`` are never unknown out of reset.
+
+Limitations
+-----------
+
+* The FTB does not check for an existing tag before it fills a missing
+  block, so two misses of one block in flight can hold two ways.
+* Jump targets more than one 8 MiB region away (``jalr`` only) mispredict.
+* A block whose FTB entry has a not-taken branch costs an s2 override unless
+  the NLP or uBTB holds it, because the history must shift its bit.

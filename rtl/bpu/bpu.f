@@ -1,0 +1,7 @@
+rtl/bpu/lvf_bpu_pkg.sv
+rtl/bpu/lvf_bpu_history.sv
+rtl/bpu/lvf_nlp.sv
+rtl/bpu/lvf_ubtb.sv
+rtl/bpu/lvf_ftb.sv
+rtl/bpu/lvf_bimodal.sv
+rtl/bpu/lvf_bpu.sv

@@ -1,0 +1,2 @@
+rtl/chk/lvf_bpu_checker.sv
+rtl/chk/lvf_bpu_bind.sv

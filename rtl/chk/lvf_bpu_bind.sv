@@ -1,0 +1,30 @@
+// BPU checker binding
+
+bind lvf_bpu lvf_bpu_checker u_bpu_checker (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .init_done      (init_done),
+    .kill           (ftq.kill),
+    .restart_valid  (ftq.restart.valid),
+    .s0_fire        (s0_fire),
+    .s1_valid       (s1_valid_q),
+    .enq_valid      (ftq.enq_valid),
+    .enq_ready      (ftq.enq_ready),
+    .enq_ptr        (ftq.enq_ptr),
+    .enq_start_pc   (ftq.enq_pred.start_pc),
+    .enq_snapshot   (ftq.enq_snapshot),
+    .s2_valid       (ftq.s2_valid),
+    .s2_override    (ftq.s2_override),
+    .s2_ptr         (ftq.s2_ptr),
+    .s3_valid       (ftq.s3_valid),
+    .s3_override    (ftq.s3_override),
+    .s3_ptr         (ftq.s3_ptr),
+    .update_valid   (update.valid),
+    .update_ready   (update.ready),
+    .update_start_pc(update.start_pc),
+    .train_valid    (train_valid_q),
+    .train_done     (train_done),
+    .train_start_pc (train_q.start_pc),
+    .ftb_push       (ftb_train_push),
+    .ftb_wbuf_full  (ftb_wbuf_full)
+);

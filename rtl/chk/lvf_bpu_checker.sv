@@ -1,0 +1,139 @@
+// BPU checker
+
+module lvf_bpu_checker
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+(
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_done,
+    input logic                          kill,
+    input logic                          restart_valid,
+    input logic                          s0_fire,
+    input logic                          s1_valid,
+    input logic                          enq_valid,
+    input logic                          enq_ready,
+    input ftq_ptr_t                      enq_ptr,
+    input vaddr_t                        enq_start_pc,
+    input bpu_snapshot_t                 enq_snapshot,
+    input logic                          s2_valid,
+    input logic                          s2_override,
+    input ftq_ptr_t                      s2_ptr,
+    input logic                          s3_valid,
+    input logic                          s3_override,
+    input ftq_ptr_t                      s3_ptr,
+    input logic                          update_valid,
+    input logic                          update_ready,
+    input vaddr_t                        update_start_pc,
+    input logic                          train_valid,
+    input logic                          train_done,
+    input vaddr_t                        train_start_pc,
+    input logic                          ftb_push,
+    input logic          [FTB_BANKS-1:0] ftb_wbuf_full
+);
+
+  // The reset is synchronous, so each property takes the reset as sampled at
+  // the edge rather than through a disable iff.
+
+  logic enq_fire;
+  assign enq_fire = enq_valid && enq_ready;
+
+  // Check the enqueue
+  a_enq_not_killed :
+  assert property (@(posedge clk) rst_n && kill |-> !enq_valid)
+  else $error("lvf_bpu: enqueue while killed");
+
+  a_enq_not_overridden :
+  assert property (@(posedge clk) rst_n && (s2_override || s3_override) |-> !enq_valid)
+  else $error("lvf_bpu: enqueue in an override cycle");
+
+  a_enq_after_init :
+  assert property (@(posedge clk) rst_n && enq_valid |-> init_done && s1_valid)
+  else $error("lvf_bpu: enqueue without a block in s1");
+
+  a_enq_once :
+  assert property (@(posedge clk) rst_n && enq_fire |-> s0_fire)
+  else $error("lvf_bpu: enqueued block left in s1");
+
+  // A training write can change the prediction of a waiting block, never its
+  // start or its snapshot
+  a_s1_held :
+  assert property (@(posedge clk) rst_n && s1_valid && !enq_fire && !kill && !s2_override &&
+      !s3_override && !restart_valid ##1 rst_n |->
+      s1_valid && $stable(
+      enq_start_pc
+  ) && $stable(
+      enq_snapshot
+  ))
+  else $error("lvf_bpu: stalled s1 block changed");
+
+  a_controls_known :
+  assert property (@(posedge clk) rst_n |-> !$isunknown(
+      {enq_valid, s2_valid, s2_override, s3_valid, s3_override, update_ready}
+  ))
+  else $error("lvf_bpu: control output unknown");
+
+  // Check that s2 and s3 name enqueued entries
+  a_s2_enqueued :
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) && s2_valid |-> $past(
+      enq_fire
+  ) && s2_ptr == $past(
+      enq_ptr
+  ))
+  else $error("lvf_bpu: s2 result for an entry not enqueued in the previous cycle");
+
+  a_s3_from_s2 :
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) && s3_valid |-> $past(
+      s2_valid && !kill
+  ) && s3_ptr == $past(
+      s2_ptr
+  ))
+  else $error("lvf_bpu: s3 result for an entry that did not pass s2");
+
+  a_s2_override_valid :
+  assert property (@(posedge clk) rst_n && s2_override |-> s2_valid && !s3_override)
+  else $error("lvf_bpu: s2 override without a valid s2 block");
+
+  a_s3_override_valid :
+  assert property (@(posedge clk) rst_n && s3_override |-> s3_valid)
+  else $error("lvf_bpu: s3 override without a valid s3 block");
+
+  a_restart_after_kill :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && restart_valid |-> $past(kill))
+  else $error("lvf_bpu: restart without a kill in the previous cycle");
+
+  // Check that no update is dropped
+  a_update_into_free_slot :
+  assert property (@(posedge clk) rst_n && update_valid && update_ready |->
+      !train_valid || train_done)
+  else $error("lvf_bpu: update accepted over a pending one");
+
+  a_update_taken :
+  assert property (@(posedge clk) rst_n && update_valid && update_ready ##1 rst_n |->
+      train_valid && train_start_pc == $past(
+      update_start_pc
+  ))
+  else $error("lvf_bpu: accepted update lost");
+
+  a_update_held :
+  assert property (@(posedge clk) rst_n && train_valid && !train_done ##1 rst_n |->
+      train_valid && $stable(
+      train_start_pc
+  ))
+  else $error("lvf_bpu: pending update lost");
+
+  a_update_ready :
+  assert property (@(posedge clk) rst_n && init_done && !update_ready |->
+      train_valid && !train_done)
+  else $error("lvf_bpu: update refused while the buffers had room");
+
+  // Check the write buffers
+  a_wbuf_no_overflow :
+  assert property (@(posedge clk) rst_n && ftb_push |-> !ftb_wbuf_full[ftb_bank(train_start_pc)])
+  else $error("lvf_bpu: FTB write buffer overflow");
+
+endmodule
