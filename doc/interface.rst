@@ -226,7 +226,9 @@ context. There is no ready, and at most one redirect arrives per cycle.
        target.
 
 The context fields are loaded on every redirect, so the back end must drive
-the full current context with each one. The context never changes without a
+the full current context with each one. PMP follows the privileged
+architecture: a machine-mode fetch that matches no entry is allowed, and a
+supervisor or user fetch that matches no entry is denied. The context never changes without a
 redirect. The first fetch after reset runs in machine mode, bare, with every
 PMP entry off.
 
@@ -330,7 +332,8 @@ walk and ID 1 a prefetch walk. At most one walk per ID is outstanding.
    * - ``ptw_req_vpn``
      - out
      - 36
-     - Virtual page number, address bits 47:12 (bits 38:12 in Sv39).
+     - Virtual page number, bits 47:12 of the sign-extended address. In Sv39
+       the upper 9 bits repeat address bit 38.
    * - ``ptw_req_mode``
      - out
      - 4
@@ -444,7 +447,9 @@ APB registers
 ~~~~~~~~~~~~~
 
 A 32-bit APB4 slave with no wait states: ``apb_pready`` is high in every
-access phase. Reads of an unmapped address return 0 with ``apb_pslverr`` set.
+access phase. Only the word offsets in the register table are mapped, so an
+address that is not one of them, unaligned ones included, is unmapped. Reads
+of an unmapped address return 0 with ``apb_pslverr`` set.
 Writes to an unmapped address or to a read-only register are ignored with
 ``apb_pslverr`` set. ``apb_pstrb`` selects the bytes written.
 
@@ -503,6 +508,12 @@ software.
      - RO
      - 0
      - Bit 0 ``INIT_DONE``: array initialization after reset has finished.
+   * - 0x010
+     - ``PARITY_ERRORS``
+     - RO
+     - 0
+     - Parity errors found on instruction cache tag and data reads. The
+       count saturates at 0xFFFFFFFF.
 
 A ``CTRL`` enable takes effect on predictions, lookups and fusions that start
 in the cycle after the write. Disabling a predictor or a cache changes timing
@@ -550,8 +561,10 @@ Where requests meet
      - The response is dropped.
    * - Reset and any transfer
      - Reset wins. Transfers in flight are abandoned.
-   * - An APB access and a counter increment
-     - The performance counters are not yet built.
+   * - An APB read and a counter increment
+     - The read returns the count before the increment of that cycle. The
+       performance counters other than ``PARITY_ERRORS`` are not yet
+       built.
 
 Performance figures
 -------------------

@@ -261,7 +261,10 @@ t is answered with ``resp_valid`` in cycle t+2 on a hit without stall, from
 logic that the IFU registers at the end of that cycle. A miss answers later,
 after the fill. A kill drops every request younger than the kill pointer, or
 every request with ``kill_all``, that was accepted before the kill cycle. A
-request made in the kill cycle is kept. Each of the two lines of a window
+request made in the kill cycle is kept. Requests arrive in FTQ order, because
+a kill removes the youngest ones. The memory side's ``req_ready`` depends in
+the same cycle on ``resp_ready`` and the kill inputs, so the IFU must not
+derive those from ``req_ready``. Each of the two lines of a window
 carries its own exception: the ITLB result for the page holding it, then its
 PMP result, then an AXI error, in that priority.
 

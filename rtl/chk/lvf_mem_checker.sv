@@ -1,0 +1,333 @@
+// Memory side assertions
+
+module lvf_mem_checker
+  import lvf_pkg::*;
+  import lvf_mem_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+
+    // IFU port
+    input logic                         req_valid,
+    input logic                         req_ready,
+    input ftq_ptr_t                     req_ptr,
+    input logic                         resp_valid,
+    input logic                         resp_ready,
+    input ftq_ptr_t                     resp_ptr,
+    input vaddr_t                       resp_vaddr,
+    input logic       [WINDOW_BITS-1:0] resp_data,
+    input logic       [            1:0] resp_exc_valid,
+    input exc_cause_e [            1:0] resp_exc_cause,
+    input logic                         kill_valid,
+    input logic                         kill_all,
+    input ftq_ptr_t                     kill_ptr,
+
+    // Page walker
+    input logic        ptw_req_valid,
+    input logic        ptw_req_ready,
+    input logic        ptw_req_id,
+    input logic [35:0] ptw_req_vpn,
+    input logic [ 3:0] ptw_req_mode,
+    input logic [15:0] ptw_req_asid,
+    input logic [43:0] ptw_req_root_ppn,
+    input logic        ptw_resp_valid,
+    input logic        ptw_resp_id,
+
+    // AXI read channels
+    input logic        axi_arvalid,
+    input logic        axi_arready,
+    input logic [ 1:0] axi_arid,
+    input logic [47:0] axi_araddr,
+    input logic [ 7:0] axi_arlen,
+    input logic [ 2:0] axi_arsize,
+    input logic [ 1:0] axi_arburst,
+    input logic [ 3:0] axi_arcache,
+    input logic [ 2:0] axi_arprot,
+    input logic        axi_rvalid,
+    input logic        axi_rready,
+    input logic [ 1:0] axi_rid,
+    input logic        axi_rlast,
+
+    // Internal state
+    input mshr_state_e [     MSHRS-1:0]                   mshr_state,
+    input mshr_key_t   [     MSHRS-1:0]                   mshr_key,
+    input logic        [     MSHRS-1:0]                   mshr_drop,
+    input logic                                           mshr_pf_alloc,
+    input logic        [       LINES:0][       MSHRS-1:0] mshr_alloc,
+    input logic        [ITLB_PORTS-1:0]                   itlb_port_valid,
+    input logic                                           itlb_translate,
+    input logic        [ITLB_PORTS-1:0][ITLB_ENTRIES-1:0] itlb_port_hit,
+    input logic                                           cache_f2_valid,
+    input logic        [     LINES-1:0][  CACHE_WAYS-1:0] cache_hit_ways,
+    input logic        [  RQ_DEPTH-1:0]                   rq_valid,
+    input logic        [  RQ_DEPTH-1:0]                   rq_killed,
+    input rq_idx_t                                        rq_head,
+    input logic        [RQ_COUNT_W-1:0]                   rq_count
+);
+
+  // Outputs held low in reset
+  always_comb begin
+    if (!rst_n) begin
+      assert (!axi_arvalid && !axi_rready && !ptw_req_valid && !req_ready && !resp_valid)
+      else $error("memory side drives a transfer in reset");
+    end
+  end
+
+  // AXI address channel
+  property ar_held;
+    @(posedge clk) disable iff (!rst_n) axi_arvalid && !axi_arready |=> axi_arvalid && $stable(
+        axi_arid
+    ) && $stable(
+        axi_araddr
+    ) && $stable(
+        axi_arprot
+    );
+  endproperty
+  assert property (ar_held)
+  else $error("ARVALID dropped or AR payload changed before ARREADY");
+
+  property ar_fields;
+    @(posedge clk) disable iff (!rst_n)
+    axi_arvalid |-> (axi_arlen == AXI_LEN_LINE) && (axi_arsize == AXI_SIZE_32B) &&
+        (axi_arburst == AXI_BURST_INCR) && (axi_arcache == AXI_CACHE_WB_ALLOC) &&
+        (axi_araddr[LINE_OFFSET_W-1:0] == '0) && axi_arprot[2] && !axi_arprot[1];
+  endproperty
+  assert property (ar_fields)
+  else $error("AR burst fields are not a two-beat line read");
+
+  property rready_high;
+    @(posedge clk) rst_n |-> axi_rready;
+  endproperty
+  assert property (rready_high)
+  else $error("RREADY low out of reset");
+
+  // Outstanding reads per ID, cleared by the last beat
+  logic [MSHRS-1:0] axi_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      axi_busy_q <= '0;
+    end else begin
+      for (int id = 0; id < MSHRS; id++) begin
+        if (axi_arvalid && axi_arready && (axi_arid == 2'(id))) axi_busy_q[id] <= 1'b1;
+        else if (axi_rvalid && axi_rready && axi_rlast && (axi_rid == 2'(id)))
+          axi_busy_q[id] <= 1'b0;
+      end
+    end
+  end
+
+  property ar_one_per_id;
+    @(posedge clk) disable iff (!rst_n) axi_arvalid && axi_arready |-> !axi_busy_q[axi_arid];
+  endproperty
+  assert property (ar_one_per_id)
+  else $error("second AXI read issued on a busy ID");
+
+  // Each outstanding read belongs to exactly the MSHR waiting for data
+  for (genvar m = 0; m < MSHRS; m++) begin : g_mshr
+    property mshr_matches_axi;
+      @(posedge clk) disable iff (!rst_n) axi_busy_q[m] == (mshr_state[m] == MSHR_DATA);
+    endproperty
+    assert property (mshr_matches_axi)
+    else $error("MSHR %0d state disagrees with its outstanding AXI read", m);
+  end
+
+  // No line twice among live MSHRs
+  logic mshr_duplicate;
+
+  always_comb begin
+    mshr_duplicate = 1'b0;
+    for (int a = 0; a < MSHRS; a++) begin
+      for (int b = a + 1; b < MSHRS; b++) begin
+        if ((mshr_state[a] != MSHR_IDLE) && (mshr_state[b] != MSHR_IDLE) && !mshr_drop[a] &&
+            !mshr_drop[b] && (mshr_key[a] == mshr_key[b])) begin
+          mshr_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
+  property mshr_unique;
+    @(posedge clk) disable iff (!rst_n) !mshr_duplicate;
+  endproperty
+  assert property (mshr_unique)
+  else $error("two live MSHRs hold the same line");
+
+  // A prefetch leaves two MSHRs free
+  logic [2:0] free_after;
+
+  always_comb begin
+    free_after = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      logic taken;
+      taken = 1'b0;
+      for (int a = 0; a <= LINES; a++) taken = taken || mshr_alloc[a][m];
+      free_after = free_after + 3'((mshr_state[m] == MSHR_IDLE) && !taken);
+    end
+  end
+
+  property prefetch_reserve;
+    @(posedge clk) disable iff (!rst_n) mshr_pf_alloc |-> free_after >= 3'(MSHR_PREFETCH_RESERVE);
+  endproperty
+  assert property (prefetch_reserve)
+  else $error("prefetch took one of the last two MSHRs");
+
+  // Page walker request
+  property ptw_held;
+    @(posedge clk) disable iff (!rst_n)
+    ptw_req_valid && !ptw_req_ready |=> ptw_req_valid && $stable(
+        ptw_req_id
+    ) && $stable(
+        ptw_req_vpn
+    ) && $stable(
+        ptw_req_mode
+    ) && $stable(
+        ptw_req_asid
+    ) && $stable(
+        ptw_req_root_ppn
+    );
+  endproperty
+  assert property (ptw_held)
+  else $error("walker request dropped or changed before ready");
+
+  logic [WALK_SLOTS-1:0] walk_busy_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      walk_busy_q <= '0;
+    end else begin
+      for (int id = 0; id < WALK_SLOTS; id++) begin
+        if (ptw_req_valid && ptw_req_ready && (ptw_req_id == 1'(id))) walk_busy_q[id] <= 1'b1;
+        else if (ptw_resp_valid && (ptw_resp_id == 1'(id))) walk_busy_q[id] <= 1'b0;
+      end
+    end
+  end
+
+  property ptw_one_per_id;
+    @(posedge clk) disable iff (!rst_n) ptw_req_valid && ptw_req_ready |-> !walk_busy_q[ptw_req_id];
+  endproperty
+  assert property (ptw_one_per_id)
+  else $error("second walk issued on a busy ID");
+
+  // IFU requests: answered in order, never after a kill
+  localparam int unsigned ORDER_DEPTH = 8;
+
+  ftq_ptr_t [ORDER_DEPTH-1:0] order_q;
+  logic     [            3:0] order_count_q;
+  logic     [            3:0] kept;
+
+  always_comb begin
+    kept = order_count_q;
+    if (kill_all) begin
+      kept = '0;
+    end else if (kill_valid) begin
+      for (int i = ORDER_DEPTH - 1; i >= 0; i--) begin
+        if ((4'(i) < order_count_q) && ftq_younger(order_q[i], kill_ptr)) kept = 4'(i);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      order_count_q <= '0;
+    end else begin
+      logic [3:0] count;
+      count = kept;
+      if (resp_valid && resp_ready) begin
+        for (int i = 0; i < ORDER_DEPTH - 1; i++) order_q[i] <= order_q[i+1];
+        count = count - 4'd1;
+        if (req_valid && req_ready) order_q[count] <= req_ptr;
+      end else if (req_valid && req_ready) begin
+        order_q[count] <= req_ptr;
+      end
+      order_count_q <= count + 4'(req_valid && req_ready);
+    end
+  end
+
+  property answer_in_order;
+    @(posedge clk) disable iff (!rst_n) resp_valid |-> (kept != '0) && (resp_ptr == order_q[0]);
+  endproperty
+  assert property (answer_in_order)
+  else $error("response out of order or for a killed request");
+
+  property queue_bound;
+    @(posedge clk) disable iff (!rst_n) order_count_q <= 4'(RQ_DEPTH);
+  endproperty
+  assert property (queue_bound)
+  else $error("more requests accepted than the queue holds");
+
+  // A held response does not change until it transfers or is killed
+  logic resp_killed;
+
+  assign resp_killed = kill_all || (kill_valid && ftq_younger(resp_ptr, kill_ptr));
+
+  property resp_held;
+    @(posedge clk) disable iff (!rst_n)
+    resp_valid && !resp_ready && !resp_killed
+    |=> resp_killed || (resp_valid && $stable(
+        resp_ptr
+    ) && $stable(
+        resp_vaddr
+    ) && $stable(
+        resp_data
+    ) && $stable(
+        resp_exc_valid
+    ) && $stable(
+        resp_exc_cause
+    ));
+  endproperty
+  assert property (resp_held)
+  else $error("response changed while held");
+
+  property ready_after_init;
+    @(posedge clk) disable iff (!rst_n) !init_done |-> !req_ready;
+  endproperty
+  assert property (ready_after_init)
+  else $error("request accepted before initialization finished");
+
+  // Request queue: contiguous from the head, and kills remove only its youngest requests
+  logic rq_contiguous;
+  logic rq_suffix;
+
+  always_comb begin
+    logic seen_kill;
+    rq_contiguous = 1'b1;
+    rq_suffix = 1'b1;
+    seen_kill = 1'b0;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      rq_idx_t i;
+      i = rq_head + rq_idx_t'(k);
+      if (rq_valid[i] != (k < int'(rq_count))) rq_contiguous = 1'b0;
+      if (rq_valid[i] && !rq_killed[i] && seen_kill) rq_suffix = 1'b0;
+      if (rq_killed[i]) seen_kill = 1'b1;
+    end
+  end
+
+  property rq_order;
+    @(posedge clk) disable iff (!rst_n) rq_contiguous && rq_suffix;
+  endproperty
+  assert property (rq_order)
+  else $error("request queue not contiguous, or a kill left a younger request");
+
+  // Single matches in the ITLB and the cache
+  for (genvar p = 0; p < ITLB_PORTS; p++) begin : g_itlb_port
+    property itlb_single;
+      @(posedge clk) disable iff (!rst_n) itlb_port_valid[p] && itlb_translate |-> $onehot0(
+          itlb_port_hit[p]
+      );
+    endproperty
+    assert property (itlb_single)
+    else $error("several ITLB entries match lookup port %0d", p);
+  end
+
+  for (genvar l = 0; l < LINES; l++) begin : g_cache_line
+    property cache_single;
+      @(posedge clk) disable iff (!rst_n) cache_f2_valid |-> $onehot0(
+          cache_hit_ways[l]
+      );
+    endproperty
+    assert property (cache_single)
+    else $error("several ways hit line %0d", l);
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/chk/lvf_mem_checker.sv
+rtl/chk/lvf_mem_bind.sv

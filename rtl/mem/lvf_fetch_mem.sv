@@ -1,0 +1,494 @@
+// Fetch memory side: ITLB, PMP and instruction cache
+
+module lvf_fetch_mem
+  import lvf_pkg::*;
+  import lvf_mem_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+    output logic                  init_done,
+    input  lvf_pkg::cfg_enable_t  cfg,
+    input  lvf_pkg::be_redirect_t be_redirect,
+           lvf_fetch_mem_if.mem   ifu,
+    output logic                  parity_error,
+
+    // Page walker
+    output logic        ptw_req_valid,
+    input  logic        ptw_req_ready,
+    output logic        ptw_req_id,
+    output logic [35:0] ptw_req_vpn,
+    output logic [ 3:0] ptw_req_mode,
+    output logic [15:0] ptw_req_asid,
+    output logic [43:0] ptw_req_root_ppn,
+    input  logic        ptw_resp_valid,
+    input  logic        ptw_resp_id,
+    input  logic [35:0] ptw_resp_ppn,
+    input  logic [ 1:0] ptw_resp_level,
+    input  logic        ptw_resp_x,
+    input  logic        ptw_resp_u,
+    input  logic        ptw_resp_g,
+    input  logic [ 1:0] ptw_resp_fault,
+
+    // AXI4 read master
+    output logic         axi_arvalid,
+    input  logic         axi_arready,
+    output logic [  1:0] axi_arid,
+    output logic [ 47:0] axi_araddr,
+    output logic [  7:0] axi_arlen,
+    output logic [  2:0] axi_arsize,
+    output logic [  1:0] axi_arburst,
+    output logic [  3:0] axi_arcache,
+    output logic [  2:0] axi_arprot,
+    input  logic         axi_rvalid,
+    output logic         axi_rready,
+    input  logic [  1:0] axi_rid,
+    input  logic [255:0] axi_rdata,
+    input  logic [  1:0] axi_rresp,
+    input  logic         axi_rlast
+);
+
+  // Context, loaded with every redirect
+  fetch_ctx_t ctx_q;
+  logic       ctx_load_q;
+  logic       fence_i;
+  logic       sfence;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ctx_q <= '0;
+      ctx_q.priv <= PRIV_M;
+      ctx_q.satp_mode <= SATP_BARE;
+      ctx_load_q <= 1'b0;
+    end else begin
+      ctx_load_q <= be_redirect.valid;
+      if (be_redirect.valid) ctx_q <= be_redirect.ctx;
+    end
+  end
+
+  assign fence_i = be_redirect.valid && be_redirect.fence_i;
+  assign sfence  = be_redirect.valid && be_redirect.sfence.valid;
+
+  // Pipeline registers
+  logic                                      f1_valid_q;
+  rq_idx_t                                   f1_idx_q;
+  ftq_ptr_t                                  f1_ptr_q;
+  vaddr_t                                    f1_vaddr_q;
+
+  logic                                      f2_valid_q;
+  rq_idx_t                                   f2_idx_q;
+  ftq_ptr_t                                  f2_ptr_q;
+  vaddr_t                                    f2_vaddr_q;
+  itlb_result_t [      LINES-1:0]            f2_tlb_q;
+  vpn_t                                      f2_next_vpn_q;
+  logic                                      f2_stale_q;
+
+  // Unit connections
+  logic                                      rq_space;
+  rq_idx_t                                   rq_push_idx;
+  rq_idx_t                                   rq_head;
+  logic                                      replay_valid;
+  rq_idx_t                                   replay_idx;
+  ftq_ptr_t                                  replay_ptr;
+  vaddr_t                                    replay_vaddr;
+  logic         [   RQ_DEPTH-1:0]            rq_killed;
+  logic         [   RQ_DEPTH-1:0][LINES-1:0] rq_axi_error;
+  line_fault_t  [   RQ_DEPTH-1:0][LINES-1:0] rq_walk_fault;
+
+  itlb_result_t [      LINES-1:0]            tlb_result;
+  logic                                      walk_ready;
+  logic                                      walk_done;
+  line_fault_t                               walk_result;
+  itlb_result_t                              pf_tlb_result;
+  logic                                      pf_walk_ready;
+
+  logic         [      LINES-1:0]            pmp_allow;
+
+  logic         [      LINES-1:0]            cache_hit;
+  logic         [      LINES-1:0]            cache_parity;
+  logic         [WINDOW_BITS-1:0]            cache_window;
+
+  mshr_grant_t  [      LINES-1:0]            grant;
+  logic                                      pf_present;
+  logic                                      pf_alloc;
+  logic         [      MSHRS-1:0]            mshr_done;
+  logic         [      MSHRS-1:0]            mshr_error;
+  logic                                      fill_valid;
+  mshr_id_t                                  fill_id;
+  mshr_key_t                                 fill_key;
+  logic         [  LINE_BITS-1:0]            fill_data;
+
+  logic                                      ar_req_valid;
+  mshr_id_t                                  ar_req_id;
+  line_addr_t                                ar_req_line;
+  logic                                      ar_req_user;
+  logic                                      ar_req_take;
+  logic                                      ar_done;
+  mshr_id_t                                  ar_done_id;
+  logic                                      beat_valid;
+  mshr_id_t                                  beat_id;
+  logic         [ AXI_DATA_W-1:0]            beat_data;
+  logic                                      beat_error;
+
+  // F1: translate both pages and read both lines
+  logic                                      f1_page_cross;
+  vaddr_t                                    f1_next_page;
+  itlb_result_t [      LINES-1:0]            f1_tlb;
+  logic                                      f1_killed;
+  logic                                      f1_read;
+  logic                                      f1_free;
+
+  assign f1_page_cross = &f1_vaddr_q[11:LINE_OFFSET_W-1];
+  assign f1_next_page = {f1_vaddr_q[VADDR_W-1:12] + VPAGE_W'(1), 12'h000};
+
+  assign f1_tlb[0] = tlb_result[0];
+  assign f1_tlb[1] = f1_page_cross ? tlb_result[1] : tlb_result[0];
+
+  // F2 state needed by F1 and F0
+  logic f2_killed;
+  logic f2_head;
+  logic f2_stall;
+
+  assign f2_killed = f2_valid_q && rq_killed[f2_idx_q];
+  assign f2_head   = (f2_idx_q == rq_head);
+  assign f2_stall  = f2_valid_q && f2_head && !f2_killed && !ifu.resp_ready;
+
+  // A fill owns the arrays for its cycle, and a held response owns the read data
+  assign f1_killed = f1_valid_q && rq_killed[f1_idx_q];
+  assign f1_read   = f1_valid_q && !fill_valid && !f2_stall;
+  assign f1_free   = !f1_valid_q || f1_read || f1_killed;
+
+  // F0: a replay goes ahead of a new request
+  logic replay_take;
+  logic accept;
+
+  assign replay_take = replay_valid && f1_free;
+  assign ifu.req_ready = rst_n && init_done && !replay_valid && rq_space && f1_free;
+  assign accept = ifu.req_valid && ifu.req_ready;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f1_valid_q <= 1'b0;
+    end else if (replay_take || accept) begin
+      f1_valid_q <= 1'b1;
+    end else if (f1_read || f1_killed) begin
+      f1_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (replay_take) begin
+      f1_idx_q   <= replay_idx;
+      f1_ptr_q   <= replay_ptr;
+      f1_vaddr_q <= replay_vaddr;
+    end else if (accept) begin
+      f1_idx_q   <= rq_push_idx;
+      f1_ptr_q   <= ifu.req_ptr;
+      f1_vaddr_q <= ifu.req_vaddr;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f2_valid_q <= 1'b0;
+    end else if (f1_read && !f1_killed) begin
+      f2_valid_q <= 1'b1;
+    end else if (!f2_stall) begin
+      f2_valid_q <= 1'b0;
+    end
+  end
+
+  // Mark F2 stale when a fill lands while it is held, because the MSHR that brought its line may
+  // already be free. Its misses then replay instead of allocating.
+  always_ff @(posedge clk) begin
+    if (!rst_n || f1_read) begin
+      f2_stale_q <= 1'b0;
+    end else if (fill_valid) begin
+      f2_stale_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f1_read) begin
+      f2_idx_q <= f1_idx_q;
+      f2_ptr_q <= f1_ptr_q;
+      f2_vaddr_q <= f1_vaddr_q;
+      f2_tlb_q <= f1_tlb;
+      f2_next_vpn_q <= f1_next_page[12+:VPN_W];
+    end
+  end
+
+  // F2: per-line results in priority order
+  set_t       [LINES-1:0] f2_set;
+  line_addr_t [LINES-1:0] f2_line;
+  logic       [LINES-1:0] exc;
+  exc_cause_e [LINES-1:0] cause;
+  logic       [LINES-1:0] need_walk;
+  logic       [LINES-1:0] lookup;
+  logic       [LINES-1:0] line_ok;
+  logic       [LINES-1:0] need_fill;
+
+  assign f2_set[0] = f2_vaddr_q[LINE_OFFSET_W+:SET_W];
+  assign f2_set[1] = f2_set[0] + set_t'(1);
+
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      logic        walk_fault;
+      line_fault_t recorded;
+      recorded = rq_walk_fault[f2_idx_q][l];
+      walk_fault = f2_tlb_q[l].miss && recorded.valid;
+      f2_line[l] = {f2_tlb_q[l].ppn, f2_set[l][PAGE_LINE_W-1:0]};
+      exc[l] = f2_tlb_q[l].exc_valid || walk_fault ||
+          (!f2_tlb_q[l].miss && (!pmp_allow[l] || rq_axi_error[f2_idx_q][l]));
+      if (f2_tlb_q[l].exc_valid) cause[l] = f2_tlb_q[l].exc_cause;
+      else if (walk_fault) cause[l] = recorded.cause;
+      else cause[l] = EXC_INST_ACCESS;
+      need_walk[l] = f2_tlb_q[l].miss && !recorded.valid;
+      lookup[l] = !f2_tlb_q[l].miss && !exc[l];
+      line_ok[l] = lookup[l] && cache_hit[l];
+      need_fill[l] = lookup[l] && !cache_hit[l];
+    end
+  end
+
+  // Line 1 counts only for a crossing window whose line 0 is usable
+  logic             f2_cross;
+  logic             line1_on;
+  logic [LINES-1:0] used;
+  logic             complete;
+
+  assign f2_cross = f2_vaddr_q[LINE_OFFSET_W-1];
+  assign line1_on = f2_cross && lookup[0];
+  assign used = {line1_on && lookup[1], lookup[0]};
+  assign complete = (exc[0] || line_ok[0]) && (!line1_on || exc[1] || line_ok[1]);
+
+  // Answer only the oldest request
+  logic resp_valid;
+  logic answer;
+  logic fire;
+  logic to_wait;
+
+  assign resp_valid = rst_n && f2_valid_q && f2_head && !f2_killed && complete;
+  assign answer = resp_valid && ifu.resp_ready;
+  assign fire = f2_valid_q && !f2_killed && !f2_stall;
+  assign to_wait = fire && !answer;
+
+  assign ifu.resp_valid = resp_valid;
+  assign ifu.resp_ptr = f2_ptr_q;
+  assign ifu.resp_vaddr = f2_vaddr_q;
+  assign ifu.resp_data = cache_window;
+  assign ifu.resp_exc_valid[0] = exc[0];
+  assign ifu.resp_exc_cause[0] = cause[0];
+  assign ifu.resp_exc_valid[1] = f2_cross && (exc[0] || (line1_on && exc[1]));
+  assign ifu.resp_exc_cause[1] = exc[0] ? cause[0] : cause[1];
+
+  // Send the misses of a request that waits
+  logic             walk_want;
+  logic             walk_line;
+  logic [LINES-1:0] fill_want;
+  logic             any_mshr_done;
+
+  // A line that needs a walk or a fill leaves the request incomplete, so these do not wait for
+  // the answer logic
+  assign walk_want = fire && (need_walk[0] || (line1_on && need_walk[1]));
+  assign walk_line = !need_walk[0];
+  assign fill_want = {LINES{fire && !f2_stale_q}} & need_fill & {line1_on, 1'b1};
+  assign any_mshr_done = mshr_done != '0;
+
+  line_wait_t [LINES-1:0] line_wait;
+  logic       [LINES-1:0] line_axi_error;
+  logic                   retry;
+
+  always_comb begin
+    retry = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      line_wait[l].valid = fill_want[l] && grant[l].wait_valid;
+      line_wait[l].id = grant[l].wait_id;
+      line_axi_error[l] = fill_want[l] && grant[l].done_error;
+      retry = retry || (fill_want[l] && grant[l].full && !any_mshr_done);
+    end
+  end
+
+  // Request queue
+  lvf_fetch_rq u_rq (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .push            (accept),
+      .push_ptr        (ifu.req_ptr),
+      .push_vaddr      (ifu.req_vaddr),
+      .push_idx        (rq_push_idx),
+      .space           (rq_space),
+      .head            (rq_head),
+      .replay_valid    (replay_valid),
+      .replay_idx      (replay_idx),
+      .replay_ptr      (replay_ptr),
+      .replay_vaddr    (replay_vaddr),
+      .replay_take     (replay_take),
+      .f2_idx          (f2_idx_q),
+      .f2_answer       (answer),
+      .f2_wait         (to_wait),
+      .f2_line_wait    (line_wait),
+      .f2_axi_error    (line_axi_error),
+      .f2_retry        (retry),
+      .f2_walk_wait    (walk_want && !walk_done),
+      .axi_error       (rq_axi_error),
+      .walk_fault      (rq_walk_fault),
+      .walk_issue      (walk_want && walk_ready),
+      .walk_issue_lines(walk_line ? 2'b10 : 2'b01),
+      .walk_done       (walk_done),
+      .walk_result     (walk_result),
+      .mshr_done       (mshr_done),
+      .mshr_error      (mshr_error),
+      .kill_valid      (ifu.kill_valid),
+      .kill_all        (ifu.kill_all),
+      .kill_ptr        (ifu.kill_ptr),
+      .killed          (rq_killed)
+  );
+
+  // ITLB, with the prefetch port idle until the prefetcher exists
+  lvf_itlb u_itlb (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .priv             (ctx_q.priv),
+      .satp_mode        (ctx_q.satp_mode),
+      .satp_asid        (ctx_q.satp_asid),
+      .satp_ppn         (ctx_q.satp_ppn),
+      .sfence_valid     (sfence),
+      .sfence_addr_valid(be_redirect.sfence.addr_valid),
+      .sfence_asid_valid(be_redirect.sfence.asid_valid),
+      .sfence_vpn       (be_redirect.sfence.addr[12+:VPN_W]),
+      .sfence_asid      (be_redirect.sfence.asid),
+      .lookup_valid     ({f1_valid_q && f1_page_cross, f1_valid_q}),
+      .lookup_vaddr     ({f1_next_page, f1_vaddr_q}),
+      .lookup_result    (tlb_result),
+      .demand_walk_valid(walk_want),
+      .demand_walk_vpn  (walk_line ? f2_next_vpn_q : f2_vaddr_q[12+:VPN_W]),
+      .demand_walk_ready(walk_ready),
+      .demand_walk_done (walk_done),
+      .demand_walk_fault(walk_result),
+      .pf_lookup_valid  (1'b0),
+      .pf_lookup_vaddr  ('0),
+      .pf_lookup_result (pf_tlb_result),
+      .pf_walk_valid    (1'b0),
+      .pf_walk_vpn      ('0),
+      .pf_walk_ready    (pf_walk_ready),
+      .ptw_req_valid    (ptw_req_valid),
+      .ptw_req_ready    (ptw_req_ready),
+      .ptw_req_id       (ptw_req_id),
+      .ptw_req_vpn      (ptw_req_vpn),
+      .ptw_req_mode     (ptw_req_mode),
+      .ptw_req_asid     (ptw_req_asid),
+      .ptw_req_root_ppn (ptw_req_root_ppn),
+      .ptw_resp_valid   (ptw_resp_valid),
+      .ptw_resp_id      (ptw_resp_id),
+      .ptw_resp_ppn     (ptw_resp_ppn),
+      .ptw_resp_level   (ptw_resp_level),
+      .ptw_resp_x       (ptw_resp_x),
+      .ptw_resp_u       (ptw_resp_u),
+      .ptw_resp_g       (ptw_resp_g),
+      .ptw_resp_fault   (ptw_resp_fault)
+  );
+
+  // PMP, decoded in the cycle after the context loads
+  lvf_pmp u_pmp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .load     (ctx_load_q),
+      .priv     (ctx_q.priv),
+      .pmpcfg   (ctx_q.pmpcfg),
+      .pmpaddr  (ctx_q.pmpaddr),
+      .line_addr(f2_line),
+      .allow    (pmp_allow)
+  );
+
+  // Cache arrays
+  lvf_icache u_icache (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .init_done   (init_done),
+      .fence_i     (fence_i),
+      .read        (f1_read),
+      .read_addr   (f1_vaddr_q[SET_W+LINE_OFFSET_W-1:1]),
+      .f2_ppn      ({f2_tlb_q[1].ppn, f2_tlb_q[0].ppn}),
+      .f2_hit      (cache_hit),
+      .f2_parity   (cache_parity),
+      .f2_window   (cache_window),
+      .f2_fire     (fire),
+      .f2_used     (used),
+      .f2_touch    (used & cache_hit & {LINES{answer}}),
+      .parity_error(parity_error),
+      .fill_valid  (fill_valid),
+      .fill_key    (fill_key),
+      .fill_data   (fill_data)
+  );
+
+  // Miss registers, with the prefetch port idle until the prefetcher exists
+  lvf_icache_mshr u_mshr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .fence_i     (fence_i),
+      .dm_valid    (fill_want),
+      .dm_key      ({{f2_tlb_q[1].ppn, f2_set[1]}, {f2_tlb_q[0].ppn, f2_set[0]}}),
+      .dm_user     (ctx_q.priv == PRIV_U),
+      .dm_grant    (grant),
+      .pf_valid    (1'b0),
+      .pf_key      ('0),
+      .pf_user     (1'b0),
+      .pf_present  (pf_present),
+      .pf_alloc    (pf_alloc),
+      .ar_req_valid(ar_req_valid),
+      .ar_req_id   (ar_req_id),
+      .ar_req_line (ar_req_line),
+      .ar_req_user (ar_req_user),
+      .ar_req_take (ar_req_take),
+      .ar_done     (ar_done),
+      .ar_done_id  (ar_done_id),
+      .beat_valid  (beat_valid),
+      .beat_id     (beat_id),
+      .beat_data   (beat_data),
+      .beat_error  (beat_error),
+      .fill_valid  (fill_valid),
+      .fill_id     (fill_id),
+      .fill_key    (fill_key),
+      .fill_data   (fill_data),
+      .done        (mshr_done),
+      .done_error  (mshr_error)
+  );
+
+  lvf_axi_read u_axi (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ar_req_valid(ar_req_valid),
+      .ar_req_id   (ar_req_id),
+      .ar_req_line (ar_req_line),
+      .ar_req_user (ar_req_user),
+      .ar_req_take (ar_req_take),
+      .ar_done     (ar_done),
+      .ar_done_id  (ar_done_id),
+      .beat_valid  (beat_valid),
+      .beat_id     (beat_id),
+      .beat_data   (beat_data),
+      .beat_error  (beat_error),
+      .axi_arvalid (axi_arvalid),
+      .axi_arready (axi_arready),
+      .axi_arid    (axi_arid),
+      .axi_araddr  (axi_araddr),
+      .axi_arlen   (axi_arlen),
+      .axi_arsize  (axi_arsize),
+      .axi_arburst (axi_arburst),
+      .axi_arcache (axi_arcache),
+      .axi_arprot  (axi_arprot),
+      .axi_rvalid  (axi_rvalid),
+      .axi_rready  (axi_rready),
+      .axi_rid     (axi_rid),
+      .axi_rdata   (axi_rdata),
+      .axi_rresp   (axi_rresp),
+      .axi_rlast   (axi_rlast)
+  );
+
+  // Inputs and outputs kept for the prefetcher and for the other units
+  logic unused_ports;
+  assign unused_ports = ^{cfg, be_redirect.kind, be_redirect.ptr, be_redirect.offset,
+      be_redirect.target, be_redirect.taken, be_redirect.sfence.addr[XLEN-1:12+VPN_W],
+      be_redirect.sfence.addr[11:0], pf_tlb_result, pf_walk_ready, pf_present, pf_alloc,
+      fill_id, cache_parity};
+
+endmodule

@@ -1,0 +1,109 @@
+// PMP checker
+
+module lvf_pmp
+  import lvf_pkg::*;
+  import lvf_mem_pkg::*;
+#(
+    parameter int unsigned PORTS = LINES
+) (
+    input  logic                                         clk,
+    input  logic                                         rst_n,
+    input  logic                                         load,
+    input  priv_e                                        priv,
+    input  logic       [PMP_ENTRIES-1:0][           7:0] pmpcfg,
+    input  logic       [PMP_ENTRIES-1:0][PMP_ADDR_W-1:0] pmpaddr,
+    input  line_addr_t [      PORTS-1:0]                 line_addr,
+    output logic       [      PORTS-1:0]                 allow
+);
+
+  // Bounds are kept in 64-byte granules
+  localparam int unsigned GRANULE_SHIFT = 4;
+  localparam int unsigned GRANULE_W = PMP_ADDR_W - GRANULE_SHIFT;
+
+  localparam int unsigned CFG_X = 2;
+  localparam int unsigned CFG_A_LO = 3;
+  localparam int unsigned CFG_L = 7;
+
+  typedef logic [GRANULE_W-1:0] granule_t;
+
+  priv_e                       priv_q;
+  pmp_mode_e [PMP_ENTRIES-1:0] mode_q;
+  logic      [PMP_ENTRIES-1:0] lock_q;
+  logic      [PMP_ENTRIES-1:0] exec_q;
+  granule_t  [PMP_ENTRIES-1:0] bound_q;
+  granule_t  [PMP_ENTRIES-1:0] mask_q;
+
+  granule_t  [PMP_ENTRIES-1:0] napot_mask;
+
+  // Decode NAPOT sizes: with address bits 2:0 read as ones, granule bit j is ignored
+  // when pmpaddr bits j+3 to 3 are all ones
+  always_comb begin
+    for (int i = 0; i < PMP_ENTRIES; i++) begin
+      granule_t low;
+      low = pmpaddr[i][PMP_ADDR_W-2:GRANULE_SHIFT-1];
+      napot_mask[i] = low & ~(low + granule_t'(1));
+    end
+  end
+
+  // Load decoded entries with the context
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      priv_q <= PRIV_M;
+      mode_q <= '{default: PMP_OFF};
+      lock_q <= '0;
+      exec_q <= '0;
+    end else if (load) begin
+      priv_q <= priv;
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        mode_q[i] <= pmp_mode_e'(pmpcfg[i][CFG_A_LO+:2]);
+        lock_q[i] <= pmpcfg[i][CFG_L];
+        exec_q[i] <= pmpcfg[i][CFG_X];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (load) begin
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        bound_q[i] <= pmpaddr[i][PMP_ADDR_W-1:GRANULE_SHIFT];
+        mask_q[i]  <= (pmpcfg[i][CFG_A_LO+:2] == PMP_NAPOT) ? napot_mask[i] : '0;
+      end
+    end
+  end
+
+  // Match and decide per line
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
+    granule_t                   granule;
+    logic     [PMP_ENTRIES-1:0] below;
+    logic     [PMP_ENTRIES-1:0] match;
+
+    assign granule = GRANULE_W'(line_addr[p]);
+
+    always_comb begin
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        below[i] = granule < bound_q[i];
+      end
+    end
+
+    always_comb begin
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        unique case (mode_q[i])
+          PMP_TOR: match[i] = below[i] && ((i == 0) || !below[(i>0)?i-1 : 0]);
+          PMP_NA4, PMP_NAPOT: match[i] = ((granule ^ bound_q[i]) & ~mask_q[i]) == '0;
+          default: match[i] = 1'b0;
+        endcase
+      end
+    end
+
+    // Take the lowest matching entry
+    always_comb begin
+      allow[p] = (priv_q == PRIV_M);
+      for (int i = PMP_ENTRIES - 1; i >= 0; i--) begin
+        if (match[i]) begin
+          allow[p] = exec_q[i] || ((priv_q == PRIV_M) && !lock_q[i]);
+        end
+      end
+    end
+  end
+
+endmodule
