@@ -1,0 +1,281 @@
+Lavenham-FE verification
+========================
+
+The top-level testbench runs ``lvf_top`` against programs that the project
+writes and builds, and checks every op at the ports against a reference model
+written in C from the interface specification. The model reads the
+committed-instruction trace of the same program from an instruction-set
+simulator, so it knows the correct path at every point. Peer models stand in
+for the back end, the L2 and the page walker, and add random latency,
+backpressure, errors and resets.
+
+Spike is not served by any package registry reachable here, so the trace
+comes from QEMU (``qemu-system-riscv64`` from Debian's ``qemu-system-misc``),
+the nearest served instruction-set simulator.
+
+Running the tests
+-----------------
+
+You run every registered test with ``make test`` and one test with
+``make test-NAME``. Each test builds its program and trace first, then
+simulates one run per seed in ``build/tests/NAME/seedN``, where ``sim.log``
+holds the model's and the testbench's messages. ``make test-model`` compares
+the model's RVC expander with the GNU assembler over all 49,152 compressed
+encodings.
+
+You need ``gcc-riscv64-unknown-elf``, ``qemu-system-misc`` and Python 3 for
+the programs, and the simulator named in ``tools/``. The testbench also
+builds under Verilator 5.052, which is used for coverage.
+
+Programs and traces
+-------------------
+
+Test programs live in ``dv/tests/cases``. They are bare-metal RV64GC
+programs with a small start-up file (``crt.S``) and a linker script that
+places code at 0x8000_0000 in 128 MiB of RAM, with fixed regions for far
+code, page tables and a 2 MiB aligned region. A program ends by writing to
+QEMU's test finisher at 0x10_0000 (0x5555 passes, 0x3333 fails), and the last
+committed op of the trace is that store.
+
+``build_case.py CASE OUT`` compiles a case, writes its listing, and runs
+``make_trace.py``, which runs QEMU with one instruction per translation block
+and turns its execution log into the trace. Three cases are written by
+generators, which are committed with the project and run at build time:
+``gen_bench.py`` writes the benchmark loop and ``gen_random.py`` writes random
+programs of dense mixed-size code, fusible pairs, calls, far calls, forward
+branches on a pseudo-random register and indirect jumps through tables.
+
+The trace has one record a line, with hexadecimal fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Record
+     - Fields
+     - Meaning
+   * - ``C``
+     - priv, satp, pmpcfg0, pmpcfg2, pmpaddr0 to pmpaddr15
+     - Context in force from the next record on.
+   * - ``I``
+     - pc, bits
+     - A retired instruction.
+   * - ``X``
+     - pc, bits, cause
+     - An instruction that was fetched and then trapped.
+   * - ``F``
+     - pc, cause, second half
+     - A fetch fault.
+   * - ``S``
+     - address, size, data
+     - A store by the last ``I``, applied to memory when it commits.
+   * - ``B``
+     - fence.i, sfence, address valid, address, ASID valid, ASID
+     - The last ``I`` needs a flush after it (context change).
+   * - ``E``
+     -
+     - End of the program.
+
+Instruction bits are taken per translation block, because two address spaces
+can map one virtual address to different code and QEMU reuses a block without
+logging it again. Privilege is followed through traps, ``mret`` and
+``sret``, and checked against QEMU's memory index. Floating-point stores and
+atomics are refused, because the memory image would not follow them.
+
+Reference model
+---------------
+
+The model (``dv/model``) is called over DPI. It holds the memory image loaded
+from the ELF file and updated by committed stores, its own RVC expander and
+fusion detector written from the ISA manual and the interface specification,
+and its own Sv39, Sv48 and PMP model. It checks the following on every test.
+
+* Every delivered op has a consistent RVC flag, raw encoding and expansion,
+  and a fused op has a legal pair of the stated kind inside one block and one
+  page. An adjacent unfused pair in one block that the rules join is an
+  error while ``CTRL.FUSION`` has stayed set.
+* The first op after reset and after every redirect is at the target, with
+  the full 64-bit target as its PC.
+* On the correct path, each op is at the expected PC, and an op that follows
+  a non-control-flow op is at the next sequential PC.
+* After a branch, or a jump predicted taken, the next op delivered agrees with
+  the final prediction read through the PC read ports.
+* Exceptions equal the trace's, and the model's own walk and PMP agree with
+  them. An exception that the trace lacks is accepted only where the L2 or
+  walker model injected an error, and the back end then refetches.
+* FTQ pointers move in order, offsets rise within an entry, no pointer and
+  offset is delivered twice while live, and no op is delivered into an entry
+  64 or more entries after the oldest uncommitted op.
+* ``start_pc + 2 * offset`` equals the op's PC for every correct-path op.
+* Committed ops equal the trace's PCs and instruction bits exactly, each once
+  and in order, and the program runs to its end.
+
+Behavioral back end and peers
+-----------------------------
+
+The back end (``lvf_tb_backend``) takes bundles, keeps a reorder buffer, reads
+each new entry's start PC through the PC read ports, and resolves every
+correct-path control-flow op after a random delay by reading the entry's
+final prediction, exactly as the interface allows (from the cycle after the
+entry's first op transfers). It raises a mispredict when the direction or
+target differs, a flush at a trapping op when it is oldest, and a flush of the
+op after a context change (``fence.i``, ``sfence.vma``, ``satp`` and PMP
+writes, ``mret``, ``sret``) with the full context of the trace on every
+redirect. It commits up to eight ops a cycle in order. Ops transferred in the
+cycle of a redirect are dropped. It also checks that valid lanes are
+contiguous and that a bundle holds while ``dlv_ready`` is low.
+
+The L2 model (``lvf_tb_axi``) checks every AXI read request, answers from the
+memory image after a random latency with beats of different IDs interleaved,
+answers outside RAM with DECERR and injects SLVERR at random. The walker model
+(``lvf_tb_walker``) walks the tables in memory from the request's own root
+when it takes the request, so a response can carry a stale translation, and
+can inject faults and send responses for IDs with no walk outstanding. The
+APB driver (``lvf_tb_apb``) checks that every access completes with no wait
+state. The testbench checks that no port is active in reset, that requests
+hold until accepted, that ``STATUS.INIT_DONE`` is 0 in the first cycle after
+reset, that initialization ends within 2,048 cycles, and that no op comes
+before it ends. A watchdog fails a run with no commit for 20,000 cycles.
+
+Knobs
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``stall_pct``, ``commit_stall_pct``, ``commit_width``
+     - Random ``dlv_ready`` stalls, commit stalls and the largest commit
+       width. Each cycle commits a random number of ops up to the width.
+   * - ``commit_full``
+     - Commit the full width every cycle, as a back end that never stalls
+       does. The measurements use it.
+   * - ``resolve_min``, ``resolve_max``
+     - Cycles from delivery to the PC read that resolves a control-flow op.
+   * - ``replay_permille``
+     - Random flushes that refetch a correct-path op.
+   * - ``full_queue_every``, ``full_queue_oldest``
+     - Hold commit until 63 entries are live, redirect at the youngest (or
+       oldest) op, then again at the first op after it, with 64 live.
+   * - ``axi_latency_min``, ``axi_latency_max``, ``axi_arready_pct``, ``axi_error_permille``, ``axi_stale_after_reset``
+     - L2 latency, backpressure, injected SLVERR, and answers to pre-reset
+       reads sent after reset.
+   * - ``ptw_latency_min``, ``ptw_latency_max``, ``ptw_ready_pct``, ``ptw_fault_permille``, ``ptw_spurious_permille``, ``ptw_stale_after_reset``
+     - The same for the walker, and responses to IDs with no walk.
+   * - ``ctrl``, ``ctrl_toggle_permille``, ``ctrl_toggle_fusion``
+     - ``CTRL`` at start and random ``CTRL`` writes while running.
+   * - ``resets``, ``reset_after_ops``
+     - Resets in mid-traffic, after the given number of commits.
+   * - ``measure``, ``bench_min``, ``latency_limit``, ``mispredict_limit``, ``warmup_items``, ``latency_after_items``
+     - Measurements and their targets.
+
+A random start state of the block's registers is set with
+``@random-init=lvf_top`` among a test's arguments.
+
+Tests
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and conditions
+     - Aimed at
+   * - ``top_straight``, ``top_random_init``
+     - straight-line code, plain and from a random start state
+     - first fetch after initialization, sequential delivery
+   * - ``top_registers``
+     - straight-line code
+     - register values, byte strobes, PSLVERR on unmapped and read-only
+       accesses
+   * - ``top_loops``
+     - loops, periodic branches, stalls on delivery and commit
+     - mispredicts, backpressure
+   * - ``top_rvc_dense``
+     - compressed code with 32-bit ops across block boundaries, random
+       ``CTRL`` writes
+     - spill bit across paths (R3)
+   * - ``top_calls``, ``top_far_calls``, ``top_indirect``
+     - C recursion deeper than 32, jump tables, function pointers, far calls
+       and tail calls through ``auipc`` and ``jalr``, indirect jumps
+     - returns, indirect targets, fused far calls (R5)
+   * - ``top_random_1`` to ``top_random_3``, ``top_random_far``
+     - random programs under stalls, replays, L2 errors and backpressure
+     - broad random stimulus
+   * - ``top_traps``
+     - ecall, ebreak, illegal instructions, privilege changes, ``mret``
+     - trap flushes, context changes
+   * - ``top_smc``
+     - stores that rewrite code, ``fence.i``, long L2 latency
+     - fence.i with fills in flight, stale FTB fall-through after a rewrite
+   * - ``top_paging``, ``top_sv48``
+     - Sv39 and Sv48, 4 KiB to 512 GiB pages, user alias
+     - split instruction whose second half faults, page faults, walker
+       access fault, non-canonical targets
+   * - ``top_pmp``, ``top_pmp_cache_path``
+     - PMP denies a region after it was cached, micro-op cache on and off
+     - PMP after a privilege change (R7), second-half PMP fault
+   * - ``top_access``
+     - jumps outside memory and non-canonical targets in machine mode
+     - DECERR, cause 1 with the full target as PC
+   * - ``top_asid``
+     - two address spaces, ASID switches, sfence by ASID and by address, long
+       walks
+     - walk across an ASID switch, sfence.vma during a miss
+   * - ``top_walk_faults``
+     - injected walker faults
+     - refetch after a fault the walker made up
+   * - ``top_reset``, ``top_reset_paging``
+     - resets in mid-traffic, stale L2 and walker answers after reset
+     - reset alone, first access after reset
+   * - ``top_full_queue``, ``top_full_queue_oldest``
+     - held commit until the queue is full
+     - redirect into a full queue (R6), second redirect with 64 live
+       entries, restore at the oldest entry (R13)
+   * - ``top_collide``
+     - random program, resolution within two cycles, replays
+     - back-end redirects close to IFU redirects and overrides (R1, R2)
+   * - ``top_perf_cache_*``, ``top_perf_uop_*``
+     - benchmark loop at 0x8010_0000, across an 8 KiB boundary, and at
+       0x8010_2A40
+     - throughput (R10)
+   * - ``top_latency_cache``, ``top_latency_uop``
+     - hot loop with a branch on a pseudo-random bit
+     - redirect latency (R11)
+   * - ``top_direction``
+     - periodic branches (periods 2 to 16) and globally correlated ones
+     - direction accuracy
+
+Measurements
+~~~~~~~~~~~~
+
+Each measuring test prints its figure against the requirement and fails when
+it misses it. Throughput counts the correct-path ops delivered from the first
+op of iteration 4 to the last op of iteration 13 of the benchmark loop,
+divided by the cycles in that window, with ``dlv_ready`` always high. Redirect
+latency counts from the cycle in which ``rd_valid`` is high to the first cycle
+in which the op at the target is valid, for every redirect after 3,000
+committed instructions of a hot loop. Direction accuracy counts mispredicted
+conditional branches after 20,000 committed instructions.
+
+Limits
+------
+
+The following are not checked, or are checked only in part.
+
+* The committed return stack and the restored histories are internal, so no
+  test compares them with an architectural model. ``top_far_calls``,
+  ``top_calls`` and ``top_full_queue_oldest`` exercise them and check only the
+  ops at the ports.
+* Coincidences of back-end redirects with IFU redirects and overrides are
+  sought by random timing in ``top_collide``, and their occurrence is not
+  observed at the ports.
+* A jump predicted not taken ends the block, and the interface does not say
+  which op follows it, so the path after it is not checked.
+* PMP regions in the programs are aligned to 4 KiB, because the block checks
+  PMP per 64-byte line and QEMU per 4 bytes.
+* ``axi_arprot`` bit 0 is not compared with the privilege of the fetch.
+* No covergroup is written yet, so the column "Aimed at" above names what a
+  test's stimulus is meant to reach, not a measured cover point.
+* A run does not count as a pass unless the program reaches its end, so a
+  test whose trace did not build fails when the model cannot load it.

@@ -1,0 +1,599 @@
+// Behavioral back end
+
+module lvf_tb_backend
+  import lvf_tb_pkg::*;
+(
+    input  logic                  clk,
+    input  logic                  rst_n,
+
+    // Delivery
+    input  logic [7:0]            dlv_valid,
+    output logic                  dlv_ready,
+    input  logic [7:0][63:0]      dlv_pc,
+    input  logic [7:0][31:0]      dlv_inst,
+    input  logic [7:0][31:0]      dlv_raw,
+    input  logic [7:0]            dlv_rvc,
+    input  logic [7:0][1:0]       dlv_fusion,
+    input  logic [7:0][31:0]      dlv_inst2,
+    input  logic [7:0][31:0]      dlv_raw2,
+    input  logic [7:0]            dlv_rvc2,
+    input  logic [7:0][6:0]       dlv_ftq_ptr,
+    input  logic [7:0][3:0]       dlv_ftq_offset,
+    input  logic [7:0]            dlv_exc_valid,
+    input  logic [7:0][3:0]       dlv_exc_cause,
+    input  logic [7:0]            dlv_exc_second_half,
+
+    // Redirect
+    output logic                  rd_valid,
+    output logic                  rd_kind,
+    output logic [6:0]            rd_ftq_ptr,
+    output logic [3:0]            rd_ftq_offset,
+    output logic [63:0]           rd_target,
+    output logic                  rd_taken,
+    output logic                  rd_fence_i,
+    output logic                  rd_sfence_valid,
+    output logic                  rd_sfence_addr_valid,
+    output logic                  rd_sfence_asid_valid,
+    output logic [63:0]           rd_sfence_addr,
+    output logic [15:0]           rd_sfence_asid,
+    output logic [1:0]            rd_priv,
+    output logic [3:0]            rd_satp_mode,
+    output logic [15:0]           rd_satp_asid,
+    output logic [43:0]           rd_satp_ppn,
+    output logic [15:0][7:0]      rd_pmpcfg,
+    output logic [15:0][53:0]     rd_pmpaddr,
+
+    // Commit
+    output logic [7:0]            cm_valid,
+    output logic [7:0][6:0]       cm_ftq_ptr,
+    output logic [7:0][3:0]       cm_ftq_offset,
+
+    // PC read
+    output logic [3:0][5:0]       pcr_ftq_idx,
+    input  logic [3:0][63:0]      pcr_start_pc,
+    input  logic [3:0]            pcr_taken_valid,
+    input  logic [3:0][3:0]       pcr_taken_offset,
+    input  logic [3:0][63:0]      pcr_next_pc
+);
+
+  localparam int READ_START = 0;
+  localparam int READ_RESOLVE = 1;
+
+  typedef struct {
+    int     handle;
+    int     flags;
+    int     ptr;
+    int     offset;
+    longint pc;
+    bit     resolved;
+    bit     mispredict;
+    bit     taken;
+  } rob_entry_t;
+
+  typedef struct {
+    int     handle;
+    int     kind;
+    int     ptr;
+    longint not_before;
+  } read_t;
+
+  typedef enum int {
+    FULL_IDLE,
+    FULL_FILL,
+    FULL_SECOND,
+    FULL_HOLD
+  } full_state_e;
+
+  // Knobs
+  int unsigned stall_percent = 0;
+  int unsigned commit_stall_percent = 0;
+  int unsigned commit_width = 8;
+  bit          commit_full = 0;
+  int unsigned resolve_min = 0;
+  int unsigned resolve_max = 12;
+  int unsigned replay_permille = 0;
+  int unsigned rob_max = 1024;
+  int unsigned full_queue_every = 0;
+  bit          full_queue_oldest = 0;
+  int          verbosity = 0;
+
+  // State
+  rob_entry_t  rob[$];
+  read_t       reads[$];
+  bit          in_rob[int];
+  bit          entry_checked[int];
+  read_t       read_on_port[4];
+  bit          read_on_port_valid[4];
+  read_t       read_registered[4];
+  bit          read_registered_valid[4];
+  bit          in_reset = 0;
+  logic [7:0]  bundle_valid_prev;
+  logic [7:0][63:0] bundle_pc_prev;
+  logic [7:0][31:0] bundle_raw_prev;
+  logic [7:0][6:0]  bundle_ptr_prev;
+  logic [7:0][3:0]  bundle_offset_prev;
+  bit          bundle_held_prev = 0;
+  int          last_ptr;
+  bit          have_last_ptr;
+  bit          redirect_now;
+  bit          ready_now;
+  longint      now = 0;
+
+  // Results the testbench reads
+  bit          done = 0;
+  longint      last_commit_cycle = 0;
+  longint      committed_ops = 0;
+  longint      delivered_ops = 0;
+  longint      dropped_ops = 0;
+  longint      redirects = 0;
+  longint      replays = 0;
+  longint      first_delivery_cycle = -1;
+
+  // Redirect latency
+  bit          latency_pending = 0;
+  longint      latency_start;
+  longint      latency_target;
+  longint      latency_after_items = 0;
+  longint      latency_count = 0;
+  longint      latency_sum = 0;
+  longint      latency_max = 0;
+
+  // Throughput window on the benchmark loop
+  longint      bench_start_pc = -1;
+  int          bench_iteration = 0;
+  longint      bench_first_cycle = -1;
+  longint      bench_last_cycle = -1;
+  longint      bench_ops = 0;
+  int          bench_last_item = -1;
+
+  // Full-queue episodes
+  full_state_e full_state = FULL_IDLE;
+  longint      full_next_at;
+  longint      full_since;
+  longint      full_last_delivery;
+  int          full_episodes = 0;
+  int          full_live_at_redirect[$];
+  int          full_mark;
+
+  initial begin
+    void'($value$plusargs("stall_pct=%d", stall_percent));
+    void'($value$plusargs("commit_stall_pct=%d", commit_stall_percent));
+    void'($value$plusargs("commit_width=%d", commit_width));
+    void'($value$plusargs("commit_full=%d", commit_full));
+    void'($value$plusargs("resolve_min=%d", resolve_min));
+    void'($value$plusargs("resolve_max=%d", resolve_max));
+    void'($value$plusargs("replay_permille=%d", replay_permille));
+    void'($value$plusargs("rob_max=%d", rob_max));
+    void'($value$plusargs("full_queue_every=%d", full_queue_every));
+    void'($value$plusargs("full_queue_oldest=%d", full_queue_oldest));
+    void'($value$plusargs("latency_after_items=%d", latency_after_items));
+    void'($value$plusargs("verbose=%d", verbosity));
+    full_next_at = full_queue_every;
+    clear_ports();
+  end
+
+  task automatic clear_ports();
+    dlv_ready = 0;
+    rd_valid = 0;
+    rd_kind = 0;
+    rd_ftq_ptr = 0;
+    rd_ftq_offset = 0;
+    rd_target = 0;
+    rd_taken = 0;
+    rd_fence_i = 0;
+    rd_sfence_valid = 0;
+    rd_sfence_addr_valid = 0;
+    rd_sfence_asid_valid = 0;
+    rd_sfence_addr = 0;
+    rd_sfence_asid = 0;
+    rd_priv = 2'd3;
+    rd_satp_mode = 0;
+    rd_satp_asid = 0;
+    rd_satp_ppn = 0;
+    rd_pmpcfg = '0;
+    rd_pmpaddr = '0;
+    cm_valid = 0;
+    cm_ftq_ptr = '0;
+    cm_ftq_offset = '0;
+    pcr_ftq_idx = '0;
+  endtask
+
+  function automatic int rob_find(int handle);
+    foreach (rob[i]) if (rob[i].handle == handle) return i;
+    return -1;
+  endfunction
+
+  // Return 1 when a is enqueued after b
+  function automatic bit younger(int a, int b);
+    return a[6] == b[6] ? a[5:0] > b[5:0] : a[5:0] < b[5:0];
+  endfunction
+
+  function automatic int live_entries();
+    if (rob.size() == 0) return 0;
+    return ((rob[$].ptr - rob[0].ptr) & 127) + 1;
+  endfunction
+
+  function automatic bit committable(rob_entry_t entry);
+    if (!(entry.flags & OP_CORRECT)) return 0;
+    if (entry.flags & (OP_TRAP | OP_TRANSIENT | OP_VICTIM | OP_FLUSH_AFTER)) return 0;
+    if (!entry_checked.exists(entry.ptr) || !entry_checked[entry.ptr]) return 0;
+    if ((entry.flags & OP_CONTROL) && (!entry.resolved || entry.mispredict)) return 0;
+    return 1;
+  endfunction
+
+  // Drop ROB entries from index first on, with their pending reads
+  task automatic drop_from(int first);
+    while (rob.size() > first) begin
+      in_rob.delete(rob[$].handle);
+      void'(rob.pop_back());
+    end
+  endtask
+
+  // Take one delivered op from the model
+  task automatic take_op(int lane);
+    int flags;
+    int handle;
+    rob_entry_t entry;
+    int ptr = int'(dlv_ftq_ptr[lane]);
+    handle = lvf_deliver(longint'(dlv_pc[lane]), int'(dlv_inst[lane]), int'(dlv_raw[lane]), dlv_rvc[lane],
+                         int'(dlv_fusion[lane]), int'(dlv_inst2[lane]), int'(dlv_raw2[lane]), dlv_rvc2[lane], ptr,
+                         int'(dlv_ftq_offset[lane]), dlv_exc_valid[lane], int'(dlv_exc_cause[lane]),
+                         dlv_exc_second_half[lane], flags);
+    entry.handle = handle;
+    entry.flags = flags;
+    entry.ptr = ptr;
+    entry.offset = int'(dlv_ftq_offset[lane]);
+    entry.pc = longint'(dlv_pc[lane]);
+    entry.resolved = 0;
+    entry.mispredict = 0;
+    entry.taken = 0;
+    rob.push_back(entry);
+    in_rob[handle] = 1;
+    delivered_ops++;
+    if (verbosity > 1)
+      $display("backend: %0d deliver %h ptr %0d offset %0d flags %h", now, dlv_pc[lane], ptr, entry.offset, flags);
+
+    // Read the start PC of each new entry, and resolve control flow later
+    if (!have_last_ptr || ptr != last_ptr) begin
+      entry_checked[ptr] = 0;
+      if (flags & OP_CORRECT) reads.push_back('{handle, READ_START, ptr, now + 1});
+    end
+    last_ptr = ptr;
+    have_last_ptr = 1;
+    if ((flags & OP_CORRECT) && (flags & OP_CONTROL))
+      reads.push_back('{handle, READ_RESOLVE, ptr, now + 1 + longint'(pick(resolve_min, resolve_max))});
+
+    // Measure the benchmark window and redirect latency
+    if ((flags & OP_CORRECT) && bench_start_pc != -1 && lvf_op_item(handle) > bench_last_item) begin
+      bench_last_item = lvf_op_item(handle);
+      if (entry.pc == bench_start_pc) begin
+        bench_iteration++;
+        if (bench_iteration == 4) bench_first_cycle = now;
+      end
+      if (bench_iteration >= 4 && bench_iteration <= 13) begin
+        bench_ops++;
+        bench_last_cycle = now;
+      end
+    end
+    if (first_delivery_cycle < 0) first_delivery_cycle = now;
+    full_last_delivery = now;
+  endtask
+
+  // Answer the reads whose data is on the ports now
+  task automatic take_reads();
+    for (int port = 0; port < 4; port++) begin
+      int index;
+      if (!read_registered_valid[port]) continue;
+      if (!in_rob.exists(read_registered[port].handle)) continue;
+      if (read_registered[port].kind == READ_START) begin
+        void'(lvf_check_start(read_registered[port].handle, longint'(pcr_start_pc[port])));
+        entry_checked[read_registered[port].ptr] = 1;
+      end else begin
+        longint target;
+        bit taken;
+        bit mispredict;
+        index = rob_find(read_registered[port].handle);
+        mispredict = lvf_resolve(read_registered[port].handle, longint'(pcr_start_pc[port]), pcr_taken_valid[port],
+                                 int'(pcr_taken_offset[port]), longint'(pcr_next_pc[port]), target, taken) != 0;
+        rob[index].resolved = 1;
+        rob[index].mispredict = mispredict;
+        rob[index].taken = taken;
+      end
+    end
+  endtask
+
+  // Choose at most one redirect for the next cycle
+  function automatic void choose_redirect(output int index, output int reason);
+    bit hold = full_state != FULL_IDLE;
+    index = -1;
+    reason = -1;
+    if (rob.size() == 0) return;
+    if (!hold && (rob[0].flags & (OP_TRAP | OP_TRANSIENT))) begin
+      index = 0;
+      reason = (rob[0].flags & OP_TRAP) ? REASON_TRAP : REASON_TRANSIENT;
+      return;
+    end
+    if (!hold && (rob[0].flags & OP_FLUSH_AFTER) && rob.size() > 1 && entry_checked.exists(rob[0].ptr) &&
+        entry_checked[rob[0].ptr]) begin
+      if (!(rob[1].flags & OP_VICTIM)) tb_error($sformatf("backend: op after a context change is not marked for flush"));
+      index = 1;
+      reason = REASON_VICTIM;
+      return;
+    end
+    foreach (rob[i]) begin
+      if (rob[i].mispredict && !hold) begin
+        index = i;
+        reason = REASON_MISPREDICT;
+        return;
+      end
+    end
+    if (!hold && replay_permille != 0 && ($urandom % 1000) < replay_permille) begin
+      int choices[$];
+      foreach (rob[i]) begin
+        if ((rob[i].flags & OP_CONTROL) && !rob[i].resolved) break;
+        if ((rob[i].flags & OP_CORRECT) && !(rob[i].flags & OP_VICTIM)) choices.push_back(i);
+      end
+      if (choices.size() != 0) begin
+        index = choices[$urandom % choices.size()];
+        reason = REASON_REPLAY;
+      end
+    end
+  endfunction
+
+  // Full-queue episodes: hold commit until the queue fills, then redirect twice
+  function automatic void full_queue_step(output int index, output int reason);
+    index = -1;
+    reason = -1;
+    case (full_state)
+      FULL_IDLE: begin
+        if (full_queue_every != 0 && committed_ops >= full_next_at) begin
+          full_state = FULL_FILL;
+          full_since = now;
+          full_last_delivery = now;
+        end
+      end
+      FULL_FILL: begin
+        if (live_entries() >= 63 || (now - full_last_delivery > 400 && now - full_since > 400)) begin
+          int pick_index = -1;
+          foreach (rob[i]) if (rob[i].mispredict) begin
+            pick_index = i;
+            break;
+          end
+          if (pick_index >= 0) begin
+            index = pick_index;
+            reason = REASON_MISPREDICT;
+          end else begin
+            for (int i = 0; i < rob.size(); i++) begin
+              int candidate = full_queue_oldest ? i : rob.size() - 1 - i;
+              if ((rob[candidate].flags & OP_CORRECT) && !(rob[candidate].flags & OP_VICTIM)) begin
+                index = candidate;
+                reason = REASON_REPLAY;
+                break;
+              end
+            end
+          end
+          if (index >= 0) begin
+            full_live_at_redirect.push_back(live_entries());
+            full_state = FULL_SECOND;
+            full_mark = index + (reason == REASON_MISPREDICT ? 1 : 0);
+            full_since = now;
+            if (verbosity > 0)
+              $display("backend: %0d full queue, %0d entries live, redirect at %h", now, live_entries(),
+                       rob[index].pc);
+          end else begin
+            full_state = FULL_IDLE;
+            full_next_at = committed_ops + full_queue_every;
+          end
+        end
+      end
+      FULL_SECOND: begin
+        // Redirect again at the first op delivered after the first redirect
+        if (rob.size() > full_mark && (rob[full_mark].flags & OP_CORRECT) &&
+            !(rob[full_mark].flags & OP_VICTIM)) begin
+          index = full_mark;
+          reason = REASON_REPLAY;
+        end
+        if (index >= 0 || now - full_since > 2000) begin
+          if (index >= 0) full_live_at_redirect.push_back(live_entries());
+          full_state = FULL_HOLD;
+          full_since = now;
+        end
+      end
+      default: begin
+        if (now - full_since > 300) begin
+          full_state = FULL_IDLE;
+          full_episodes++;
+          full_next_at = committed_ops + full_queue_every;
+        end
+      end
+    endcase
+  endfunction
+
+  // Drive a redirect at ROB index, with the context of the trace item it goes to
+  task automatic issue_redirect(int index, int reason);
+    longint target, sfence_addr;
+    bit fence_i, sfence, addr_valid, asid_valid;
+    int asid, context_item;
+    rob_entry_t entry = rob[index];
+    longint satp;
+
+    lvf_redirect(entry.handle, reason, target, fence_i, sfence, addr_valid, sfence_addr, asid_valid, asid,
+                 context_item);
+    rd_valid <= 1;
+    rd_kind <= reason != REASON_MISPREDICT;
+    rd_ftq_ptr <= 7'(entry.ptr);
+    rd_ftq_offset <= 4'(entry.offset);
+    rd_target <= 64'(target);
+    rd_taken <= reason == REASON_MISPREDICT ? entry.taken : 1'b0;
+    rd_fence_i <= fence_i;
+    rd_sfence_valid <= sfence;
+    rd_sfence_addr_valid <= addr_valid;
+    rd_sfence_addr <= 64'(sfence_addr);
+    rd_sfence_asid_valid <= asid_valid;
+    rd_sfence_asid <= 16'(asid);
+    rd_priv <= 2'(lvf_context(context_item, 0));
+    satp = lvf_context(context_item, 1);
+    rd_satp_mode <= 4'(satp >> 60);
+    rd_satp_asid <= 16'(satp >> 44);
+    rd_satp_ppn <= 44'(satp);
+    for (int i = 0; i < 16; i++) begin
+      rd_pmpcfg[i] <= 8'(lvf_context(context_item, 2 + i));
+      rd_pmpaddr[i] <= 54'(lvf_context(context_item, 18 + i));
+    end
+    if (verbosity > 0)
+      $display("backend: %0d redirect %0d at %h ptr %0d offset %0d to %h", now, reason, entry.pc, entry.ptr,
+               entry.offset, target);
+
+    if (reason == REASON_MISPREDICT) begin
+      rob[index].mispredict = 0;
+      drop_from(index + 1);
+    end else begin
+      drop_from(index);
+    end
+    redirects++;
+    if (reason == REASON_REPLAY) replays++;
+    redirect_now = 1;
+    have_last_ptr = 0;
+    if (lvf_committed_items() >= latency_after_items) begin
+      latency_pending = 1;
+      latency_start = now + 1;
+      latency_target = target;
+    end
+  endtask
+
+  // Commit from the head, in order, up to the width chosen for this cycle
+  task automatic commit_ops(int budget, bit flush_after_ok);
+    int lane = 0;
+    while (lane < budget && rob.size() != 0) begin
+      rob_entry_t entry = rob[0];
+      bit allowed = committable(entry);
+      if ((entry.flags & OP_FLUSH_AFTER) && flush_after_ok && entry_checked.exists(entry.ptr) &&
+          entry_checked[entry.ptr])
+        allowed = 1;
+      if (!allowed) break;
+      cm_valid[lane] <= 1;
+      cm_ftq_ptr[lane] <= 7'(entry.ptr);
+      cm_ftq_offset[lane] <= 4'(entry.offset);
+      if (lvf_commit(entry.handle) != 0) done = 1;
+      in_rob.delete(entry.handle);
+      void'(rob.pop_front());
+      lane++;
+      committed_ops++;
+      last_commit_cycle = now;
+      if (entry.flags & OP_FLUSH_AFTER) break;
+    end
+  endtask
+
+  // Valid lanes are contiguous, and a bundle waits unchanged while not taken
+  task automatic check_bundle();
+    bit gap = 0;
+    for (int lane = 0; lane < 8; lane++) begin
+      if (!dlv_valid[lane]) gap = 1;
+      else if (gap) tb_error($sformatf("backend: delivery lanes %b are not contiguous from lane 0", dlv_valid));
+    end
+    if (bundle_held_prev && (dlv_valid != bundle_valid_prev || dlv_pc != bundle_pc_prev ||
+                             dlv_raw != bundle_raw_prev || dlv_ftq_ptr != bundle_ptr_prev ||
+                             dlv_ftq_offset != bundle_offset_prev))
+      tb_error($sformatf("backend: bundle at %h changed while dlv_ready was low", bundle_pc_prev[0]));
+    bundle_held_prev = dlv_valid[0] && !ready_now && !redirect_now;
+    bundle_valid_prev = dlv_valid;
+    bundle_pc_prev = dlv_pc;
+    bundle_raw_prev = dlv_raw;
+    bundle_ptr_prev = dlv_ftq_ptr;
+    bundle_offset_prev = dlv_ftq_offset;
+  endtask
+
+  // Put up to four reads on the PC read ports
+  task automatic issue_reads();
+    int port = 0;
+    int kept[$];
+    for (int i = 0; i < reads.size(); i++) begin
+      if (!in_rob.exists(reads[i].handle)) continue;
+      if (port < 4 && reads[i].not_before <= now + 1) begin
+        pcr_ftq_idx[port] <= 6'(reads[i].ptr);
+        read_on_port[port] = reads[i];
+        read_on_port_valid[port] = 1;
+        port++;
+      end else begin
+        kept.push_back(i);
+      end
+    end
+    begin
+      read_t remaining[$];
+      foreach (kept[i]) remaining.push_back(reads[kept[i]]);
+      reads = remaining;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    now++;
+    lvf_set_cycle(now);
+    if (!rst_n) begin
+      if (!in_reset) lvf_reset();
+      in_reset = 1;
+      bundle_held_prev = 0;
+      rob.delete();
+      reads.delete();
+      in_rob.delete();
+      entry_checked.delete();
+      foreach (read_on_port_valid[i]) begin
+        read_on_port_valid[i] = 0;
+        read_registered_valid[i] = 0;
+      end
+      have_last_ptr = 0;
+      latency_pending = 0;
+      bench_iteration = 0;
+      bench_ops = 0;
+      bench_first_cycle = -1;
+      bench_last_item = -1;
+      full_state = FULL_IDLE;
+      full_next_at = committed_ops + full_queue_every;
+      clear_ports();
+      ready_now = 0;
+      redirect_now = 0;
+    end else begin
+      int index, reason;
+      automatic bit victim_flush = 0;
+      in_reset = 0;
+
+      // Sample this cycle: read data, then the delivery transfer
+      take_reads();
+      read_registered = read_on_port;
+      read_registered_valid = read_on_port_valid;
+      check_bundle();
+      if (latency_pending && dlv_valid[0] && dlv_pc[0] == 64'(latency_target)) begin
+        automatic longint latency = now - latency_start;
+        latency_pending = 0;
+        latency_count++;
+        latency_sum += latency;
+        if (latency > latency_max) latency_max = latency;
+      end
+      if (dlv_valid[0] && ready_now) begin
+        if (redirect_now) begin
+          dropped_ops += $countones(dlv_valid);
+        end else begin
+          for (int lane = 0; lane < 8 && dlv_valid[lane]; lane++) take_op(lane);
+        end
+      end
+
+      // Decide the next cycle: redirect, commits, reads and ready
+      rd_valid <= 0;
+      cm_valid <= '0;
+      foreach (read_on_port_valid[i]) read_on_port_valid[i] = 0;
+      redirect_now = 0;
+      full_queue_step(index, reason);
+      if (index < 0) choose_redirect(index, reason);
+      if (index >= 0) begin
+        victim_flush = reason == REASON_VICTIM;
+        issue_redirect(index, reason);
+      end
+      if (full_state == FULL_IDLE && (victim_flush || !chance(commit_stall_percent)))
+        commit_ops(victim_flush ? 8 : int'(commit_full ? commit_width : pick(1, commit_width)),
+                   victim_flush);
+      issue_reads();
+      ready_now = !chance(stall_percent) && rob.size() + 8 <= rob_max;
+      dlv_ready <= ready_now;
+    end
+  end
+
+endmodule

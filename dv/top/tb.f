@@ -1,0 +1,6 @@
+dv/top/lvf_tb_pkg.sv
+dv/top/lvf_tb_apb.sv
+dv/top/lvf_tb_axi.sv
+dv/top/lvf_tb_walker.sv
+dv/top/lvf_tb_backend.sv
+dv/top/tb.sv

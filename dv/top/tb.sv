@@ -1,0 +1,445 @@
+// Lavenham-FE top-level testbench
+
+
+
+module tb;
+  import lvf_tb_pkg::*;
+
+  logic                  clk = 0;
+  logic                  rst_n = 0;
+  logic [63:0]           boot_pc = '0;
+
+  logic [7:0]            dlv_valid;
+  logic                  dlv_ready;
+  logic [7:0][63:0]      dlv_pc;
+  logic [7:0][31:0]      dlv_inst;
+  logic [7:0][31:0]      dlv_raw;
+  logic [7:0]            dlv_rvc;
+  logic [7:0][1:0]       dlv_fusion;
+  logic [7:0][31:0]      dlv_inst2;
+  logic [7:0][31:0]      dlv_raw2;
+  logic [7:0]            dlv_rvc2;
+  logic [7:0][6:0]       dlv_ftq_ptr;
+  logic [7:0][3:0]       dlv_ftq_offset;
+  logic [7:0]            dlv_exc_valid;
+  logic [7:0][3:0]       dlv_exc_cause;
+  logic [7:0]            dlv_exc_second_half;
+
+  logic                  rd_valid;
+  logic                  rd_kind;
+  logic [6:0]            rd_ftq_ptr;
+  logic [3:0]            rd_ftq_offset;
+  logic [63:0]           rd_target;
+  logic                  rd_taken;
+  logic                  rd_fence_i;
+  logic                  rd_sfence_valid;
+  logic                  rd_sfence_addr_valid;
+  logic                  rd_sfence_asid_valid;
+  logic [63:0]           rd_sfence_addr;
+  logic [15:0]           rd_sfence_asid;
+  logic [1:0]            rd_priv;
+  logic [3:0]            rd_satp_mode;
+  logic [15:0]           rd_satp_asid;
+  logic [43:0]           rd_satp_ppn;
+  logic [15:0][7:0]      rd_pmpcfg;
+  logic [15:0][53:0]     rd_pmpaddr;
+
+  logic [7:0]            cm_valid;
+  logic [7:0][6:0]       cm_ftq_ptr;
+  logic [7:0][3:0]       cm_ftq_offset;
+
+  logic [3:0][5:0]       pcr_ftq_idx;
+  logic [3:0][63:0]      pcr_start_pc;
+  logic [3:0]            pcr_taken_valid;
+  logic [3:0][3:0]       pcr_taken_offset;
+  logic [3:0][63:0]      pcr_next_pc;
+
+  logic                  ptw_req_valid;
+  logic                  ptw_req_ready;
+  logic                  ptw_req_id;
+  logic [35:0]           ptw_req_vpn;
+  logic [3:0]            ptw_req_mode;
+  logic [15:0]           ptw_req_asid;
+  logic [43:0]           ptw_req_root_ppn;
+  logic                  ptw_resp_valid;
+  logic                  ptw_resp_id;
+  logic [35:0]           ptw_resp_ppn;
+  logic [1:0]            ptw_resp_level;
+  logic                  ptw_resp_x;
+  logic                  ptw_resp_u;
+  logic                  ptw_resp_g;
+  logic [1:0]            ptw_resp_fault;
+
+  logic                  axi_arvalid;
+  logic                  axi_arready;
+  logic [1:0]            axi_arid;
+  logic [47:0]           axi_araddr;
+  logic [7:0]            axi_arlen;
+  logic [2:0]            axi_arsize;
+  logic [1:0]            axi_arburst;
+  logic [3:0]            axi_arcache;
+  logic [2:0]            axi_arprot;
+  logic                  axi_rvalid;
+  logic                  axi_rready;
+  logic [1:0]            axi_rid;
+  logic [255:0]          axi_rdata;
+  logic [1:0]            axi_rresp;
+  logic                  axi_rlast;
+
+  logic                  apb_psel;
+  logic                  apb_penable;
+  logic                  apb_pwrite;
+  logic [11:0]           apb_paddr;
+  logic [31:0]           apb_pwdata;
+  logic [3:0]            apb_pstrb;
+  logic [31:0]           apb_prdata;
+  logic                  apb_pready;
+  logic                  apb_pslverr;
+
+  always #5 clk = ~clk;
+
+  lvf_top dut (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .boot_pc             (boot_pc),
+      .dlv_valid           (dlv_valid),
+      .dlv_ready           (dlv_ready),
+      .dlv_pc              (dlv_pc),
+      .dlv_inst            (dlv_inst),
+      .dlv_raw             (dlv_raw),
+      .dlv_rvc             (dlv_rvc),
+      .dlv_fusion          (dlv_fusion),
+      .dlv_inst2           (dlv_inst2),
+      .dlv_raw2            (dlv_raw2),
+      .dlv_rvc2            (dlv_rvc2),
+      .dlv_ftq_ptr         (dlv_ftq_ptr),
+      .dlv_ftq_offset      (dlv_ftq_offset),
+      .dlv_exc_valid       (dlv_exc_valid),
+      .dlv_exc_cause       (dlv_exc_cause),
+      .dlv_exc_second_half (dlv_exc_second_half),
+      .rd_valid            (rd_valid),
+      .rd_kind             (rd_kind),
+      .rd_ftq_ptr          (rd_ftq_ptr),
+      .rd_ftq_offset       (rd_ftq_offset),
+      .rd_target           (rd_target),
+      .rd_taken            (rd_taken),
+      .rd_fence_i          (rd_fence_i),
+      .rd_sfence_valid     (rd_sfence_valid),
+      .rd_sfence_addr_valid(rd_sfence_addr_valid),
+      .rd_sfence_asid_valid(rd_sfence_asid_valid),
+      .rd_sfence_addr      (rd_sfence_addr),
+      .rd_sfence_asid      (rd_sfence_asid),
+      .rd_priv             (rd_priv),
+      .rd_satp_mode        (rd_satp_mode),
+      .rd_satp_asid        (rd_satp_asid),
+      .rd_satp_ppn         (rd_satp_ppn),
+      .rd_pmpcfg           (rd_pmpcfg),
+      .rd_pmpaddr          (rd_pmpaddr),
+      .cm_valid            (cm_valid),
+      .cm_ftq_ptr          (cm_ftq_ptr),
+      .cm_ftq_offset       (cm_ftq_offset),
+      .pcr_ftq_idx         (pcr_ftq_idx),
+      .pcr_start_pc        (pcr_start_pc),
+      .pcr_taken_valid     (pcr_taken_valid),
+      .pcr_taken_offset    (pcr_taken_offset),
+      .pcr_next_pc         (pcr_next_pc),
+      .ptw_req_valid       (ptw_req_valid),
+      .ptw_req_ready       (ptw_req_ready),
+      .ptw_req_id          (ptw_req_id),
+      .ptw_req_vpn         (ptw_req_vpn),
+      .ptw_req_mode        (ptw_req_mode),
+      .ptw_req_asid        (ptw_req_asid),
+      .ptw_req_root_ppn    (ptw_req_root_ppn),
+      .ptw_resp_valid      (ptw_resp_valid),
+      .ptw_resp_id         (ptw_resp_id),
+      .ptw_resp_ppn        (ptw_resp_ppn),
+      .ptw_resp_level      (ptw_resp_level),
+      .ptw_resp_x          (ptw_resp_x),
+      .ptw_resp_u          (ptw_resp_u),
+      .ptw_resp_g          (ptw_resp_g),
+      .ptw_resp_fault      (ptw_resp_fault),
+      .axi_arvalid         (axi_arvalid),
+      .axi_arready         (axi_arready),
+      .axi_arid            (axi_arid),
+      .axi_araddr          (axi_araddr),
+      .axi_arlen           (axi_arlen),
+      .axi_arsize          (axi_arsize),
+      .axi_arburst         (axi_arburst),
+      .axi_arcache         (axi_arcache),
+      .axi_arprot          (axi_arprot),
+      .axi_rvalid          (axi_rvalid),
+      .axi_rready          (axi_rready),
+      .axi_rid             (axi_rid),
+      .axi_rdata           (axi_rdata),
+      .axi_rresp           (axi_rresp),
+      .axi_rlast           (axi_rlast),
+      .apb_psel            (apb_psel),
+      .apb_penable         (apb_penable),
+      .apb_pwrite          (apb_pwrite),
+      .apb_paddr           (apb_paddr),
+      .apb_pwdata          (apb_pwdata),
+      .apb_pstrb           (apb_pstrb),
+      .apb_prdata          (apb_prdata),
+      .apb_pready          (apb_pready),
+      .apb_pslverr         (apb_pslverr)
+  );
+
+  lvf_tb_backend backend (.*);
+
+  lvf_tb_axi l2 (.*);
+
+  lvf_tb_walker walker (.*);
+
+  lvf_tb_apb apb (.*);
+
+  // Knobs
+  string       elf_path;
+  string       trace_path;
+  string       measure = "";
+  int          verbosity = 0;
+  int unsigned max_cycles = 2_000_000;
+  int unsigned watchdog = 20_000;
+  int unsigned ctrl_value = CTRL_RESET;
+  int unsigned ctrl_toggle_permille = 0;
+  bit          ctrl_toggle_fusion = 0;
+  int unsigned reset_after_ops = 0;
+  int unsigned resets = 0;
+  int unsigned warmup_items = 0;
+  real         bench_min = 0.0;
+  int unsigned latency_limit = 0;
+  real         mispredict_limit = 0.0;
+  bit          register_test = 0;
+
+  longint      cycle = 0;
+  longint      reset_release_cycle = 0;
+  longint      init_zero_cycle = 0;
+  longint      first_valid_cycle = -1;
+  bit          running = 0;
+
+  always @(posedge clk) cycle++;
+
+  // Peers are quiet in reset, and requests hold until accepted
+  always @(posedge clk) begin
+    if (!rst_n && cycle > 1 && !$past(rst_n)) begin
+      if (dlv_valid != 0 || axi_arvalid || axi_rready || ptw_req_valid || apb_pready)
+        tb_error($sformatf("tb: port active in reset: dlv_valid %b arvalid %b rready %b ptw %b pready %b",
+                           dlv_valid, axi_arvalid, axi_rready, ptw_req_valid, apb_pready));
+    end
+    if (rst_n && $past(rst_n) && cycle > 2 && !axi_rready) tb_error("tb: axi_rready low out of reset");
+  end
+
+  property request_held(valid, ready, payload);
+    @(posedge clk) disable iff (!rst_n) valid && !ready |=> valid && $stable(payload);
+  endproperty
+
+  assert property (request_held(axi_arvalid, axi_arready, {axi_arid, axi_araddr, axi_arprot}))
+  else tb_error("tb: AXI read request withdrawn or changed before it was accepted");
+
+  assert property (request_held(ptw_req_valid, ptw_req_ready,
+                                {ptw_req_id, ptw_req_vpn, ptw_req_mode, ptw_req_asid, ptw_req_root_ppn}))
+  else tb_error("tb: walk request withdrawn or changed before it was accepted");
+
+  // Write CTRL and tell the model
+  task automatic write_ctrl(int unsigned value);
+    bit slverr;
+    apb.write(REG_CTRL, value, 4'hF, slverr);
+    if (slverr) tb_error("tb: CTRL write answered with PSLVERR");
+    lvf_set_ctrl(int'(value));
+  endtask
+
+  // Reset, with an APB access in the first cycle after it ends
+  task automatic reset_block(int unsigned cycles);
+    logic [31:0] data;
+    bit slverr;
+    rst_n <= 0;
+    repeat (cycles) @(posedge clk);
+    rst_n <= 1;
+    reset_release_cycle = cycle + 1;
+    apb.read(REG_STATUS, data, slverr);
+    if (data[0] || slverr) tb_error($sformatf("tb: STATUS %h (error %0d) right after reset, expected 0", data, slverr));
+    init_zero_cycle = cycle;
+    apb.read(REG_ID, data, slverr);
+    if (data != ID_VALUE || slverr) tb_error($sformatf("tb: ID reads %h, expected %h", data, ID_VALUE));
+    if (ctrl_value != CTRL_RESET) write_ctrl(ctrl_value);
+
+    // Wait for initialization, which has a bound
+    forever begin
+      apb.read(REG_STATUS, data, slverr);
+      if (data[0]) break;
+      init_zero_cycle = cycle;
+      if (cycle - reset_release_cycle > INIT_CYCLES_MAX + 8) begin
+        tb_error($sformatf("tb: STATUS.INIT_DONE still 0 after %0d cycles", cycle - reset_release_cycle));
+        break;
+      end
+    end
+    if (first_valid_cycle >= 0 && first_valid_cycle < init_zero_cycle - 1)
+      tb_error($sformatf("tb: op delivered at cycle %0d, before STATUS.INIT_DONE read 1", first_valid_cycle));
+    if (verbosity > 0) $display("tb: initialization took %0d cycles", cycle - reset_release_cycle);
+  endtask
+
+  // Register map, access rules and byte strobes
+  task automatic check_registers();
+    logic [31:0] data;
+    bit slverr;
+    apb.read(REG_VERSION, data, slverr);
+    if (data != VERSION_VALUE || slverr) tb_error($sformatf("tb: VERSION reads %h", data));
+    apb.read(REG_CTRL, data, slverr);
+    if (data != ctrl_value || slverr) tb_error($sformatf("tb: CTRL reads %h, expected %h", data, ctrl_value));
+    apb.write(REG_CTRL, 32'hFFFF_FE55, 4'h1, slverr);
+    apb.read(REG_CTRL, data, slverr);
+    if (data != ((ctrl_value & 32'hFFFF_FF00) | 32'h55))
+      tb_error($sformatf("tb: CTRL reads %h after a byte 0 write of 55", data));
+    apb.write(REG_CTRL, 32'hFFFF_FFFF, 4'hF, slverr);
+    apb.read(REG_CTRL, data, slverr);
+    if (data != 32'h1FF) tb_error($sformatf("tb: CTRL reads %h after writing all ones, expected 1ff", data));
+    apb.write(REG_ID, 32'h0, 4'hF, slverr);
+    if (!slverr) tb_error("tb: write to ID without PSLVERR");
+    apb.read(REG_ID, data, slverr);
+    if (data != ID_VALUE) tb_error("tb: ID changed by a write");
+    apb.read(12'h7F0, data, slverr);
+    if (data != 0 || !slverr) tb_error($sformatf("tb: unmapped read gives %h, error %0d", data, slverr));
+    apb.write(12'h7F0, 32'h1234, 4'hF, slverr);
+    if (!slverr) tb_error("tb: unmapped write without PSLVERR");
+    write_ctrl(ctrl_value);
+  endtask
+
+  // Report a measured figure against its target
+  task automatic report_figures();
+    if (measure == "bench" || measure == "bench_uop") begin
+      real ops_per_cycle;
+      string path = measure == "bench" ? "micro-op cache disabled" : "micro-op cache enabled";
+      if (backend.bench_iteration < 14 || backend.bench_first_cycle < 0) begin
+        tb_error($sformatf("measure: benchmark window incomplete, %0d iterations seen", backend.bench_iteration));
+      end else begin
+        ops_per_cycle = real'(backend.bench_ops) / real'(backend.bench_last_cycle - backend.bench_first_cycle + 1);
+        $display("measure: %s: %.2f ops per cycle (%0d ops in %0d cycles, iterations 4 to 13), target at least %.1f",
+                 path, ops_per_cycle, backend.bench_ops, backend.bench_last_cycle - backend.bench_first_cycle + 1,
+                 bench_min);
+        if (ops_per_cycle < bench_min) tb_error("measure: below target");
+      end
+    end
+    if (measure == "latency") begin
+      if (backend.latency_count == 0) begin
+        tb_error("measure: no redirect was measured");
+      end else begin
+        $display("measure: back-end redirect to first op: at most %0d cycles, mean %.2f, over %0d redirects, target at most %0d",
+                 backend.latency_max, real'(backend.latency_sum) / real'(backend.latency_count),
+                 backend.latency_count, latency_limit);
+        if (backend.latency_max > latency_limit) tb_error("measure: above target");
+      end
+    end
+    if (measure == "direction") begin
+      real percent = lvf_branch_mispredict_percent();
+      if (lvf_branches() == 0) begin
+        tb_error("measure: no conditional branch after warm-up");
+      end else begin
+        $display("measure: direction mispredictions %.2f%% of %0d conditional branches after warm-up, target under %.1f%%",
+                 percent, lvf_branches(), mispredict_limit);
+        if (percent >= mispredict_limit) tb_error("measure: at or above target");
+      end
+    end
+    if (backend.full_live_at_redirect.size() != 0) begin
+      string text = "";
+      foreach (backend.full_live_at_redirect[i]) text = {text, $sformatf(" %0d", backend.full_live_at_redirect[i])};
+      $display("tb: full-queue redirects with live entries:%s", text);
+    end
+  endtask
+
+  task automatic finish_test();
+    lvf_report();
+    $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
+             cycle, backend.delivered_ops, backend.dropped_ops, backend.committed_ops, backend.redirects,
+             backend.replays);
+    $display("tb: L2 %0d reads, %0d errors injected; walker %0d walks, %0d faults injected", l2.requests,
+             l2.errors_injected, walker.requests, walker.faults_injected);
+    report_figures();
+    if (errors == 0 && lvf_errors() == 0) $display("tb: PASS");
+    else $display("tb: FAIL, %0d testbench errors, %0d model errors", errors, lvf_errors());
+    if (lvf_errors() != 0) $error("tb: the reference model found %0d errors", lvf_errors());
+    $finish;
+  endtask
+
+  // Random CTRL writes while the program runs
+  initial begin
+    wait (running);
+    forever begin
+      @(posedge clk);
+      if (ctrl_toggle_permille != 0 && ($urandom % 1000) < ctrl_toggle_permille && rst_n) begin
+        automatic int unsigned value = $urandom & 32'h1FF;
+        if (!ctrl_toggle_fusion) value[CTRL_FUSION] = ctrl_value[CTRL_FUSION];
+        write_ctrl(value);
+      end
+    end
+  end
+
+  initial begin
+    if (!$value$plusargs("elf=%s", elf_path) || !$value$plusargs("trace=%s", trace_path)) begin
+      $error("tb: +elf= and +trace= are required");
+      $finish;
+    end
+    void'($value$plusargs("verbose=%d", verbosity));
+    void'($value$plusargs("max_cycles=%d", max_cycles));
+    void'($value$plusargs("watchdog=%d", watchdog));
+    void'($value$plusargs("ctrl=%h", ctrl_value));
+    void'($value$plusargs("ctrl_toggle_permille=%d", ctrl_toggle_permille));
+    void'($value$plusargs("ctrl_toggle_fusion=%d", ctrl_toggle_fusion));
+    void'($value$plusargs("reset_after_ops=%d", reset_after_ops));
+    void'($value$plusargs("resets=%d", resets));
+    void'($value$plusargs("warmup_items=%d", warmup_items));
+    void'($value$plusargs("measure=%s", measure));
+    void'($value$plusargs("bench_min=%f", bench_min));
+    void'($value$plusargs("latency_limit=%d", latency_limit));
+    void'($value$plusargs("mispredict_limit=%f", mispredict_limit));
+    void'($value$plusargs("register_test=%d", register_test));
+
+    if (lvf_init(elf_path, trace_path, verbosity) != 0) begin
+      $error("tb: the reference model could not load the program");
+      $finish;
+    end
+    lvf_set_ctrl(int'(ctrl_value));
+    lvf_set_warmup(int'(warmup_items));
+    boot_pc = 64'(lvf_item_pc(0));
+    if (measure == "bench" || measure == "bench_uop") backend.bench_start_pc = lvf_symbol("bench_loop");
+    $display("tb: running %s from %h", elf_path, boot_pc);
+
+    reset_block(pick(4, 16));
+    if (register_test) check_registers();
+    running = 1;
+
+    // Run to the end of the program, resetting in mid-traffic where asked
+    forever begin
+      @(posedge clk);
+      if (backend.done) begin
+        repeat (4) @(posedge clk);
+        finish_test();
+      end
+      if (errors != 0 || lvf_errors() != 0) begin
+        repeat (20) @(posedge clk);
+        finish_test();
+      end
+      if (cycle - backend.last_commit_cycle > watchdog && cycle - reset_release_cycle > watchdog) begin
+        tb_error($sformatf("tb: watchdog: no op committed for %0d cycles; %0d of %0d trace items committed, next at %h",
+                           watchdog, lvf_committed_items(), lvf_item_count(), lvf_item_pc(lvf_committed_items())));
+        finish_test();
+      end
+      if (cycle > max_cycles) begin
+        tb_error($sformatf("tb: program not finished after %0d cycles", max_cycles));
+        finish_test();
+      end
+      if (resets != 0 && backend.committed_ops >= reset_after_ops) begin
+        resets--;
+        $display("tb: reset in mid-traffic at cycle %0d after %0d commits", cycle, backend.committed_ops);
+        reset_after_ops = reset_after_ops + pick(200, 2000);
+        reset_block(pick(1, 20));
+        backend.last_commit_cycle = cycle;
+      end
+    end
+  end
+
+  // Note the first op after each reset
+  always @(posedge clk) begin
+    if (!rst_n) first_valid_cycle <= -1;
+    else if (dlv_valid[0] && first_valid_cycle < 0) first_valid_cycle <= cycle;
+  end
+
+endmodule

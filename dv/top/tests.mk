@@ -1,0 +1,86 @@
+# Top-level tests
+#
+# Each test runs one program of dv/tests/cases against lvf_top with the
+# behavioral back end, L2 and walker models and the reference model. The
+# program and its QEMU trace are built into $(BUILD)/top/cases first.
+
+TOP_CASES   := $(BUILD)/top/cases
+TOP_LISTS   := $(ELAB_LIST) $(TOP_CHECKERS) dv/top/tb.f
+TOP_MODEL   := dv/model/lvf_model.c dv/model/lvf_mem.c dv/model/lvf_rvc.c
+TOP_SOURCES := $(wildcard dv/tests/cases/*)
+
+# Registers of the block start from random values drawn from the seed
+TOP_RANDOM_INIT := @random-init=lvf_top
+
+# Build a program and its trace. A failed build leaves no trace, and the
+# tests that need it fail when the model cannot load it.
+$(TOP_CASES)/%.trace: $(TOP_SOURCES)
+	@mkdir -p $(@D)
+	-@python3 dv/tests/cases/build_case.py $* $(@D) > $(@D)/$*.build.log 2>&1 \
+	  || echo "FAIL  program $* did not build ($(@D)/$*.build.log)"
+
+# Register a top-level test
+#   $(call lvf_top_test,NAME,CASE,SEEDS,PLUSARGS)
+lvf_top_test = $(eval $(call lvf_top_test_rules,$(strip $1),$(strip $2),$(strip $3),$(strip $4)))
+
+define lvf_top_test_rules
+$$(call lvf_sim_test,$1,$(TOP_LISTS),tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+endef
+
+# Straight-line code, loops, compressed code, calls and indirect jumps
+$(call lvf_top_test,top_straight,straight,1,)
+$(call lvf_top_test,top_random_init,straight,1,$(TOP_RANDOM_INIT))
+$(call lvf_top_test,top_registers,straight,1,+register_test=1)
+$(call lvf_top_test,top_loops,loops,1 2,+stall_pct=20 +commit_stall_pct=20 +resolve_max=24)
+$(call lvf_top_test,top_rvc_dense,rvc_dense,1 2,+ctrl_toggle_permille=8 +resolve_max=16)
+$(call lvf_top_test,top_calls,calls,1,+resolve_max=30 +commit_width=4)
+$(call lvf_top_test,top_far_calls,far_calls,1,)
+$(call lvf_top_test,top_indirect,indirect,1,+stall_pct=10)
+
+# Random programs under backpressure, replays, L2 errors and CTRL changes
+$(call lvf_top_test,top_random_1,random_1,1 2,+stall_pct=25 +commit_stall_pct=25 +replay_permille=10 +axi_arready_pct=50 +axi_latency_max=60 $(TOP_RANDOM_INIT))
+$(call lvf_top_test,top_random_2,random_2,3,+replay_permille=20 +axi_error_permille=30 +ctrl_toggle_permille=4)
+$(call lvf_top_test,top_random_3,random_3,4,+resolve_max=40 +commit_width=2 +axi_latency_min=1 +axi_latency_max=4)
+$(call lvf_top_test,top_random_far,random_far,5,+stall_pct=10 +resolve_max=20)
+
+# Traps, privilege changes, self-modifying code and fence.i with fills in flight
+$(call lvf_top_test,top_traps,traps,1 2,+stall_pct=15 +commit_stall_pct=15)
+$(call lvf_top_test,top_smc,smc,1 2,+axi_latency_min=20 +axi_latency_max=120)
+
+# Translation, faults, PMP and address spaces
+$(call lvf_top_test,top_paging,paging,1 2,+ptw_latency_max=60 +ptw_ready_pct=50 +ptw_spurious_permille=20)
+$(call lvf_top_test,top_sv48,sv48,1,+ptw_latency_max=30)
+$(call lvf_top_test,top_pmp,pmp,1,)
+$(call lvf_top_test,top_pmp_cache_path,pmp,1,+ctrl=1FE)
+$(call lvf_top_test,top_access,access,1,+axi_arready_pct=40)
+$(call lvf_top_test,top_asid,asid,1 2,+ptw_latency_min=20 +ptw_latency_max=200)
+$(call lvf_top_test,top_walk_faults,paging,3,+ptw_fault_permille=100 +replay_permille=5)
+
+# Reset alone in mid-traffic, with stale L2 and walker answers after it
+$(call lvf_top_test,top_reset,random_2,1,+resets=3 +reset_after_ops=400 +axi_stale_after_reset=1 +axi_latency_max=80)
+$(call lvf_top_test,top_reset_paging,paging,4,+resets=2 +reset_after_ops=300 +ptw_stale_after_reset=1 +ptw_latency_max=100)
+
+# Full queue with a held back end, and redirects racing the front end's own
+$(call lvf_top_test,top_full_queue,loops,1,+full_queue_every=1500)
+$(call lvf_top_test,top_full_queue_oldest,direction,1,+full_queue_every=4000 +full_queue_oldest=1 +max_cycles=600000)
+$(call lvf_top_test,top_collide,random_3,1 2,+resolve_min=0 +resolve_max=2 +replay_permille=10)
+
+# Measurements against the requirements' targets
+$(call lvf_top_test,top_perf_cache_aligned,bench_aligned,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
+$(call lvf_top_test,top_perf_cache_cross8k,bench_cross8k,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
+$(call lvf_top_test,top_perf_cache_shifted,bench_shifted,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
+$(call lvf_top_test,top_perf_uop_aligned,bench_aligned,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
+$(call lvf_top_test,top_perf_uop_cross8k,bench_cross8k,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
+$(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
+$(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000)
+$(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
+
+# Reference model checks that need no simulator
+.PHONY: test-model
+test-model: $(BUILD)/top/model/result
+	@$(SUMMARY) "model" $(KNOWN_ISSUES) $^
+$(BUILD)/top/model/result: FORCE
+	@mkdir -p $(@D)
+	@$(RUN_CHECK) model-rvc-expander $(@D) $(CHECK_TIMEOUT) python3 dv/model/check_rvc.py $(@D)
+LVF_TEST_RESULTS += $(BUILD)/top/model/result
