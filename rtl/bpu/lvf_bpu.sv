@@ -437,7 +437,7 @@ module lvf_bpu
       train_q.start_pc
   )]);
   assign ftb_train_push = train_done && train_q.ftb_write;
-  assign update.ready = init_done_q && (!train_valid_q || train_done);
+  assign update.ready = rst_n && init_done_q && (!train_valid_q || train_done);
   assign train_accept = update.valid && update.ready;
 
   always_ff @(posedge clk) begin
