@@ -1,0 +1,3 @@
++incdir+dv/bpu
+dv/bpu/lvf_bpu_tb_pkg.sv
+dv/bpu/lvf_bpu_tb.sv
