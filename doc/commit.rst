@@ -108,8 +108,11 @@ offset order.
        results and the cfi's target. A return keeps its stored target, which
        the return stack overrides.
    * - Update or rebuild, new taken cfi
-     - The taken end cfi is inserted in offset order. A slot at the same
-       offset whose kind differs (branch against jump) is replaced.
+     - The taken end cfi is inserted in offset order.
+   * - Slot over a cfi of the other kind
+     - A slot at the end cfi's offset whose kind differs (branch against
+       jump) is dropped, whether the cfi was taken or not. A taken cfi then
+       takes its place as a new one.
    * - Jump in the list
      - A jump always ends the block, so anything after it is dropped.
    * - Three in the list

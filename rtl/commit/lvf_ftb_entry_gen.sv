@@ -37,14 +37,18 @@ module lvf_ftb_entry_gen (
   offset_t                          evicted_offset;
   logic                             slot1_fresh_jump;
 
-  // Match the taken end cfi against the base slots
+  // Match the end cfi against the base slots
   assign taken_cfi = block.cfi.valid && block.cfi.taken;
 
+  // Drop a slot whose kind no longer matches the code, taken or not. A jump
+  // slot over a branch that now resolves not taken would otherwise stay and
+  // mispredict on every visit.
   always_comb begin
     for (int k = 0; k < 2; k++) begin
       same[k] = taken_cfi && block.base_at_cfi[k] &&
           (is_jump(block.base.slot[k].kind) == is_jump(block.cfi.kind));
-      clash[k] = taken_cfi && block.base_at_cfi[k] && !same[k];
+      clash[k] = block.cfi.valid && block.base_at_cfi[k] &&
+          (is_jump(block.base.slot[k].kind) != is_jump(block.cfi.kind));
     end
   end
 
