@@ -1,0 +1,3 @@
+dv/ftq/lvf_ftq_tb_pkg.sv
+dv/ftq/lvf_ftq_tb.sv
++incdir+dv/ftq
