@@ -1,0 +1,42 @@
+# Synthesis and timing (gatesyn)
+#
+#   make synth             the whole block, lvf_top, at full size
+#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS)
+#   make -j4 synth-units   every unit top, then one table of them all
+#   make synth-table       the table of the runs already in $(BUILD)/syn
+#
+# Each run leaves its netlist, reports and log in $(BUILD)/syn/TOP.
+
+include syn/synthesis.mk
+
+SYN_DIR      := $(BUILD)/syn
+SYN_RUN      := tools/synth_run.sh
+SYN_TABLE    := tools/synth_table.py
+SYN_THREADS  ?= 2
+SYN_EFFORT   ?= medium
+SYN_TIMEOUT  ?= 1800
+
+export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_LEFS SYN_WIRE_RC SYN_DONT_USE SYN_SDC SYN_THREADS
+export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT
+
+# One run a top
+#   $(call lvf_synth_rules,TOP,TARGET)
+define lvf_synth_rules
+$(SYN_DIR)/$1/run.txt: FORCE
+	@$(SYN_RUN) $1 $(SYN_DIR)/$1 $2 $(SYN_TIMEOUT) $(SYN_LISTS_$1)
+.PHONY: $2
+$2: $(SYN_DIR)/$1/run.txt
+	@$(SYN_TABLE) --macros "$(SYN_MACROS)" $(SYN_DIR)/$1
+endef
+
+$(eval $(call lvf_synth_rules,lvf_top,synth))
+$(foreach t,$(SYN_UNITS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
+
+.PHONY: synth-units
+synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)
+	@$(SYN_TABLE) --macros "$(SYN_MACROS)" --out $(SYN_DIR)/units.rst $(SYN_UNITS:%=$(SYN_DIR)/%)
+
+.PHONY: synth-table
+synth-table:
+	@$(SYN_TABLE) --macros "$(SYN_MACROS)" --out $(SYN_DIR)/results.rst \
+	  $(patsubst %/run.txt,%,$(wildcard $(addsuffix /run.txt,$(addprefix $(SYN_DIR)/,lvf_top $(SYN_UNITS)))))

@@ -1,0 +1,77 @@
+# Synthesis of one top
+
+# Read one setting from the environment
+proc setting {name} {
+  if {![info exists ::env($name)] || $::env($name) eq ""} {
+    error "synth.tcl: $name is not set"
+  }
+  return $::env($name)
+}
+
+set top [setting SYN_TOP]
+set out [setting SYN_OUT]
+set file_list [setting SYN_FILES]
+set sdc [setting SYN_SDC]
+set threads [setting SYN_THREADS]
+
+# Read the cells, then the macros
+puts "synth $top: reading libraries"
+read_liberty -dont_use [setting SYN_DONT_USE] [setting SYN_CELL_LIBS]
+read_liberty [setting SYN_MACRO_LIBS]
+read_lef [setting SYN_LEFS]
+flow_source [setting SYN_WIRE_RC]
+
+# Read the flattened file list
+set sources {}
+set includes {}
+set defines {}
+set channel [open $file_list]
+foreach line [split [read $channel] "\n"] {
+  set line [string trim $line]
+  if {$line eq ""} {
+    continue
+  } elseif {[string match "+incdir+*" $line]} {
+    foreach dir [split [string range $line 8 end] "+"] {
+      if {$dir ne ""} {
+        lappend includes -include $dir
+      }
+    }
+  } elseif {[string match "+define+*" $line]} {
+    foreach define [split [string range $line 8 end] "+"] {
+      if {$define ne ""} {
+        lappend defines -define $define
+      }
+    }
+  } elseif {[string match "-D*" $line]} {
+    lappend defines -define [string range $line 2 end]
+  } else {
+    lappend sources $line
+  }
+}
+close $channel
+puts "synth $top: [llength $sources] source files"
+read_rtl -top $top -ignore_assertions {*}$includes {*}$defines {*}$sources
+
+# Settings
+# Registers keep the polarity of the source, so that equivalence checks can
+# pair them.
+set_design_rules -same_polarity
+set_memory_limit [setting SYN_MEMORY_MAX_BITS]
+set_reset_inputs [setting SYN_RESET]
+set_thread_count $threads
+
+# Constraints, synthesis
+read_sdc $sdc
+puts "synth $top: synthesizing"
+synthesize -effort [setting SYN_EFFORT]
+
+# Reports
+puts "synth $top: writing reports"
+report_results > $out/results.txt
+report_cell_usage > $out/cells.txt
+report_checks -path_count 1000 -format end > $out/ends.txt
+report_checks -path_count 10 > $out/paths.txt
+report_estimate -path_count 4 > $out/estimate.txt
+report_memories > $out/memories.txt
+report_check_types > $out/design_rules.txt
+write_netlist $out/netlist.v
