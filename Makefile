@@ -9,6 +9,7 @@ BUILD ?= build
 override BUILD := $(patsubst %/,%,$(BUILD))
 
 include tools/flow.mk
+include tools/synth.mk
 
 FLATTEN      := dv/common/flatten_filelist.sh
 RUN_CHECK    := dv/common/run_check.sh
