@@ -38,7 +38,15 @@ for part in Makefile tools rtl dv include; do
 done
 current=$(sed -n "${line}p" "$dir/tree/$file" 2>/dev/null)
 if [[ $current != "$old" ]]; then
-  finish FAIL stale "line $file:$line is gone or changed; the row leaves the table"
+  # Follow a line that edits above it have moved, when its text is still
+  # there exactly once
+  matches=$(OLD_TEXT=$old awk '$0 == ENVIRON["OLD_TEXT"] { print NR }' "$dir/tree/$file" 2>/dev/null)
+  if [[ -n $matches && $(wc -l <<<"$matches") -eq 1 ]]; then
+    echo "mutant $id: $file:$line moved to line $matches"
+    line=$matches
+  else
+    finish FAIL stale "line $file:$line is gone or changed; the row leaves the table"
+  fi
 fi
 
 # Apply the fault
