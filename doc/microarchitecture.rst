@@ -248,13 +248,19 @@ Fetch pipeline
      - Memory side: tag compare, way select, parity and PMP check, 34-byte
        window. The response is registered into F3.
    * - F3
-     - Predecode of 17 parcels, boundary chain from the spill bit, lane
-       placement, RVC expansion.
+     - Predecode of 17 parcels, both boundary chains (with and without a
+       skipped first parcel), RVC expansion.
    * - F4
-     - Fusion detection and second placement.
+     - Choice of the boundary chain from the spill bit of the block ahead,
+       fusion detection and lane placement.
    * - F5
-     - Check against the entry's current prediction, FTQ writeback, IFU
+     - Check against the entry's final prediction, FTQ writeback, IFU
        redirect, IBuffer enqueue.
+
+The check stage reads the prediction of the block in F4, or of the block in
+F5 while that one waits for its final prediction, and the FTQ answers in the
+same cycle. A block's spill bit depends on its final prediction, which is
+known only in F5, so the choice of chain for the next block waits until F4.
 
 The memory side answers window requests in order. A request accepted in cycle
 t is answered with ``resp_valid`` in cycle t+2 on a hit without stall, from
@@ -284,17 +290,28 @@ prediction and raises an IFU redirect, with the reason, for:
   block ends at parcel ``e`` and ``e`` differs from ``fall_through``, other than
   the spill case of ``fall_through`` 16 and ``e`` 17. The entry ends after that
   op, the hit state records a false hit, and the redirect goes to the PC
-  after it,
-* a final end that lies before ops already released early. The entry ends
-  after the last released op, with a false hit and a redirect to the PC after
-  it.
+  after it.
 
 An unpredicted indirect jump ends the block, and the back end resolves it.
-Ops after the block's true end are dropped before the IBuffer.
+Ops after the block's true end are dropped before the IBuffer. When the end
+falls between the two instructions of a fusible pair, the first one is
+delivered unfused. ``wb_offset`` is the last kept instruction's own offset,
+which is the ``jalr``'s when it is the second half of a fused pair.
 
-The ops up to and including a block's first control-flow instruction belong
-to the block whatever it predicts, so they may be released before s3 has
-passed the entry. The rest of the block waits until it has.
+A block leaves F5, with its ops and its writeback in the same cycle, only once
+its prediction is final: ``chk_final`` is high and no override has named the
+entry since its prediction was read. No op is released early, so the back end
+never sees an op whose entry can still change. On the cache path the final
+prediction is always there before the block reaches F5, so this costs no
+cycle. The FTQ keeps two rules for it: a final prediction changes only with a
+redirect that names the entry, and every change that s2 or s3 makes to the
+taken flag, taken offset, fall-through or next PC comes with an override
+flush.
+
+An override flush (``backend`` clear) only kills younger entries, and its
+``refetch`` and ``target`` are ignored. The writeback is not gated by a
+back-end flush in the same cycle, because the FTQ drops that writeback
+itself.
 
 Reset and initialization
 ------------------------

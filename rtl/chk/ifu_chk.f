@@ -1,0 +1,3 @@
+rtl/chk/lvf_ifu_checker.sv
+rtl/chk/lvf_ibuf_checker.sv
+rtl/chk/lvf_ifu_bind.sv

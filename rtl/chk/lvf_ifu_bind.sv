@@ -1,0 +1,52 @@
+// IFU and instruction buffer checker binding
+
+bind lvf_ifu lvf_ifu_checker u_ifu_checker (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .req_valid         (ftq.req_valid),
+    .req_ready         (ftq.req_ready),
+    .req_ptr           (ftq.req_ptr),
+    .flush_valid       (ftq.flush.valid),
+    .flush_backend     (ftq.flush.backend),
+    .flush_refetch     (ftq.flush.refetch),
+    .flush_ptr         (ftq.flush.ptr),
+    .flush_target      (ftq.flush.target),
+    .flush_target_fault(ftq.flush.target_fault),
+    .wb_valid          (ftq.wb_valid),
+    .wb_ptr            (ftq.wb_ptr),
+    .wb_redirect       (ftq.wb_redirect),
+    .wb_target         (ftq.wb_target),
+    .mem_req_valid     (mem.req_valid),
+    .mem_req_ready     (mem.req_ready),
+    .mem_req_ptr       (mem.req_ptr),
+    .mem_req_vaddr     (mem.req_vaddr),
+    .mem_resp_ready    (mem.resp_ready),
+    .mem_kill_all      (mem.kill_all),
+    .enq_valid         (ibuf.enq_valid),
+    .enq_ready         (ibuf.enq_ready),
+    .enq_mask          (ibuf.enq_mask),
+    .enq_ops           (ibuf.enq_ops),
+    .f3_load           (fault_load || resp_take),
+    .f3_load_ptr       (fault_load ? fault_ptr : mem.resp_ptr),
+    .f5_load           (f4_move),
+    .f5_load_ptr       (f4_block.ptr),
+    .f5_valid          (f5_valid),
+    .f5_ptr            (f5_block.ptr),
+    .f5_written        (f5_written),
+    .f5_start_pc       (f5_block.start_pc)
+);
+
+bind lvf_ibuf lvf_ibuf_checker u_ibuf_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush_valid  (flush.valid),
+    .flush_backend(flush.backend),
+    .enq_valid    (ifu.enq_valid),
+    .enq_ready    (ifu.enq_ready),
+    .enq_mask     (ifu.enq_mask),
+    .count        (count),
+    .dlv_valid    (dlv_valid),
+    .dlv_ready    (dlv_ready),
+    .dlv_op       (dlv_op),
+    .dlv_pc       (dlv_pc)
+);

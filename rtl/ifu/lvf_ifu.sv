@@ -1,0 +1,562 @@
+// Instruction fetch unit
+
+module lvf_ifu
+  import lvf_pkg::*;
+  import lvf_ifu_pkg::*;
+(
+    input logic                 clk,
+    input logic                 rst_n,
+    // The IFU reads only the fusion enable
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lvf_pkg::cfg_enable_t cfg,
+    /* verilator lint_on UNUSEDSIGNAL */
+          lvf_ftq_ifu_if.ifu    ftq,
+          lvf_fetch_mem_if.ifu  mem,
+          lvf_ifu_ibuf_if.ifu   ibuf
+);
+
+  // Split of a direct target into the bits summed and the bits selected
+  localparam int unsigned LOW_W = TARGET_OFFSET_W;
+  localparam int unsigned HIGH_W = VADDR_W - TARGET_OFFSET_W;
+
+  // Redirects and kills of this cycle
+  logic be_flush;
+  logic be_fetch;
+  logic override;
+  logic f5_done;
+  logic complete;
+  logic ifu_redirect;
+
+  function automatic logic killed(ftq_ptr_t ptr, logic be_flush_now, logic ifu_redirect_now,
+                                  ftq_ptr_t ifu_ptr, logic override_now, ftq_ptr_t override_ptr);
+    return be_flush_now || (ifu_redirect_now && ftq_younger(ptr, ifu_ptr)) ||
+        (override_now && ftq_younger(ptr, override_ptr));
+  endfunction
+
+  // -------------------------------------------------------------------------
+  // Stage registers
+  // -------------------------------------------------------------------------
+
+  // Redirect fetches waiting for the memory side
+  logic                              pend_valid;
+  ftq_ptr_t                          pend_ptr;
+  vaddr_t                            pend_vaddr;
+  logic                              fault_valid;
+  ftq_ptr_t                          fault_ptr;
+  vaddr_t                            fault_vaddr;
+  exc_cause_e                        fault_cause;
+
+  // F3
+  logic                              f3_valid;
+  ftq_ptr_t                          f3_ptr;
+  vaddr_t                            f3_vaddr;
+  logic          [  WINDOW_BITS-1:0] f3_data;
+  logic          [              1:0] f3_exc_valid;
+  exc_cause_e    [              1:0] f3_exc_cause;
+  logic                              f3_fault_block;
+
+  // F4
+  logic                              f4_valid;
+  block_info_t                       f4_block;
+  parcel_t       [BLOCK_PARCELS-1:0] f4_parcels;
+  parcel_info_t  [BLOCK_PARCELS-1:0] f4_info;
+  logic          [BLOCK_PARCELS-1:0] f4_start_plain;
+  logic          [BLOCK_PARCELS-1:0] f4_start_skip;
+  logic                              f4_seq_match;
+  logic          [       HIGH_W-1:0] f4_high_inc;
+  logic          [       HIGH_W-1:0] f4_high_dec;
+
+  // F5
+  logic                              f5_valid;
+  block_info_t                       f5_block;
+  logic                              f5_skip;
+  parcel_chk_t   [BLOCK_PARCELS-1:0] f5_chk;
+  vaddr_t        [BLOCK_PARCELS-1:0] f5_target;
+  lane_op_t      [  IFU_OPS_MAX-1:0] f5_lanes;
+  logic          [ LANE_COUNT_W-1:0] f5_lane_count;
+  block_pred_t                       f5_pred;
+  logic                              f5_written;
+  logic                              f5_final;
+  logic                              f5_fresh;
+
+  // Spill bit of the last block that left F5, kept with its FTQ pointer
+  logic                              spill_valid;
+  ftq_ptr_t                          spill_ptr;
+  vaddr_t                            last_seq_pc;
+
+  // -------------------------------------------------------------------------
+  // Check stage (F5)
+  // -------------------------------------------------------------------------
+
+  offset_t       [  IFU_OPS_MAX-1:0] lane_offset;
+  fusion_e       [  IFU_OPS_MAX-1:0] lane_fusion;
+  logic          [BLOCK_PARCELS-1:0] keep_parcels;
+  logic          [  IFU_OPS_MAX-1:0] unfuse_lanes;
+  logic          [  IFU_OPS_MAX-1:0] lane_rvc;
+  pd_block_t                         check_pd;
+  logic          [BLOCK_PARCELS-1:0] check_op_valid;
+  logic                              check_redirect;
+  ifu_redirect_e                     check_reason;
+  offset_t                           check_offset;
+  logic                              check_taken;
+  vaddr_t                            check_target;
+  logic                              check_false_hit;
+  logic                              check_spill;
+
+  always_comb begin
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      lane_offset[i] = f5_lanes[i].offset;
+      lane_fusion[i] = f5_lanes[i].fusion;
+      lane_rvc[i]    = f5_lanes[i].is_rvc;
+    end
+  end
+
+  lvf_ifu_check u_check (
+      .start_pc       (f5_block.start_pc),
+      .upper_inc      (f5_block.upper_inc),
+      .skip           (f5_skip),
+      .fault_block    (f5_block.fault_block),
+      .chk            (f5_chk),
+      .target         (f5_target),
+      .lane_offset    (lane_offset),
+      .lane_fusion    (lane_fusion),
+      .lane_rvc       (lane_rvc),
+      .pred           (f5_pred),
+      .keep_parcels   (keep_parcels),
+      .unfuse_lanes   (unfuse_lanes),
+      .pd             (check_pd),
+      .op_valid       (check_op_valid),
+      .redirect       (check_redirect),
+      .reason         (check_reason),
+      .last_offset    (check_offset),
+      .taken          (check_taken),
+      .redirect_target(check_target),
+      .false_hit      (check_false_hit),
+      .spill          (check_spill)
+  );
+
+  // Finish the block once its prediction is final and the buffer has room. The prediction
+  // read earlier is still the final one when the FTQ now reports it final and no override
+  // has named the entry since that read.
+  logic override_f5;
+  logic override_f4;
+  logic pred_final;
+
+  assign be_flush         = ftq.flush.valid && ftq.flush.backend;
+  assign be_fetch         = be_flush && ftq.flush.refetch;
+  assign pred_final       = f5_final || (f5_fresh && ftq.chk_final);
+  assign f5_done          = f5_valid && f5_written && pred_final && ibuf.enq_ready;
+  assign complete         = f5_done && !be_flush;
+  assign ifu_redirect     = complete && check_redirect;
+  assign override         = ftq.flush.valid && !ftq.flush.backend && !ifu_redirect;
+  assign override_f5      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f5_block.ptr;
+  assign override_f4      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f4_block.ptr;
+
+  // Writeback
+  assign ftq.wb_valid     = rst_n && f5_done;
+  assign ftq.wb_ptr       = f5_block.ptr;
+  assign ftq.wb_pd        = check_pd;
+  assign ftq.wb_op_valid  = check_op_valid;
+  assign ftq.wb_redirect  = rst_n && f5_done && check_redirect;
+  assign ftq.wb_reason    = check_reason;
+  assign ftq.wb_offset    = check_offset;
+  assign ftq.wb_taken     = check_taken;
+  assign ftq.wb_target    = check_target;
+  assign ftq.wb_false_hit = check_false_hit;
+
+  // Enqueue the kept ops. The buffer takes every lane and the mask only counts them, so the
+  // late check result reaches nothing wide.
+  logic [IFU_OPS_MAX-1:0] keep_mask;
+
+  always_comb begin
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      keep_mask[i] = LANE_COUNT_W'(i) < f5_lane_count && keep_parcels[f5_lanes[i].offset];
+    end
+  end
+
+  assign ibuf.enq_valid = rst_n && f5_done;
+  assign ibuf.enq_mask  = keep_mask;
+
+  always_comb begin
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      logic   [5:0] low;
+      fe_op_t       op;
+      low = {1'b0, f5_block.start_pc[5:1]} + 6'(f5_lanes[i].offset);
+
+      op.pc = f5_block.start_pc;
+      op.pc[5:1] = low[4:0];
+      if (low[5]) begin
+        op.pc[VADDR_W-1:6] = f5_block.upper_inc;
+      end
+      op.inst             = f5_lanes[i].inst;
+      op.raw              = f5_lanes[i].raw;
+      op.is_rvc           = f5_lanes[i].is_rvc;
+      op.fusion           = f5_lanes[i].fusion;
+      op.inst2            = f5_lanes[i].inst2;
+      op.raw2             = f5_lanes[i].raw2;
+      op.is_rvc2          = f5_lanes[i].is_rvc2;
+      op.ftq_ptr          = f5_block.ptr;
+      op.ftq_offset       = f5_lanes[i].offset;
+      op.exc_valid        = f5_lanes[i].exc_valid;
+      op.exc_cause        = f5_lanes[i].exc_cause;
+      op.exc_second_half  = f5_lanes[i].exc_second_half;
+      op.pc_from_redirect = f5_block.fault_block;
+
+      // Split a pair whose second instruction lies past the end of the block
+      if (unfuse_lanes[i]) begin
+        op.fusion  = FUSE_NONE;
+        op.inst2   = '0;
+        op.raw2    = '0;
+        op.is_rvc2 = 1'b0;
+      end
+      ibuf.enq_ops[i] = op;
+    end
+  end
+
+  // Read the prediction of the block entering F5, or keep reading the one in F5
+  // until it is final
+  always_comb begin
+    if (f5_valid && !f5_final) begin
+      ftq.chk_ptr = f5_block.ptr;
+    end else if (f4_valid) begin
+      ftq.chk_ptr = f4_block.ptr;
+    end else begin
+      ftq.chk_ptr = '0;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // Stage movement
+  // -------------------------------------------------------------------------
+
+  logic f5_free;
+  logic f4_free;
+  logic f3_free;
+  logic f4_killed;
+  logic f3_killed;
+  logic f4_move;
+  logic f3_move;
+  logic fault_load;
+  logic resp_killed;
+  logic resp_take;
+
+  assign f4_killed = killed(
+      f4_block.ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
+  );
+  assign f3_killed = killed(f3_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr);
+  assign resp_killed = killed(
+      mem.resp_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
+  );
+
+  assign f5_free = !f5_valid || f5_done;
+  assign f4_free = !f4_valid || f5_free;
+  assign f3_free = !f3_valid || f4_free;
+  assign f4_move = f4_valid && f5_free && !f4_killed;
+  assign f3_move = f3_valid && f4_free && !f3_killed;
+
+  assign fault_load = fault_valid && f3_free && !be_flush;
+  assign mem.resp_ready = rst_n && f3_free && !fault_valid;
+  assign resp_take = mem.resp_valid && mem.resp_ready && !resp_killed;
+
+  // -------------------------------------------------------------------------
+  // F0: block selection
+  // -------------------------------------------------------------------------
+
+  ftq_ptr_t be_next_ptr;
+  ftq_ptr_t ifu_next_ptr;
+  logic     req_stale;
+  logic     pend_killed;
+  logic     take_ftq;
+
+  assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
+  assign ifu_next_ptr = ftq_ptr_inc(f5_block.ptr);
+  assign req_stale    = override && ftq_younger(ftq.req_ptr, ftq.flush.ptr);
+  assign pend_killed  = override && ftq_younger(pend_ptr, ftq.flush.ptr);
+  assign take_ftq     = !be_flush && !ifu_redirect && !pend_valid && !req_stale;
+
+  always_comb begin
+    mem.req_valid = 1'b0;
+    mem.req_ptr   = ftq.req_ptr;
+    mem.req_vaddr = ftq.req_start_pc;
+    // An IFU redirect never meets a back-end flush, so its late target takes the last mux
+    if (ifu_redirect) begin
+      mem.req_valid = 1'b1;
+      mem.req_ptr   = ifu_next_ptr;
+      mem.req_vaddr = check_target;
+    end else if (be_flush) begin
+      mem.req_valid = be_fetch && !ftq.flush.target_fault;
+      mem.req_ptr   = be_next_ptr;
+      mem.req_vaddr = ftq.flush.target;
+    end else if (pend_valid) begin
+      mem.req_valid = !pend_killed;
+      mem.req_ptr   = pend_ptr;
+      mem.req_vaddr = pend_vaddr;
+    end else begin
+      mem.req_valid = ftq.req_valid && !req_stale;
+    end
+    mem.req_valid = mem.req_valid && rst_n;
+  end
+
+  assign ftq.req_ready  = rst_n && mem.req_ready && take_ftq;
+
+  // Kill requests that the memory side still holds
+  assign mem.kill_all   = rst_n && be_flush;
+  assign mem.kill_valid = rst_n && !be_flush && (ifu_redirect || override);
+  assign mem.kill_ptr   = ifu_redirect ? f5_block.ptr : ftq.flush.ptr;
+
+  // Hold a redirect fetch that the memory side could not take
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pend_valid <= 1'b0;
+    end else if (be_flush) begin
+      pend_valid <= be_fetch && !ftq.flush.target_fault && !mem.req_ready;
+    end else if (ifu_redirect) begin
+      pend_valid <= !mem.req_ready;
+    end else if (pend_valid && (mem.req_ready || pend_killed)) begin
+      pend_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_flush) begin
+      pend_ptr   <= be_next_ptr;
+      pend_vaddr <= ftq.flush.target;
+    end else if (ifu_redirect) begin
+      pend_ptr   <= ifu_next_ptr;
+      pend_vaddr <= check_target;
+    end
+  end
+
+  // Turn a redirect to a faulting target into a window with no bytes
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fault_valid <= 1'b0;
+    end else if (be_flush) begin
+      fault_valid <= be_fetch && ftq.flush.target_fault;
+    end else if (fault_load) begin
+      fault_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_flush) begin
+      fault_ptr   <= be_next_ptr;
+      fault_vaddr <= ftq.flush.target;
+      fault_cause <= ftq.flush.target_cause;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // F3: predecode
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f3_valid <= 1'b0;
+    end else if (fault_load || resp_take) begin
+      f3_valid <= 1'b1;
+    end else if (f3_move || f3_killed) begin
+      f3_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (fault_load) begin
+      f3_ptr         <= fault_ptr;
+      f3_vaddr       <= fault_vaddr;
+      f3_data        <= '0;
+      f3_exc_valid   <= 2'b11;
+      f3_exc_cause   <= {fault_cause, fault_cause};
+      f3_fault_block <= 1'b1;
+    end else if (resp_take) begin
+      f3_ptr         <= mem.resp_ptr;
+      f3_vaddr       <= mem.resp_vaddr;
+      f3_data        <= mem.resp_data;
+      f3_exc_valid   <= mem.resp_exc_valid;
+      f3_exc_cause   <= mem.resp_exc_cause;
+      f3_fault_block <= 1'b0;
+    end
+  end
+
+  parcel_t      [BLOCK_PARCELS-1:0] f3_parcels;
+  parcel_info_t [BLOCK_PARCELS-1:0] f3_info;
+  logic         [BLOCK_PARCELS-1:0] f3_start_plain;
+  logic         [BLOCK_PARCELS-1:0] f3_start_skip;
+
+  lvf_predecode u_predecode (
+      .data       (f3_data),
+      .page_offset(f3_vaddr[11:1]),
+      .exc_valid  (f3_exc_valid),
+      .exc_cause  (f3_exc_cause),
+      .parcels    (f3_parcels),
+      .info       (f3_info),
+      .start_plain(f3_start_plain),
+      .start_skip (f3_start_skip)
+  );
+
+  // Compare the start with the end of the block ahead of it in FTQ order
+  pc_upper_t              f3_upper_inc;
+  logic      [HIGH_W-1:0] f3_high_inc;
+  logic      [HIGH_W-1:0] f3_high_dec;
+  vaddr_t                 ahead_seq_pc;
+
+  assign f3_upper_inc = f3_vaddr[VADDR_W-1:6] + pc_upper_t'(1);
+  assign f3_high_inc  = f3_vaddr[VADDR_W-1:LOW_W] + HIGH_W'(1);
+  assign f3_high_dec  = f3_vaddr[VADDR_W-1:LOW_W] - HIGH_W'(1);
+
+  always_comb begin
+    if (f4_valid) begin
+      ahead_seq_pc = seq_pc(f4_block.start_pc, f4_block.upper_inc);
+    end else if (f5_valid) begin
+      ahead_seq_pc = seq_pc(f5_block.start_pc, f5_block.upper_inc);
+    end else begin
+      ahead_seq_pc = last_seq_pc;
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // F4: fusion and placement
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f4_valid <= 1'b0;
+    end else if (f3_move) begin
+      f4_valid <= 1'b1;
+    end else if (f4_move || f4_killed) begin
+      f4_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f3_move) begin
+      f4_block.ptr         <= f3_ptr;
+      f4_block.start_pc    <= f3_vaddr;
+      f4_block.upper_inc   <= f3_upper_inc;
+      f4_block.fault_block <= f3_fault_block;
+      f4_parcels           <= f3_parcels;
+      f4_info              <= f3_info;
+      f4_start_plain       <= f3_start_plain;
+      f4_start_skip        <= f3_start_skip;
+      f4_seq_match         <= f3_vaddr == ahead_seq_pc;
+      f4_high_inc          <= f3_high_inc;
+      f4_high_dec          <= f3_high_dec;
+    end
+  end
+
+  // Skip the first parcel when the block ahead spilled into it
+  logic     ahead_spill;
+  logic     f4_skip;
+  ftq_ptr_t f5_next_ptr;
+
+  assign f5_next_ptr = ftq_ptr_inc(f5_block.ptr);
+
+  always_comb begin
+    if (f5_valid) begin
+      ahead_spill = check_spill && f5_next_ptr == f4_block.ptr;
+    end else begin
+      ahead_spill = spill_valid && ftq_ptr_inc(spill_ptr) == f4_block.ptr;
+    end
+  end
+
+  assign f4_skip = f4_seq_match && ahead_spill && !f4_block.fault_block;
+
+  lane_op_t    [  IFU_OPS_MAX-1:0] f4_lanes;
+  logic        [ LANE_COUNT_W-1:0] f4_lane_count;
+  parcel_chk_t [BLOCK_PARCELS-1:0] f4_chk;
+
+  lvf_fusion u_fusion (
+      .enable     (cfg.fusion),
+      .skip       (f4_skip),
+      .parcels    (f4_parcels),
+      .info       (f4_info),
+      .start_plain(f4_start_plain),
+      .start_skip (f4_start_skip),
+      .lanes      (f4_lanes),
+      .lane_count (f4_lane_count),
+      .chk        (f4_chk)
+  );
+
+  // Direct targets at every parcel. Each adds only the low bits of the block start, and picks
+  // its upper bits from the start's upper bits, plus one or minus one, prepared in F3.
+  logic   [   HIGH_W-1:0] start_high;
+  vaddr_t [BLOCK_PARCELS-1:0] f4_target;
+
+  assign start_high = f4_block.start_pc[VADDR_W-1:LOW_W];
+
+  always_comb begin
+    for (int p = 0; p < BLOCK_PARCELS; p++) begin
+      logic [LOW_W:0] low_sum;
+      logic           negative;
+      low_sum = {1'b0, f4_block.start_pc[LOW_W-1:0]} + {1'b0, f4_info[p].target_offset};
+      negative = f4_info[p].target_offset[LOW_W-1];
+      f4_target[p][LOW_W-1:0] = low_sum[LOW_W-1:0];
+      if (low_sum[LOW_W] && !negative) begin
+        f4_target[p][VADDR_W-1:LOW_W] = f4_high_inc;
+      end else if (!low_sum[LOW_W] && negative) begin
+        f4_target[p][VADDR_W-1:LOW_W] = f4_high_dec;
+      end else begin
+        f4_target[p][VADDR_W-1:LOW_W] = start_high;
+      end
+    end
+  end
+
+  // -------------------------------------------------------------------------
+  // F5 registers
+  // -------------------------------------------------------------------------
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f5_valid   <= 1'b0;
+      f5_written <= 1'b0;
+      f5_final   <= 1'b0;
+      f5_fresh   <= 1'b0;
+    end else if (f4_move) begin
+      f5_valid   <= 1'b1;
+      f5_written <= ftq.chk_written;
+      f5_final   <= ftq.chk_final;
+      f5_fresh   <= !override_f4;
+    end else if (f5_done || be_flush) begin
+      f5_valid <= 1'b0;
+    end else if (f5_valid && !f5_final) begin
+      f5_written <= ftq.chk_written;
+      f5_final   <= ftq.chk_final;
+      f5_fresh   <= !override_f5;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (f4_move) begin
+      f5_block      <= f4_block;
+      f5_skip       <= f4_skip;
+      f5_chk        <= f4_chk;
+      f5_target     <= f4_target;
+      f5_lanes      <= f4_lanes;
+      f5_lane_count <= f4_lane_count;
+      f5_pred       <= ftq.chk_pred;
+    end else begin
+      if (f5_valid && !f5_final) begin
+        f5_pred <= ftq.chk_pred;
+      end
+    end
+  end
+
+  // Keep the spill bit with the pointer of the block that produced it
+  always_ff @(posedge clk) begin
+    if (!rst_n || be_flush) begin
+      spill_valid <= 1'b0;
+    end else if (complete) begin
+      spill_valid <= check_spill && !check_redirect;
+    end else if (override && ftq_younger(spill_ptr, ftq.flush.ptr)) begin
+      spill_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      spill_ptr   <= f5_block.ptr;
+      last_seq_pc <= seq_pc(f5_block.start_pc, f5_block.upper_inc);
+    end
+  end
+
+endmodule
