@@ -187,6 +187,25 @@ carry ``target_fault``. The IFU then delivers one op at the target with the
 fault, and the delivery stage shows the full 64-bit target from a register
 loaded on every back-end redirect.
 
+Writebacks and requests
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The FTQ accepts a writeback only for an entry that has been sent, inside
+[``commit_ptr``, ``ifu_ptr``), so the IFU waits for ``chk_written`` before it
+writes an entry back, and an override drops a writeback of a younger entry in
+the same cycle. A request that the IFU accepts in a flush cycle is dropped by
+the IFU when its pointer is younger than the flush pointer, and so is a
+request accepted in the IFU's own redirect cycle. The FTQ requests the entry
+again once s1 has written it. A back-end redirect that names an entry that is
+not live is ignored, and a same-cycle IFU redirect is dropped with it.
+
+Results that s2 and s3 send for entries that a redirect has killed land in
+dead slots, where nothing reads them. Only the prediction of a dropped
+override is blocked. An entry that no stage wrote presents ``head_ftb_hit``
+0 and zero meta to the commit unit, and ``head_pred`` is always the current
+prediction, including the changes made by redirects. IFU redirects set the
+mispredict bit of their offset, like back-end mispredicts.
+
 Commit
 ~~~~~~
 

@@ -1,0 +1,2 @@
+rtl/chk/lvf_ftq_checker.sv
+rtl/chk/lvf_ftq_bind.sv

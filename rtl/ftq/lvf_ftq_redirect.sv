@@ -1,0 +1,286 @@
+// FTQ redirect datapath, flush and restart
+
+module lvf_ftq_redirect
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Winning redirect this cycle
+    input redirect_kind_e            be_kind,
+    input ftq_ptr_t                  be_ptr,
+    input offset_t                   be_offset,
+    input logic           [XLEN-1:0] be_target,
+    input logic                      be_taken,
+    input priv_e                     be_priv,
+    input satp_mode_e                be_satp_mode,
+    input logic                      be_valid,
+    input logic                      be_fire,
+    input logic                      ifu_redirect_fire,
+    input ftq_ptr_t                  redirect_ptr,
+
+    // IFU redirect fields of the writeback
+    input offset_t   wb_offset,
+    input logic      wb_taken,
+    input vaddr_t    wb_target,
+    // Op starts and jal fields are not needed for recovery
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pd_block_t wb_pd,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Rows of the redirected entry
+    /* verilator lint_off UNUSEDSIGNAL */
+    input pd_block_t     pd_row,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input block_pred_t   pred_row,
+    input vaddr_t        be_start_pc,
+    input vaddr_t        wb_start_pc,
+    input bpu_snapshot_t snapshot_row,
+
+    // Winning override this cycle
+    input logic     override_fire,
+    input ftq_ptr_t override_ptr,
+    input vaddr_t   override_next_pc,
+
+    // Entry update
+    output block_pred_t                     redirect_pred,
+    output logic        [BLOCK_PARCELS-1:0] keep,
+    output logic        [BLOCK_PARCELS-1:0] mispredict,
+    output logic                            resolved_taken,
+    output offset_t                         resolved_offset,
+    output vaddr_t                          resolved_target,
+
+    // Fetch flush in this cycle and BPU restart in the next
+    output fetch_flush_t flush,
+    output bpu_restart_t restart
+);
+
+  localparam int unsigned FUSED_OFFSET_MAX = BLOCK_PARCELS - 3;
+
+  // Select the redirect source
+  logic      [BLOCK_PARCELS-1:0] pd_fused_jump;
+  logic      [BLOCK_PARCELS-1:0] pd_is_rvc;
+  cfi_kind_e [BLOCK_PARCELS-1:0] pd_cfi_kind;
+  logic      [BLOCK_PARCELS-1:0] pd_is_call;
+  logic      [BLOCK_PARCELS-1:0] pd_is_ret;
+  offset_t                       op_offset;
+  logic                          is_mispredict;
+  logic                          taken;
+  vaddr_t                        target;
+
+  always_comb begin
+    if (be_valid) begin
+      pd_fused_jump = pd_row.fused_jump;
+      pd_is_rvc     = pd_row.is_rvc;
+      pd_cfi_kind   = pd_row.cfi_kind;
+      pd_is_call    = pd_row.is_call;
+      pd_is_ret     = pd_row.is_ret;
+      op_offset     = be_offset;
+      is_mispredict = be_kind == REDIRECT_MISPREDICT;
+      taken         = be_kind == REDIRECT_MISPREDICT && be_taken;
+      target        = be_target[VADDR_W-1:0];
+    end else begin
+      pd_fused_jump = wb_pd.fused_jump;
+      pd_is_rvc     = wb_pd.is_rvc;
+      pd_cfi_kind   = wb_pd.cfi_kind;
+      pd_is_call    = wb_pd.is_call;
+      pd_is_ret     = wb_pd.is_ret;
+      op_offset     = wb_offset;
+      is_mispredict = 1'b1;
+      taken         = wb_taken;
+      target        = wb_target;
+    end
+  end
+
+  // Map a fused auipc and jalr to the jump two parcels on. Both candidate
+  // offsets are looked up side by side and the fused flag selects at the end.
+  logic    fused;
+  offset_t jump_offset;
+  offset_t cfi_offset;
+
+  assign jump_offset = op_offset + offset_t'(2);
+  assign fused = is_mispredict && pd_fused_jump[op_offset] &&
+      op_offset <= offset_t'(FUSED_OFFSET_MAX);
+  assign cfi_offset = fused ? jump_offset : op_offset;
+
+  // Keep the ops up to the redirected op, or before a flushed one. The
+  // parcels of a fused jump after its first offset never hold a valid op, so
+  // the mask needs no predecode lookup.
+  always_comb begin
+    for (int k = 0; k < BLOCK_PARCELS; k++) begin
+      keep[k] = is_mispredict ? (offset_t'(k) <= op_offset) : (offset_t'(k) < op_offset);
+    end
+  end
+
+  // Update the end of the prediction
+  logic       rvc_at_op;
+  logic       rvc_at_jump;
+  block_end_t end_at_op;
+  block_end_t end_at_jump;
+  logic       cfi_is_rvc;
+  block_end_t op_end;
+
+  assign rvc_at_op = pd_is_rvc[op_offset];
+  assign rvc_at_jump = pd_is_rvc[jump_offset];
+  assign end_at_op = block_end_t'(op_offset) + (rvc_at_op ? block_end_t'(1) : block_end_t'(2));
+  assign end_at_jump = block_end_t'(jump_offset) + (rvc_at_jump ? block_end_t'(1) : block_end_t'(2));
+  assign cfi_is_rvc = fused ? rvc_at_jump : rvc_at_op;
+  assign op_end = fused ? end_at_jump : end_at_op;
+
+  always_comb begin
+    redirect_pred              = pred_row;
+    redirect_pred.next_pc      = target;
+    redirect_pred.taken        = taken;
+    redirect_pred.taken_offset = cfi_offset;
+    redirect_pred.taken_is_rvc = cfi_is_rvc;
+    redirect_pred.fall_through = is_mispredict ? op_end : block_end_t'(op_offset);
+  end
+
+  // Resolution
+  always_comb begin
+    mispredict = '0;
+    mispredict[cfi_offset] = is_mispredict;
+  end
+
+  assign resolved_taken  = taken;
+  assign resolved_offset = redirect_pred.taken_offset;
+  assign resolved_target = target;
+
+  // Check the 64-bit target against the new context
+  logic translated;
+  logic target_canonical;
+
+  assign translated = (be_priv == PRIV_U || be_priv == PRIV_S) &&
+      (be_satp_mode == SATP_SV39 || be_satp_mode == SATP_SV48);
+
+  always_comb begin
+    if (!translated) begin
+      target_canonical = be_target[63:48] == '0;
+    end else if (be_satp_mode == SATP_SV39) begin
+      target_canonical = &be_target[63:38] || ~|be_target[63:38];
+    end else begin
+      target_canonical = &be_target[63:47] || ~|be_target[63:47];
+    end
+  end
+
+  // Flush the fetch side
+  always_comb begin
+    flush              = '0;
+    flush.target_cause = EXC_INST_ACCESS;
+    if (be_fire) begin
+      flush.valid        = 1'b1;
+      flush.backend      = 1'b1;
+      flush.ptr          = be_ptr;
+      flush.refetch      = 1'b1;
+      flush.target       = be_target[VADDR_W-1:0];
+      flush.target_fault = !target_canonical;
+      flush.target_cause = translated ? EXC_INST_PAGE : EXC_INST_ACCESS;
+    end else if (override_fire && !ifu_redirect_fire) begin
+      flush.valid  = 1'b1;
+      flush.ptr    = override_ptr;
+      flush.target = override_next_pc;
+    end
+  end
+
+  // Add a byte step below 64 to a PC. The upper bits are incremented with a
+  // log-depth prefix of their all-ones runs, so the carry does not ripple
+  // through 44 bits after the 64:1 read of the start PC.
+  localparam int unsigned STEP_W = OFFSET_W + 2;
+  localparam int unsigned HIGH_W = VADDR_W - STEP_W;
+
+  function automatic vaddr_t pc_plus(vaddr_t pc, logic [STEP_W-1:0] step);
+    logic [  STEP_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] ones;
+    logic [HIGH_W-1:0] ones_next;
+    logic [HIGH_W-1:0] carry;
+    low  = {1'b0, pc[STEP_W-1:0]} + {1'b0, step};
+    high = pc[VADDR_W-1:STEP_W];
+    ones = high;
+    for (int span = 1; span < HIGH_W; span = span * 2) begin
+      ones_next = ones;
+      for (int b = span; b < HIGH_W; b++) begin
+        ones_next[b] = ones[b] && ones[b-span];
+      end
+      ones = ones_next;
+    end
+    carry = {ones[HIGH_W-2:0], 1'b1} & {HIGH_W{low[STEP_W]}};
+    return {high ^ carry, low[STEP_W-1:0]};
+  endfunction
+
+  // Add both candidate offsets to both start PCs, each read on its own port,
+  // before the source and the fused flag settle
+  logic   [OFFSET_W+1:0] be_step;
+  logic   [OFFSET_W+1:0] wb_step;
+  logic   [OFFSET_W+1:0] be_jump_step;
+  logic   [OFFSET_W+1:0] wb_jump_step;
+  vaddr_t                be_pc_at_op;
+  vaddr_t                be_pc_at_jump;
+  vaddr_t                wb_pc_at_op;
+  vaddr_t                wb_pc_at_jump;
+  vaddr_t                cfi_pc;
+
+  assign be_step       = {1'b0, be_offset, 1'b0};
+  assign wb_step       = {1'b0, wb_offset, 1'b0};
+  assign be_jump_step  = be_step + (OFFSET_W + 2)'(4);
+  assign wb_jump_step  = wb_step + (OFFSET_W + 2)'(4);
+  assign be_pc_at_op   = pc_plus(be_start_pc, be_step);
+  assign be_pc_at_jump = pc_plus(be_start_pc, be_jump_step);
+  assign wb_pc_at_op   = pc_plus(wb_start_pc, wb_step);
+  assign wb_pc_at_jump = pc_plus(wb_start_pc, wb_jump_step);
+
+  always_comb begin
+    if (be_valid) begin
+      cfi_pc = fused ? be_pc_at_jump : be_pc_at_op;
+    end else begin
+      cfi_pc = fused ? wb_pc_at_jump : wb_pc_at_op;
+    end
+  end
+
+  // Register the restart
+  bpu_restart_t restart_next;
+  bpu_restart_t restart_data;
+  logic         restart_valid;
+  logic         cfi_valid;
+
+  assign cfi_valid = is_mispredict && pd_cfi_kind[cfi_offset] != CFI_NONE;
+
+  always_comb begin
+    restart_next             = '0;
+    restart_next.valid       = 1'b1;
+    restart_next.backend     = be_fire;
+    restart_next.ptr         = redirect_ptr;
+    restart_next.target      = target;
+    restart_next.snapshot    = snapshot_row;
+    restart_next.pred        = redirect_pred;
+    restart_next.cfi_offset  = redirect_pred.taken_offset;
+    restart_next.cfi_valid   = cfi_valid;
+    restart_next.cfi_taken   = taken;
+    restart_next.cfi_kind    = pd_cfi_kind[cfi_offset];
+    restart_next.cfi_is_call = pd_is_call[cfi_offset];
+    restart_next.cfi_is_ret  = pd_is_ret[cfi_offset];
+    restart_next.cfi_is_rvc  = cfi_is_rvc;
+    restart_next.cfi_pc      = cfi_pc;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      restart_valid <= 1'b0;
+    end else begin
+      restart_valid <= be_fire || ifu_redirect_fire;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (be_fire || ifu_redirect_fire) begin
+      restart_data <= restart_next;
+    end
+  end
+
+  always_comb begin
+    restart       = restart_data;
+    restart.valid = restart_valid;
+  end
+
+endmodule
