@@ -152,7 +152,15 @@ redirect removes it. Lane 0 holds the oldest op.
        ``pc + 2``.
 
 The front end delivers ops along the predicted path in program order. After a
-redirect, the first op delivered is the op at the redirect target. Ops after a
+redirect, the first op delivered is the op at the redirect target. The ops of
+one FTQ entry are delivered together and in order, and the next entry starts
+at the predicted next PC that the PC read ports show for the entry before it.
+Its first op is at its start PC, or two bytes later when the previous entry's
+last instruction ran into it.
+
+A reserved or illegal compressed encoding is delivered with ``dlv_rvc`` set and
+``dlv_inst`` holding the 16 bits zero-extended. Its low two bits are not 11,
+so the back end decodes it as illegal. Ops after a
 faulting op in the same block are not delivered. The front end may continue
 with later blocks, which the back end discards when it takes the trap.
 
@@ -170,7 +178,8 @@ fusion is off while ``CTRL.FUSION`` is 0.
 When a redirect target is not a canonical address for the context that comes
 with it, the front end delivers one op at that target with cause 12 (cause 1
 in bare mode or machine mode), and ``dlv_pc`` carries the full 64-bit target
-unchanged. A canonical address has bits 63:38 equal in Sv39, bits 63:47 equal
+unchanged. The op has offset 0 in its FTQ entry, and the entry's start PC, as
+the PC read ports show it, is the low 50 bits of the target sign-extended. A canonical address has bits 63:38 equal in Sv39, bits 63:47 equal
 in Sv48, and bits 63:48 zero in bare and machine mode.
 
 Redirect
@@ -234,7 +243,12 @@ PMP entry off.
 
 A mispredict may name only a control-flow instruction, or a fused
 ``auipc``/``jalr`` pair, whose outcome differs from the prediction the back end
-read through the PC read ports. A flush may name any delivered op. Either kind
+read through the PC read ports. A flush may name any delivered op. An instruction that changes what the
+front end fetches but commits itself (``fence.i``, ``sfence.vma``, a write of
+``satp`` or a PMP register, ``mret``, ``sret``) is followed by a flush of the
+next op, with the architectural next PC as the target, in the cycle the
+instruction commits or later. A trap is a flush of the trapping op with the
+handler's address as the target. Either kind
 may name only an op that was delivered, was not discarded by an earlier
 redirect and is not yet committed. A redirect may follow the previous one in
 the next cycle.
@@ -385,7 +399,8 @@ needs U clear. A failed check gives the op cause 12. A walker page fault gives
 cause 12 and an access fault gives cause 1.
 
 Walks are made only in supervisor and user mode with ``satp`` mode Sv39 or
-Sv48. A response whose ID has no outstanding walk is dropped. After an
+Sv48. A walk is outstanding from the cycle after its request is accepted, and
+the walker must not answer it earlier. A response whose ID has no outstanding walk is dropped. After an
 ``sfence.vma``, responses to walks requested before it are dropped and the
 lookup is walked again.
 
@@ -518,7 +533,9 @@ software.
 A ``CTRL`` enable takes effect on predictions, lookups and fusions that start
 in the cycle after the write. Disabling a predictor or a cache changes timing
 only, never the ops delivered or committed. Lines and entries are kept while a
-unit is disabled.
+unit is disabled. Clearing ``FUSION`` stops the fusion of ops fetched after
+the write, and micro-op cache lines filled before it keep their fused pairs
+until they are invalidated or replaced.
 
 Where requests meet
 -------------------
