@@ -4,7 +4,11 @@ module lvf_top (
     // Clock, reset and boot
     input logic                     clk,
     input logic                     rst_n,
+    // Internal PCs hold 50 bits and boot_pc must be sign-extended from bit
+    // 49, so its upper bits are not read.
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic [lvf_pkg::XLEN-1:0] boot_pc,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Delivery
     output logic [lvf_pkg::DELIVER_LANES-1:0]       dlv_valid,
