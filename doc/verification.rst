@@ -105,7 +105,10 @@ and its own Sv39, Sv48 and PMP model. It checks the following on every test.
 * FTQ pointers move in order, offsets rise within an entry, no pointer and
   offset is delivered twice while live, and no op is delivered into an entry
   64 or more entries after the oldest uncommitted op.
-* ``start_pc + 2 * offset`` equals the op's PC for every correct-path op.
+* ``start_pc + 2 * offset`` equals the op's PC, taken to 50 bits and
+  sign-extended, for every correct-path op whose entry is read. An op whose
+  PC does not fit in 50 bits must be a fault at offset 0.
+* No op follows a faulting op in the same entry.
 * Committed ops equal the trace's PCs and instruction bits exactly, each once
   and in order, and the program runs to its end.
 
@@ -157,9 +160,29 @@ Knobs
    * - ``full_queue_every``, ``full_queue_oldest``
      - Hold commit until 63 entries are live, redirect at the youngest (or
        oldest) op, then again at the first op after it, with 64 live.
+   * - ``full_queue_at``
+     - Start such an episode each time the op at the named symbol commits,
+       instead of every ``full_queue_every`` commits.
+   * - ``full_queue_quiet``
+     - With 63 entries live, wait until no op has been delivered for this
+       many cycles before the first redirect.
+   * - ``full_queue_mid``
+     - Make the first redirect at an op after the start of the youngest
+       entry, at a different offset each episode, so that the block fetched
+       after it starts at a PC that no predictor was trained on.
+   * - ``full_queue_second``
+     - 0 leaves out the second back-end redirect, so that the front end's
+       own redirect is the second one.
+   * - ``full_queue_stall``
+     - Hold ``dlv_ready`` low from the cycle 63 entries are live, for this
+       many cycles before the first redirect and as many after it.
    * - ``axi_latency_min``, ``axi_latency_max``, ``axi_arready_pct``, ``axi_error_permille``, ``axi_stale_after_reset``
      - L2 latency, backpressure, injected SLVERR, and answers to pre-reset
        reads sent after reset.
+   * - ``axi_data_at_request``
+     - Read the line from the memory image when the request is accepted,
+       so that a store committed while the read is in flight does not reach
+       its data.
    * - ``ptw_latency_min``, ``ptw_latency_max``, ``ptw_ready_pct``, ``ptw_fault_permille``, ``ptw_spurious_permille``, ``ptw_stale_after_reset``
      - The same for the walker, and responses to IDs with no walk.
    * - ``ctrl``, ``ctrl_toggle_permille``, ``ctrl_toggle_fusion``
@@ -168,9 +191,71 @@ Knobs
      - Resets in mid-traffic, after the given number of commits.
    * - ``measure``, ``bench_min``, ``latency_limit``, ``mispredict_limit``, ``warmup_items``, ``latency_after_items``
      - Measurements and their targets.
+   * - ``reach``
+     - The scenario that a directed test must reach (see below).
 
 A random start state of the block's registers is set with
 ``@random-init=lvf_top`` among a test's arguments.
+
+Scenario monitor
+~~~~~~~~~~~~~~~~
+
+A directed test names its scenario with ``reach``. The monitor
+(``lvf_tb_reach``) follows the ports, the predictions that the back end
+reads and, through the model, the committed stores and the page tables. At
+the end of the run it prints a line that begins with ``reached:`` and gives
+the count of times the scenario was reached, and the run fails when that
+count is zero. The full-queue scenarios are counted by the back end, which
+derives the live entries from the pointers it has seen at the ports: the
+youngest delivered pointer and the oldest pointer not yet committed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Counted when
+   * - ``stale_fall_through``
+     - For each of the blocks ``cut12_block`` and ``cut17_block``, the op at
+       ``_after`` commits at offset 0 of the entry after an entry that
+       starts at the block, and a prediction of the block read since the
+       last count was not taken with the stale next PC ``_stale_next``.
+   * - ``spill_override``
+     - A redirect goes to ``override_block``, its entry is read as predicted
+       not taken, the next entry delivers its first op at
+       ``override_after`` with offset 1, and that op commits. The count
+       that must not be zero keeps only the redirects that came right after
+       a taken pass of ``override_branch``.
+   * - ``asid_walk``
+     - A walk of ``window_va`` still waits for ``ptw_req_ready`` when a
+       redirect brings a different ASID and root, and ops at
+       ``window_va`` delivered under the ASID of that walk commit after its
+       response, before any new walk of the page for that ASID.
+   * - ``sfence_walk``
+     - A walk of ``window_va`` is outstanding when an ``sfence.vma`` that
+       covers its ASID and page arrives, the walker's answer then differs
+       from the translation that the page tables gave at the
+       ``sfence.vma``, and an op at ``window_va`` commits after that
+       answer.
+   * - ``noncanonical``
+     - A fault op with cause 12 whose PC does not fit in 50 bits is
+       delivered and the trap is taken at it. The PC
+       0x0010_0000_0040_0000 must be among them.
+   * - ``split_fault``
+     - A second-half page fault at ``split_inst`` is delivered and the trap
+       is taken at it, counted by the op's offset. Offsets 0 and 15 must
+       both be reached.
+   * - ``fence_inflight``
+     - A ``fence.i`` redirect arrives while an AXI read is in flight whose
+       line a store changed after the line's data was taken.
+   * - ``full_second``
+     - A second back-end redirect is issued with 64 entries live.
+   * - ``full_ifu``
+     - A ``jal`` is delivered in the 64th live entry after a first redirect
+       at 63 live entries.
+   * - ``full_stall``
+     - A first redirect is issued with 63 entries live after ``dlv_ready``
+       was held low for ``full_queue_stall`` cycles, and the target's op
+       then waits at the held port in the 64th entry.
 
 Tests
 -----
@@ -235,6 +320,46 @@ Tests
    * - ``top_collide``
      - random program, resolution within two cycles, replays
      - back-end redirects close to IFU redirects and overrides (R1, R2)
+   * - ``top_review_s1``
+     - two blocks trained to a stale fall-through (three branches giving
+       fall-through 12, and a jump turned into a branch giving 17), then
+       rewritten by stores and ``fence.i``
+     - stale FTB fall-through that cuts an op or skips a parcel (S1)
+   * - ``top_review_s2``
+     - ``mret`` to a block whose branch at parcel 6 is taken one pass in
+       four and whose last op spills, micro-BTB disabled
+     - sequential override of the first block after a redirect (S2)
+   * - ``top_review_s3``
+     - two address spaces mapping one page to different code, the page
+       fetched ahead of each ``satp`` switch, slow walker
+     - walk in flight across an ASID switch (S3)
+   * - ``top_review_s4``
+     - straight code with commit held from a fixed PC until the queue is
+       full
+     - second back-end redirect with 64 entries live (S4)
+   * - ``top_review_s4_ifu``
+     - chains of ``jal`` blocks, first redirect inside the youngest block
+     - unpredicted ``jal`` in the reserve entry with 64 entries live (S4)
+   * - ``top_review_s5``
+     - ``jalr`` and ``mret`` to 0x0010_0000_0040_0000 and other targets
+       beyond 50 bits in Sv39 user mode, 0x40_0000 mapped and executable
+     - non-canonical target delivered with its full PC (S5)
+   * - ``top_split_fault``
+     - a 32-bit instruction at the end of a mapped page followed by an
+       unmapped page in RAM, reached at offsets 15, 3 and 0 of its block
+     - second-half page fault
+   * - ``top_fence_inflight``
+     - a store into a line that the front end reads ahead, then
+       ``fence.i``, with the L2 taking data when the read is accepted
+     - ``fence.i`` after self-modifying stores with fills in flight
+   * - ``top_full_stall``
+     - the ``top_review_s4`` program with delivery held around the first
+       redirect
+     - full queue with a stalled back end when a redirect arrives
+   * - ``top_sfence_miss``
+     - a page remapped by a store that commits while a walk of it, started
+       ahead of the store, is in flight, then ``sfence.vma`` by ASID
+     - ``sfence.vma`` by ASID during a miss
    * - ``top_perf_cache_*``, ``top_perf_uop_*``
      - benchmark loop at 0x8010_0000, across an 8 KiB boundary, and at
        0x8010_2A40
@@ -276,6 +401,15 @@ The following are not checked, or are checked only in part.
   PMP per 64-byte line and QEMU per 4 bytes.
 * ``axi_arprot`` bit 0 is not compared with the privilege of the fetch.
 * No covergroup is written yet, so the column "Aimed at" above names what a
-  test's stimulus is meant to reach, not a measured cover point.
+  test's stimulus is meant to reach, not a measured cover point. Only the
+  tests with a ``reach`` scenario count what they reached, and only as far
+  as the scenario table says.
+* Whether a predictor held an entry is not seen at the ports. The count of
+  ``top_review_s2`` relies on the next-line predictor guessing taken after a
+  taken pass while the bimodal counter stays below 2, and the count of
+  ``top_review_s4_ifu`` relies on the refetched block starting at a PC that
+  no committed block started at, so that no predictor was trained on it.
+* The prefetcher is not built, so the walk that ``top_sfence_miss`` cuts is a
+  demand walk on the predicted path, not a prefetch walk.
 * A run does not count as a pass unless the program reaches its end, so a
   test whose trace did not build fails when the model cannot load it.

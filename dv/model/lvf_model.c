@@ -107,6 +107,19 @@ static int axi_error_count;
 static uint64_t *walk_fault_vpns;
 static int walk_fault_count;
 
+// Cycle of the last committed store to each 64-byte line
+#define STORE_LINES (1 << 16)
+
+typedef struct {
+  uint64_t line;
+  uint64_t cycle;
+  int used;
+} store_line_t;
+
+static store_line_t store_lines[STORE_LINES];
+static int store_lines_used;
+static int store_lines_full;
+
 static struct {
   uint64_t correct_ops, wrong_ops, victims, committed_ops, mispredicts, redirects;
   uint64_t branches, branch_mispredicts, transients, duplicates;
@@ -256,8 +269,43 @@ bad:
   return -1;
 }
 
+static uint32_t store_line_slot(uint64_t line) {
+  uint32_t slot = (uint32_t)((line * 0x9E3779B97F4A7C15ull) >> 48) % STORE_LINES;
+  while (store_lines[slot].used && store_lines[slot].line != line) slot = (slot + 1) % STORE_LINES;
+  return slot;
+}
+
+static void note_store(uint64_t addr, uint32_t size) {
+  for (uint64_t line = addr >> 6; line <= (addr + size - 1) >> 6; line++) {
+    uint32_t slot = store_line_slot(line);
+    if (!store_lines[slot].used) {
+      if (store_lines_used + 1 >= STORE_LINES) {
+        store_lines_full = 1;
+        continue;
+      }
+      store_lines[slot].used = 1;
+      store_lines[slot].line = line;
+      store_lines_used++;
+    }
+    store_lines[slot].cycle = cycle;
+  }
+}
+
+// Cycle of the last committed store to the line holding addr, or -1
+long long lvf_line_store_cycle(long long addr) {
+  if (store_lines_full) {
+    model_error("more than %d lines stored to, the store log cannot answer", STORE_LINES - 1);
+    return -1;
+  }
+  uint32_t slot = store_line_slot((uint64_t)addr >> 6);
+  return store_lines[slot].used ? (long long)store_lines[slot].cycle : -1;
+}
+
 static void restart(void) {
   memset(ops, 0, sizeof ops);
+  memset(store_lines, 0, sizeof store_lines);
+  store_lines_used = 0;
+  store_lines_full = 0;
   live_head = live_count = 0;
   expect_index = 0;
   await_target = 1;
@@ -440,6 +488,9 @@ int lvf_deliver(long long pc, int inst, int raw, svBit rvc, int fusion, int inst
   // Queue order and the 64-entry limit
   op_t *previous = last_handle >= 0 ? op_of(last_handle) : NULL;
   if (previous) {
+    if (ptr == previous->ptr && previous->exc)
+      model_error("op %llx at ptr %d offset %d follows the faulting op %llx in its block", (unsigned long long)op->pc,
+                  ptr, offset, (unsigned long long)previous->pc);
     if (ptr == previous->ptr ? offset <= previous->offset : !ptr_younger(ptr, previous->ptr))
       model_error("op %llx at ptr %d offset %d follows ptr %d offset %d out of order", (unsigned long long)op->pc,
                   ptr, offset, previous->ptr, previous->offset);
@@ -569,10 +620,17 @@ int lvf_deliver(long long pc, int inst, int raw, svBit rvc, int fusion, int inst
   return handle;
 }
 
+// The start PC holds 50 bits sign-extended. A fault op at a redirect target
+// beyond them has offset 0 and the target's low 50 bits as its start PC.
 int lvf_check_start(int handle, long long start_pc) {
   op_t *op = op_of(handle);
-  if (op->exc && !canonical(&contexts[items[op->item >= 0 ? op->item : 0].context], op->pc)) return 0;
-  if ((uint64_t)start_pc + 2ull * (uint64_t)op->offset != op->pc) {
+  uint64_t low = (uint64_t)((int64_t)(op->pc << 14) >> 14);
+  if (low != op->pc && (!op->exc || op->offset != 0)) {
+    model_error("op %llx beyond 50 bits at ptr %d offset %d, expected a fault at offset 0",
+                (unsigned long long)op->pc, op->ptr, op->offset);
+    return 1;
+  }
+  if ((uint64_t)start_pc + 2ull * (uint64_t)op->offset != low) {
     model_error("op %llx at ptr %d offset %d, but the entry's start PC reads %llx", (unsigned long long)op->pc,
                 op->ptr, op->offset, (unsigned long long)start_pc);
     return 1;
@@ -738,6 +796,7 @@ int lvf_commit(int handle) {
     for (int s = 0; s < item->store_count; s++) {
       store_t *store = &stores[item->store_first + s];
       mem_write(store->addr, (int)store->size, store->data);
+      note_store(store->addr, store->size);
     }
   }
   committed_items = op->item + span;

@@ -33,6 +33,7 @@ module lvf_tb_axi
     longint      ready_at;
     int          beat;
     logic [1:0]  resp;
+    logic [1:0][255:0] data;
   } read_t;
 
   // Knobs
@@ -41,6 +42,7 @@ module lvf_tb_axi
   int unsigned arready_percent = 80;
   int unsigned error_permille = 0;
   bit          stale_after_reset = 0;
+  bit          data_at_request = 0;
 
   read_t       reads[4];
   longint      now = 0;
@@ -55,6 +57,7 @@ module lvf_tb_axi
     void'($value$plusargs("axi_arready_pct=%d", arready_percent));
     void'($value$plusargs("axi_error_permille=%d", error_permille));
     void'($value$plusargs("axi_stale_after_reset=%d", stale_after_reset));
+    void'($value$plusargs("axi_data_at_request=%d", data_at_request));
     foreach (reads[i]) reads[i].busy = 0;
     axi_arready = 0;
     axi_rvalid = 0;
@@ -103,6 +106,13 @@ module lvf_tb_axi
         reads[axi_arid].addr = axi_araddr;
         reads[axi_arid].ready_at = now + pick(latency_min, latency_max);
         reads[axi_arid].beat = 0;
+
+        // Take the line now, so a store committed while the read is in
+        // flight does not reach it, as from an L2 that ordered the read first
+        if (data_at_request) begin
+          reads[axi_arid].data[0] = beat_data(axi_araddr);
+          reads[axi_arid].data[1] = beat_data(axi_araddr + 48'd32);
+        end
         reads[axi_arid].resp = lvf_mem_ok(longint'(axi_araddr)) ? RESP_OKAY : RESP_DECERR;
         if (reads[axi_arid].resp == RESP_OKAY && error_permille != 0 && ($urandom % 1000) < error_permille) begin
           reads[axi_arid].resp = RESP_SLVERR;
@@ -114,14 +124,15 @@ module lvf_tb_axi
 
       // Send a beat, picking among ready IDs so that beats interleave
       if (!beat_held) begin
-        int candidates[$];
+        automatic int candidates[$];
         for (int id = 0; id < 4; id++)
           if (reads[id].busy && reads[id].ready_at <= now) candidates.push_back(id);
         if (candidates.size() != 0) begin
           automatic int id = candidates[$urandom % candidates.size()];
           axi_rvalid <= 1;
           axi_rid <= 2'(id);
-          axi_rdata <= beat_data(reads[id].addr + 48'(32 * reads[id].beat));
+          axi_rdata <= data_at_request ? reads[id].data[reads[id].beat] :
+                                         beat_data(reads[id].addr + 48'(32 * reads[id].beat));
           axi_rresp <= reads[id].resp;
           axi_rlast <= reads[id].beat == 1;
           beats++;

@@ -95,6 +95,12 @@ module lvf_tb_backend
   int unsigned rob_max = 1024;
   int unsigned full_queue_every = 0;
   bit          full_queue_oldest = 0;
+  string       full_queue_at = "";
+  longint      full_queue_at_pc = -1;
+  int unsigned full_queue_quiet = 0;
+  bit          full_queue_mid = 0;
+  bit          full_queue_second = 1;
+  int unsigned full_queue_stall = 0;
   int          verbosity = 0;
 
   // State
@@ -154,6 +160,15 @@ module lvf_tb_backend
   int          full_episodes = 0;
   int          full_live_at_redirect[$];
   int          full_mark;
+  bit          full_start = 0;
+  longint      full_ready_at = -1;
+  longint      full_stall_until = -1;
+  longint      ready_low_cycles = 0;
+  int          full_first_at_63 = 0;
+  int          full_second_at_64 = 0;
+  int          full_reserve_jals = 0;
+  int          full_stalled_redirects = 0;
+  bit          full_stalled_first = 0;
 
   initial begin
     void'($value$plusargs("stall_pct=%d", stall_percent));
@@ -166,6 +181,11 @@ module lvf_tb_backend
     void'($value$plusargs("rob_max=%d", rob_max));
     void'($value$plusargs("full_queue_every=%d", full_queue_every));
     void'($value$plusargs("full_queue_oldest=%d", full_queue_oldest));
+    void'($value$plusargs("full_queue_at=%s", full_queue_at));
+    void'($value$plusargs("full_queue_quiet=%d", full_queue_quiet));
+    void'($value$plusargs("full_queue_mid=%d", full_queue_mid));
+    void'($value$plusargs("full_queue_second=%d", full_queue_second));
+    void'($value$plusargs("full_queue_stall=%d", full_queue_stall));
     void'($value$plusargs("latency_after_items=%d", latency_after_items));
     void'($value$plusargs("verbose=%d", verbosity));
     full_next_at = full_queue_every;
@@ -263,6 +283,14 @@ module lvf_tb_backend
     if ((flags & OP_CORRECT) && (flags & OP_CONTROL))
       reads.push_back('{handle, READ_RESOLVE, ptr, now + 1 + longint'(pick(resolve_min, resolve_max))});
 
+    // Count jal ops that land in the reserve entry after a full-queue redirect
+    if ((full_state == FULL_SECOND || full_state == FULL_HOLD) && (flags & OP_CORRECT) &&
+        dlv_inst[lane][6:0] == 7'h6F && live_entries() == 64) begin
+      full_reserve_jals++;
+      if (verbosity > 0)
+        $display("backend: %0d jal %h in the reserve entry, ptr %0d, 64 entries live", now, entry.pc, ptr);
+    end
+
     // Measure the benchmark window and redirect latency
     if ((flags & OP_CORRECT) && bench_start_pc != -1 && lvf_op_item(handle) > bench_last_item) begin
       bench_last_item = lvf_op_item(handle);
@@ -285,6 +313,8 @@ module lvf_tb_backend
       int index;
       if (!read_registered_valid[port]) continue;
       if (!in_rob.exists(read_registered[port].handle)) continue;
+      prediction_reads.push_back('{read_registered[port].ptr, longint'(pcr_start_pc[port]), pcr_taken_valid[port],
+                                   int'(pcr_taken_offset[port]), longint'(pcr_next_pc[port])});
       if (read_registered[port].kind == READ_START) begin
         void'(lvf_check_start(read_registered[port].handle, longint'(pcr_start_pc[port])));
         entry_checked[read_registered[port].ptr] = 1;
@@ -340,20 +370,43 @@ module lvf_tb_backend
     end
   endfunction
 
+  // Pick an op after the start of the youngest entry, at a different offset
+  // each episode, so that the block refetched from it starts at a new PC
+  function automatic int mid_entry_op();
+    int youngest = rob[$].ptr;
+    int want = 2 * (1 + full_episodes % 7);
+    int fallback = -1;
+    for (int i = rob.size() - 1; i >= 0 && rob[i].ptr == youngest; i--) begin
+      if (!(rob[i].flags & OP_CORRECT) || (rob[i].flags & OP_VICTIM) || rob[i].offset == 0) continue;
+      if (rob[i].offset == want) return i;
+      if (fallback < 0) fallback = i;
+    end
+    return fallback;
+  endfunction
+
   // Full-queue episodes: hold commit until the queue fills, then redirect twice
   function automatic void full_queue_step(output int index, output int reason);
     index = -1;
     reason = -1;
     case (full_state)
       FULL_IDLE: begin
-        if (full_queue_every != 0 && committed_ops >= full_next_at) begin
+        if ((full_queue_every != 0 && committed_ops >= full_next_at) || full_start) begin
           full_state = FULL_FILL;
           full_since = now;
           full_last_delivery = now;
+          full_start = 0;
+          full_ready_at = -1;
         end
       end
       FULL_FILL: begin
-        if (live_entries() >= 63 || (now - full_last_delivery > 400 && now - full_since > 400)) begin
+        bit full = live_entries() >= 63;
+        bit waiting;
+        if (full && full_ready_at < 0) full_ready_at = now;
+
+        // Wait for the front end to go quiet, or hold delivery for a while first
+        waiting = full && (full_queue_quiet != 0 && now - full_last_delivery < full_queue_quiet ||
+                           full_queue_stall != 0 && now - full_ready_at < full_queue_stall);
+        if (!waiting && (full || (now - full_last_delivery > 400 && now - full_since > 400))) begin
           int pick_index = -1;
           foreach (rob[i]) if (rob[i].mispredict) begin
             pick_index = i;
@@ -362,6 +415,9 @@ module lvf_tb_backend
           if (pick_index >= 0) begin
             index = pick_index;
             reason = REASON_MISPREDICT;
+          end else if (full_queue_mid) begin
+            index = mid_entry_op();
+            reason = REASON_REPLAY;
           end else begin
             for (int i = 0; i < rob.size(); i++) begin
               int candidate = full_queue_oldest ? i : rob.size() - 1 - i;
@@ -374,9 +430,13 @@ module lvf_tb_backend
           end
           if (index >= 0) begin
             full_live_at_redirect.push_back(live_entries());
+            if (live_entries() == 63) full_first_at_63++;
+            full_stalled_first = full_queue_stall != 0 && ready_low_cycles >= full_queue_stall &&
+                                 live_entries() == 63;
             full_state = FULL_SECOND;
             full_mark = index + (reason == REASON_MISPREDICT ? 1 : 0);
             full_since = now;
+            full_stall_until = now + full_queue_stall;
             if (verbosity > 0)
               $display("backend: %0d full queue, %0d entries live, redirect at %h", now, live_entries(),
                        rob[index].pc);
@@ -387,14 +447,26 @@ module lvf_tb_backend
         end
       end
       FULL_SECOND: begin
-        // Redirect again at the first op delivered after the first redirect
-        if (rob.size() > full_mark && (rob[full_mark].flags & OP_CORRECT) &&
-            !(rob[full_mark].flags & OP_VICTIM)) begin
+        // Redirect again at the first op delivered after the first redirect,
+        // or leave the second redirect to the front end
+        bit arrived = rob.size() > full_mark && (rob[full_mark].flags & OP_CORRECT) &&
+                      !(rob[full_mark].flags & OP_VICTIM);
+
+        // Count the target block waiting at the held port in the 64th entry
+        if (full_stalled_first && !ready_now && dlv_valid[0] && rob.size() != 0 &&
+            int'(dlv_ftq_ptr[0]) == ((rob[0].ptr + 63) & 127)) begin
+          full_stalled_redirects++;
+          full_stalled_first = 0;
+        end
+        if (arrived && full_queue_second) begin
           index = full_mark;
           reason = REASON_REPLAY;
         end
-        if (index >= 0 || now - full_since > 2000) begin
-          if (index >= 0) full_live_at_redirect.push_back(live_entries());
+        if (arrived || now - full_since > 2000) begin
+          if (index >= 0) begin
+            full_live_at_redirect.push_back(live_entries());
+            if (live_entries() == 64) full_second_at_64++;
+          end
           full_state = FULL_HOLD;
           full_since = now;
         end
@@ -481,6 +553,16 @@ module lvf_tb_backend
       committed_ops++;
       last_commit_cycle = now;
       if (entry.flags & OP_FLUSH_AFTER) break;
+
+      // Start a full-queue episode once the op at the named symbol commits
+      if (full_queue_at != "" && full_queue_at_pc < 0) begin
+        full_queue_at_pc = lvf_symbol(full_queue_at);
+        if (full_queue_at_pc == 0) tb_error($sformatf("backend: the program has no symbol %s", full_queue_at));
+      end
+      if (full_queue_at_pc > 0 && entry.pc == full_queue_at_pc) begin
+        full_start = 1;
+        break;
+      end
     end
   endtask
 
@@ -502,6 +584,15 @@ module lvf_tb_backend
     bundle_ptr_prev = dlv_ftq_ptr;
     bundle_offset_prev = dlv_ftq_offset;
   endtask
+
+  // Hold delivery from the point the queue fills until the stall has also
+  // run for its length after the first redirect
+  function automatic bit full_stalling();
+    if (full_queue_stall == 0) return 0;
+    if (full_state == FULL_FILL) return full_ready_at >= 0;
+    if (full_state == FULL_SECOND) return now < full_stall_until;
+    return 0;
+  endfunction
 
   // Put up to four reads on the PC read ports
   task automatic issue_reads();
@@ -548,6 +639,7 @@ module lvf_tb_backend
       bench_last_item = -1;
       full_state = FULL_IDLE;
       full_next_at = committed_ops + full_queue_every;
+      full_start = 0;
       clear_ports();
       ready_now = 0;
       redirect_now = 0;
@@ -591,7 +683,8 @@ module lvf_tb_backend
         commit_ops(victim_flush ? 8 : int'(commit_full ? commit_width : pick(1, commit_width)),
                    victim_flush);
       issue_reads();
-      ready_now = !chance(stall_percent) && rob.size() + 8 <= rob_max;
+      ready_now = !chance(stall_percent) && rob.size() + 8 <= rob_max && !full_stalling();
+      ready_low_cycles = ready_now ? 0 : ready_low_cycles + 1;
       dlv_ready <= ready_now;
     end
   end

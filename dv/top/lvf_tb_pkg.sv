@@ -41,6 +41,7 @@ package lvf_tb_pkg;
     output int level, output bit x, output bit u, output bit g, output int fault);
   import "DPI-C" function void lvf_note_axi_error(input longint paddr);
   import "DPI-C" function void lvf_note_walk_fault(input longint vpn);
+  import "DPI-C" function longint lvf_line_store_cycle(input longint addr);
 
   // Op flags from the model
   localparam int OP_CORRECT = 1 << 0;
@@ -71,6 +72,17 @@ package lvf_tb_pkg;
   localparam int CTRL_FUSION = 8;
 
   localparam int INIT_CYCLES_MAX = 2048;
+
+  // Predictions the back end read for live entries, for the scenario monitor
+  typedef struct {
+    int     ptr;
+    longint start_pc;
+    bit     taken_valid;
+    int     taken_offset;
+    longint next_pc;
+  } prediction_t;
+
+  prediction_t prediction_reads[$];
 
   // Errors found by the testbench itself
   int errors = 0;

@@ -132,7 +132,7 @@ module lvf_tb_walker
 
       // Answer one walk a cycle, or now and then an ID with none outstanding
       begin
-        int candidates[$];
+        automatic int candidates[$];
         for (int id = 0; id < 2; id++) if (walks[id].busy && walks[id].ready_at <= now) candidates.push_back(id);
         if (candidates.size() != 0) begin
           automatic int id = candidates[$urandom % candidates.size()];

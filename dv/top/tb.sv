@@ -192,6 +192,8 @@ module tb;
 
   lvf_tb_apb apb (.*);
 
+  lvf_tb_reach reach (.*);
+
   // Knobs
   string       elf_path;
   string       trace_path;
@@ -345,6 +347,30 @@ module tb;
     end
   endtask
 
+  // Report the scenario a directed test is written for
+  task automatic report_reached();
+    case (reach.kind)
+      "full_second": begin
+        $display("reached: first redirects at 63 live entries: %0d, second redirects at 64: %0d",
+                 backend.full_first_at_63, backend.full_second_at_64);
+        if (backend.full_second_at_64 == 0) tb_error("reach: no second redirect with 64 entries live");
+      end
+      "full_ifu": begin
+        $display("reached: first redirects at 63 live entries: %0d, jal ops in the reserve entry at 64: %0d",
+                 backend.full_first_at_63, backend.full_reserve_jals);
+        if (backend.full_reserve_jals == 0) tb_error("reach: no jal in the reserve entry with 64 entries live");
+      end
+      "full_stall": begin
+        $display("reached: redirects at 63 live entries after %0d held cycles, %s: %0d, second redirects at 64: %0d",
+                 backend.full_queue_stall, "target then held in the 64th entry", backend.full_stalled_redirects,
+                 backend.full_second_at_64);
+        if (backend.full_stalled_redirects == 0)
+          tb_error("reach: no redirect into a full queue with a stalled back end");
+      end
+      default: reach.report();
+    endcase
+  endtask
+
   task automatic finish_test();
     lvf_report();
     $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
@@ -353,6 +379,7 @@ module tb;
     $display("tb: L2 %0d reads, %0d errors injected; walker %0d walks, %0d faults injected", l2.requests,
              l2.errors_injected, walker.requests, walker.faults_injected);
     report_figures();
+    report_reached();
     if (errors == 0 && lvf_errors() == 0) $display("tb: PASS");
     else $display("tb: FAIL, %0d testbench errors, %0d model errors", errors, lvf_errors());
     if (lvf_errors() != 0) $error("tb: the reference model found %0d errors", lvf_errors());
@@ -400,6 +427,7 @@ module tb;
     lvf_set_warmup(int'(warmup_items));
     boot_pc = 64'(lvf_item_pc(0));
     if (measure == "bench" || measure == "bench_uop") backend.bench_start_pc = lvf_symbol("bench_loop");
+    reach.start();
     $display("tb: running %s from %h", elf_path, boot_pc);
 
     reset_block(pick(4, 16));

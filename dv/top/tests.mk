@@ -66,6 +66,20 @@ $(call lvf_top_test,top_full_queue,loops,1,+full_queue_every=1500)
 $(call lvf_top_test,top_full_queue_oldest,direction,1,+full_queue_every=4000 +full_queue_oldest=1 +max_cycles=600000)
 $(call lvf_top_test,top_collide,random_3,1 2,+resolve_min=0 +resolve_max=2 +replay_permille=10)
 
+# Directed cases from the second design review, each printing what it reached
+$(call lvf_top_test,top_review_s1,stale_fall_through,1,+reach=stale_fall_through)
+$(call lvf_top_test,top_review_s2,spill_override,1,+reach=spill_override +ctrl=1F7)
+$(call lvf_top_test,top_review_s3,walk_asid_switch,1,+reach=asid_walk +ptw_ready_pct=10 +ptw_latency_min=100 +ptw_latency_max=200)
+$(call lvf_top_test,top_review_s4,full_queue_redirect,1,+reach=full_second +full_queue_at=straight_run)
+$(call lvf_top_test,top_review_s4_ifu,full_queue_redirect,1,+reach=full_ifu +full_queue_at=jump_units +full_queue_quiet=30 +full_queue_mid=1 +full_queue_second=0)
+$(call lvf_top_test,top_review_s5,noncanonical_jump,1,+reach=noncanonical)
+
+# Directed corner cases of the requirements
+$(call lvf_top_test,top_split_fault,split_fault,1,+reach=split_fault +ptw_latency_max=60)
+$(call lvf_top_test,top_fence_inflight,fence_inflight,1,+reach=fence_inflight +axi_data_at_request=1 +axi_latency_min=60 +axi_latency_max=200)
+$(call lvf_top_test,top_full_stall,full_queue_redirect,1,+reach=full_stall +full_queue_at=straight_run +full_queue_stall=40)
+$(call lvf_top_test,top_sfence_miss,sfence_miss,1,+reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=150 +ptw_latency_max=300 +resolve_min=20 +resolve_max=40)
+
 # Measurements against the requirements' targets
 $(call lvf_top_test,top_perf_cache_aligned,bench_aligned,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
 $(call lvf_top_test,top_perf_cache_cross8k,bench_cross8k,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)

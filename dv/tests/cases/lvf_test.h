@@ -107,6 +107,14 @@ trap_entry:
   mret
 .endm
 
+// A compressed addi inside code assembled with norvc
+.macro c_addi reg, imm
+  .option push
+  .option rvc
+  c.addi \reg, \imm
+  .option pop
+.endm
+
 // Set where the next trap resumes
 .macro resume_at label, scratch
   la \scratch, \label

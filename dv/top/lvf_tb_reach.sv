@@ -1,0 +1,502 @@
+// Scenario monitor
+
+module lvf_tb_reach
+  import lvf_tb_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+
+    input logic [7:0]            dlv_valid,
+    input logic                  dlv_ready,
+    input logic [7:0][63:0]      dlv_pc,
+    input logic [7:0][6:0]       dlv_ftq_ptr,
+    input logic [7:0][3:0]       dlv_ftq_offset,
+    input logic [7:0]            dlv_exc_valid,
+    input logic [7:0][3:0]       dlv_exc_cause,
+    input logic [7:0]            dlv_exc_second_half,
+
+    input logic                  rd_valid,
+    input logic                  rd_kind,
+    input logic [6:0]            rd_ftq_ptr,
+    input logic [3:0]            rd_ftq_offset,
+    input logic [63:0]           rd_target,
+    input logic                  rd_fence_i,
+    input logic                  rd_sfence_valid,
+    input logic                  rd_sfence_addr_valid,
+    input logic                  rd_sfence_asid_valid,
+    input logic [63:0]           rd_sfence_addr,
+    input logic [15:0]           rd_sfence_asid,
+    input logic [15:0]           rd_satp_asid,
+    input logic [43:0]           rd_satp_ppn,
+
+    input logic [7:0]            cm_valid,
+    input logic [7:0][6:0]       cm_ftq_ptr,
+    input logic [7:0][3:0]       cm_ftq_offset,
+
+    input logic                  ptw_req_valid,
+    input logic                  ptw_req_ready,
+    input logic                  ptw_req_id,
+    input logic [35:0]           ptw_req_vpn,
+    input logic [3:0]            ptw_req_mode,
+    input logic [15:0]           ptw_req_asid,
+    input logic [43:0]           ptw_req_root_ppn,
+    input logic                  ptw_resp_valid,
+    input logic                  ptw_resp_id,
+    input logic [35:0]           ptw_resp_ppn,
+    input logic [1:0]            ptw_resp_fault,
+
+    input logic                  axi_arvalid,
+    input logic                  axi_arready,
+    input logic [1:0]            axi_arid,
+    input logic [47:0]           axi_araddr,
+    input logic                  axi_rvalid,
+    input logic                  axi_rready,
+    input logic [1:0]            axi_rid,
+    input logic                  axi_rlast
+);
+
+  typedef struct {
+    bit          pending;
+    bit          outstanding;
+    logic [35:0] vpn;
+    logic [3:0]  mode;
+    logic [15:0] asid;
+    logic [43:0] root;
+    longint      ppn_now;
+    int          fault_now;
+    bit          crossed;
+    bit          crossed_waiting;
+    bit          stale;
+  } walk_t;
+
+  typedef struct {
+    bit          busy;
+    longint      addr;
+    longint      accepted;
+    longint      first_beat;
+  } read_t;
+
+  // Cut ends after a stale FTB fall-through, one set per block
+  typedef struct {
+    string       name;
+    longint      block;
+    longint      stale_next;
+    longint      after;
+    bit          stale_seen;
+    int          count;
+  } cut_t;
+
+  string       kind = "";
+  int          verbosity = 0;
+  bit          data_at_request = 0;
+  longint      now = 0;
+
+  // Delivered ops and entries, as seen at the ports
+  longint      op_pc[int];
+  int          op_asid[int];
+  longint      op_previous_start[int];
+  int          last_ptr = -1;
+  longint      last_start = -1;
+  longint      last_commit_pc = -1;
+  int          context_asid = 0;
+
+  // Scenario state and counts
+  cut_t        cuts[$];
+  longint      sym_block = -1;
+  longint      sym_branch = -1;
+  longint      sym_taken = -1;
+  longint      sym_after = -1;
+  longint      sym_window = -1;
+  longint      sym_split = -1;
+  bit          last_taken = 0;
+  bit          redirect_pending = 0;
+  bit          pending_after_taken = 0;
+  int          pending_entry = -1;
+  bit          pending_not_taken = 0;
+  bit          pending_skip = 0;
+  int          skips_after_redirect = 0;
+  int          skips_after_override = 0;
+  walk_t       walks[2];
+  int          walks_crossed = 0;
+  int          walks_crossed_waiting = 0;
+  int          crossed_answered_asid = -1;
+  int          own_window_ops = 0;
+  int          walks_cut = 0;
+  int          walks_cut_stale = 0;
+  int          window_ops_after_cut = 0;
+  bit          cut_answered = 0;
+  longint      fault_pcs[$];
+  int          fault_ops = 0;
+  int          fault_traps = 0;
+  int          fault_key[int];
+  int          split_by_offset[int];
+  int          split_traps = 0;
+  read_t       reads[4];
+  int          fence_redirects = 0;
+  int          fence_with_reads = 0;
+  int          fence_with_stale_reads = 0;
+
+  function automatic int key(int ptr, int offset);
+    return ptr * 16 + offset;
+  endfunction
+
+  function automatic longint symbol(string name);
+    longint value = lvf_symbol(name);
+    if (value == 0) tb_error($sformatf("reach: the program has no symbol %s", name));
+    return value;
+  endfunction
+
+  // Resolve the symbols of the scenario once the program is loaded
+  task automatic start();
+    void'($value$plusargs("reach=%s", kind));
+    void'($value$plusargs("verbose=%d", verbosity));
+    void'($value$plusargs("axi_data_at_request=%d", data_at_request));
+    case (kind)
+      "", "full_second", "full_ifu", "full_stall": ;
+      "stale_fall_through": begin
+        string names[2] = '{"cut12", "cut17"};
+        foreach (names[i]) begin
+          cut_t cut;
+          cut.name = names[i];
+          cut.block = symbol({cut.name, "_block"});
+          cut.stale_next = symbol({cut.name, "_stale_next"});
+          cut.after = symbol({cut.name, "_after"});
+          cut.stale_seen = 0;
+          cut.count = 0;
+          cuts.push_back(cut);
+        end
+      end
+      "spill_override": begin
+        sym_block = symbol("override_block");
+        sym_branch = symbol("override_branch");
+        sym_taken = symbol("override_taken");
+        sym_after = symbol("override_after");
+      end
+      "asid_walk", "sfence_walk": sym_window = symbol("window_va");
+      "noncanonical": ;
+      "split_fault": sym_split = symbol("split_inst");
+      "fence_inflight": ;
+      default: tb_error($sformatf("reach: unknown scenario %s", kind));
+    endcase
+  endtask
+
+  // Return 1 when pc is not canonical in Sv39 and does not fit in 50 bits
+  function automatic bit beyond_fifty_bits(logic [63:0] pc);
+    return pc[63:38] != {26{pc[38]}} && pc[63:50] != {14{pc[49]}};
+  endfunction
+
+  // Take the predictions the back end read this cycle
+  task automatic take_predictions();
+    while (prediction_reads.size() != 0) begin
+      prediction_t read = prediction_reads.pop_front();
+      foreach (cuts[i])
+        if (read.start_pc == cuts[i].block && !read.taken_valid && read.next_pc == cuts[i].stale_next)
+          cuts[i].stale_seen = 1;
+      if (redirect_pending && read.start_pc == sym_block && read.ptr == pending_entry)
+        pending_not_taken = !read.taken_valid;
+    end
+  endtask
+
+  task automatic take_delivery(int lane);
+    int ptr = int'(dlv_ftq_ptr[lane]);
+    int offset = int'(dlv_ftq_offset[lane]);
+    longint pc = longint'(dlv_pc[lane]);
+    int k = key(ptr, offset);
+    op_pc[k] = pc;
+    op_asid[k] = context_asid;
+    fault_key.delete(k);
+
+    // Note the start of the entry delivered just before this one
+    if (ptr != last_ptr) op_previous_start[k] = ptr == ((last_ptr + 1) & 127) ? last_start : -1;
+    else op_previous_start.delete(k);
+    last_ptr = ptr;
+    last_start = dlv_exc_valid[lane] ? -1 : pc - 2 * offset;
+
+    case (kind)
+      "spill_override": begin
+        if (redirect_pending && pending_entry < 0 && pc == sym_block && offset == 0) pending_entry = ptr;
+        if (redirect_pending && pending_entry >= 0 && ptr == ((pending_entry + 1) & 127) && pc == sym_after &&
+            offset == 1)
+          pending_skip = 1;
+      end
+      "noncanonical": begin
+        if (dlv_exc_valid[lane] && dlv_exc_cause[lane] == 4'd12 && beyond_fifty_bits(dlv_pc[lane])) begin
+          fault_ops++;
+          fault_key[k] = offset;
+        end
+      end
+      "split_fault": begin
+        if (dlv_exc_valid[lane] && dlv_exc_cause[lane] == 4'd12 && dlv_exc_second_half[lane] && pc == sym_split)
+          fault_key[k] = offset;
+      end
+      default: ;
+    endcase
+  endtask
+
+  task automatic take_commit(int lane);
+    int ptr = int'(cm_ftq_ptr[lane]);
+    int offset = int'(cm_ftq_offset[lane]);
+    int k = key(ptr, offset);
+    longint pc;
+    if (!op_pc.exists(k)) begin
+      tb_error($sformatf("reach: commit of ptr %0d offset %0d, which was never delivered", ptr, offset));
+      return;
+    end
+    pc = op_pc[k];
+
+    case (kind)
+      "stale_fall_through": begin
+        foreach (cuts[i]) begin
+          if (pc == cuts[i].after && offset == 0 && cuts[i].stale_seen && op_previous_start.exists(k) &&
+              op_previous_start[k] == cuts[i].block) begin
+            cuts[i].count++;
+            cuts[i].stale_seen = 0;
+          end
+        end
+      end
+      "spill_override": begin
+        if (last_commit_pc == sym_branch) last_taken = pc == sym_taken;
+        if (redirect_pending && pending_skip && pc == sym_after) begin
+          skips_after_redirect++;
+          if (pending_after_taken && pending_not_taken) skips_after_override++;
+          redirect_pending = 0;
+        end
+      end
+      "asid_walk": begin
+        if (pc == sym_window && crossed_answered_asid >= 0 && op_asid[k] == crossed_answered_asid) own_window_ops++;
+      end
+      "sfence_walk": begin
+        if (pc == sym_window && cut_answered) begin
+          window_ops_after_cut++;
+          cut_answered = 0;
+        end
+      end
+      default: ;
+    endcase
+    last_commit_pc = pc;
+  endtask
+
+  task automatic take_redirect();
+    context_asid = int'(rd_satp_asid);
+    last_ptr = -1;
+    case (kind)
+      "spill_override": begin
+        redirect_pending = rd_target == 64'(sym_block);
+        pending_after_taken = last_taken;
+        pending_entry = -1;
+        pending_not_taken = 0;
+        pending_skip = 0;
+      end
+      "asid_walk": begin
+        for (int id = 0; id < 2; id++) begin
+          if (!(walks[id].pending || walks[id].outstanding) || walks[id].crossed) continue;
+          if (walks[id].vpn != 36'(sym_window >> 12) || rd_satp_asid == walks[id].asid ||
+              rd_satp_ppn == walks[id].root)
+            continue;
+          walks[id].crossed = 1;
+          walks[id].crossed_waiting = walks[id].pending;
+          walks_crossed++;
+          if (walks[id].pending) walks_crossed_waiting++;
+        end
+      end
+      "sfence_walk": begin
+        if (rd_sfence_valid) begin
+          for (int id = 0; id < 2; id++) begin
+            longint ppn;
+            int level, fault;
+            bit x, u, g;
+            if (!walks[id].outstanding || walks[id].vpn != 36'(sym_window >> 12)) continue;
+            if (rd_sfence_asid_valid && rd_sfence_asid != walks[id].asid) continue;
+            if (rd_sfence_addr_valid && rd_sfence_addr[47:12] != walks[id].vpn) continue;
+
+            // Keep the translation the tables give now, to compare with the answer
+            walks[id].crossed = 1;
+            walks_cut++;
+            lvf_walk(int'(walks[id].mode), longint'(walks[id].root), longint'(walks[id].vpn), ppn, level, x, u,
+                     g, fault);
+            walks[id].ppn_now = ppn;
+            walks[id].fault_now = fault;
+          end
+        end
+      end
+      "noncanonical": begin
+        int k = key(int'(rd_ftq_ptr), int'(rd_ftq_offset));
+        if (rd_kind && fault_key.exists(k)) begin
+          bit known = 0;
+          fault_traps++;
+          foreach (fault_pcs[i]) if (fault_pcs[i] == op_pc[k]) known = 1;
+          if (!known) fault_pcs.push_back(op_pc[k]);
+        end
+      end
+      "split_fault": begin
+        int k = key(int'(rd_ftq_ptr), int'(rd_ftq_offset));
+        if (rd_kind && fault_key.exists(k)) begin
+          split_traps++;
+          if (split_by_offset.exists(fault_key[k])) split_by_offset[fault_key[k]]++;
+          else split_by_offset[fault_key[k]] = 1;
+        end
+      end
+      "fence_inflight": begin
+        if (rd_fence_i) begin
+          bit any = 0, stale = 0;
+          fence_redirects++;
+          foreach (reads[id]) begin
+            longint taken_at = data_at_request ? reads[id].accepted : reads[id].first_beat;
+            if (!reads[id].busy) continue;
+            any = 1;
+            if (verbosity > 0)
+              $display("reach: %0d fence.i with read %0d of %h in flight, accepted %0d, first beat %0d, last store %0d",
+                       now, id, reads[id].addr, reads[id].accepted, reads[id].first_beat,
+                       lvf_line_store_cycle(reads[id].addr));
+            if (taken_at >= 0 && lvf_line_store_cycle(reads[id].addr) >= taken_at) stale = 1;
+          end
+          if (any) fence_with_reads++;
+          if (stale) fence_with_stale_reads++;
+        end
+      end
+      default: ;
+    endcase
+  endtask
+
+  // Follow walks from request to response
+  task automatic take_walks();
+    if (ptw_resp_valid) begin
+      int id = int'(ptw_resp_id);
+      if (verbosity > 0)
+        $display("reach: %0d walk %0d answered, vpn %h asid %0d, outstanding %0d crossed %0d stale %0d", now, id,
+                 walks[id].vpn, walks[id].asid, walks[id].outstanding, walks[id].crossed, walks[id].stale);
+      if (walks[id].outstanding) begin
+        bit differs = int'(ptw_resp_fault) != walks[id].fault_now ||
+                      ptw_resp_fault == 0 && ptw_resp_ppn != 36'(walks[id].ppn_now);
+        if (walks[id].crossed_waiting && kind == "asid_walk") crossed_answered_asid = int'(walks[id].asid);
+        if (walks[id].crossed && kind == "sfence_walk" && differs) begin
+          walks[id].stale = 1;
+          walks_cut_stale++;
+          cut_answered = 1;
+        end
+        walks[id].outstanding = 0;
+      end
+    end
+    if (ptw_req_valid) begin
+      int id = int'(ptw_req_id);
+      if (!walks[id].pending) begin
+        walks[id].crossed = 0;
+        walks[id].crossed_waiting = 0;
+        walks[id].stale = 0;
+      end
+      walks[id].pending = !ptw_req_ready;
+      walks[id].vpn = ptw_req_vpn;
+      walks[id].mode = ptw_req_mode;
+      walks[id].asid = ptw_req_asid;
+      walks[id].root = ptw_req_root_ppn;
+      if (ptw_req_ready) begin
+        walks[id].outstanding = 1;
+        // A new walk of the window for that ASID ends the count
+        if (kind == "asid_walk" && ptw_req_vpn == 36'(sym_window >> 12) &&
+            int'(ptw_req_asid) == crossed_answered_asid)
+          crossed_answered_asid = -1;
+      end
+    end
+  endtask
+
+  // Follow AXI reads from acceptance to their last beat
+  task automatic take_reads_axi();
+    if (axi_rvalid && axi_rready) begin
+      int id = int'(axi_rid);
+      if (reads[id].first_beat < 0) reads[id].first_beat = now;
+      if (axi_rlast) begin
+        reads[id].busy = 0;
+        if (verbosity > 1) $display("reach: %0d AXI read %0d of %h done", now, id, reads[id].addr);
+      end
+    end
+    if (axi_arvalid && axi_arready) begin
+      int id = int'(axi_arid);
+      reads[id].busy = 1;
+      reads[id].addr = longint'(axi_araddr);
+      reads[id].accepted = now;
+      reads[id].first_beat = -1;
+      if (verbosity > 1) $display("reach: %0d AXI read %0d of %h accepted", now, id, axi_araddr);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    now++;
+    if (!rst_n) begin
+      foreach (walks[i]) begin
+        walks[i].pending = 0;
+        walks[i].outstanding = 0;
+      end
+      foreach (reads[i]) reads[i].busy = 0;
+      op_pc.delete();
+      op_previous_start.delete();
+      last_ptr = -1;
+      context_asid = 0;
+      redirect_pending = 0;
+      prediction_reads.delete();
+    end else begin
+      take_predictions();
+      for (int lane = 0; lane < 8; lane++) if (cm_valid[lane]) take_commit(lane);
+      if (dlv_valid[0] && dlv_ready && !rd_valid)
+        for (int lane = 0; lane < 8 && dlv_valid[lane]; lane++) take_delivery(lane);
+      take_walks();
+      take_reads_axi();
+      if (rd_valid) take_redirect();
+    end
+  end
+
+  // Print what the scenario reached, and fail when it reached nothing
+  task automatic report();
+    case (kind)
+      "stale_fall_through": begin
+        foreach (cuts[i]) begin
+          $display("reached: %s blocks at %h cut after a stale fall-through to %h: %0d", cuts[i].name,
+                   cuts[i].block, cuts[i].stale_next, cuts[i].count);
+          if (cuts[i].count == 0) tb_error($sformatf("reach: %s was never reached", cuts[i].name));
+        end
+      end
+      "spill_override": begin
+        $display("reached: redirects to %h whose next entry skipped the spill: %0d, %s: %0d", sym_block,
+                 skips_after_redirect, "right after a taken pass and predicted not taken", skips_after_override);
+        if (skips_after_override == 0) tb_error("reach: no sequential override after a redirect was reached");
+      end
+      "asid_walk": begin
+        $display("reached: walks of %h across an ASID switch: %0d, not yet accepted: %0d, %s: %0d", sym_window,
+                 walks_crossed, walks_crossed_waiting, "ops committed from their translation", own_window_ops);
+        if (walks_crossed_waiting == 0 || own_window_ops == 0)
+          tb_error("reach: no walk waiting across an ASID switch was reached");
+      end
+      "sfence_walk": begin
+        $display("reached: walks of %h at an sfence.vma of their ASID: %0d, stale: %0d, %s: %0d", sym_window,
+                 walks_cut, walks_cut_stale, "ops committed after a stale answer", window_ops_after_cut);
+        if (walks_cut_stale == 0 || window_ops_after_cut == 0)
+          tb_error("reach: no stale walk cut by an sfence.vma was reached");
+      end
+      "noncanonical": begin
+        string text = "";
+        bit target_seen = 0;
+        foreach (fault_pcs[i]) begin
+          text = {text, $sformatf(" %h", fault_pcs[i])};
+          if (fault_pcs[i] == 64'h0010_0000_0040_0000) target_seen = 1;
+        end
+        $display("reached: cause 12 faults beyond 50 bits: %0d, traps taken: %0d, PCs:%s", fault_ops, fault_traps,
+                 text);
+        if (fault_traps == 0 || !target_seen) tb_error("reach: no trap at 0x0010_0000_0040_0000 was reached");
+      end
+      "split_fault": begin
+        string text = "";
+        foreach (split_by_offset[offset]) text = {text, $sformatf(" %0d: %0d", offset, split_by_offset[offset])};
+        $display("reached: second-half page faults at %h with traps: %0d, by offset:%s", sym_split, split_traps,
+                 text);
+        if (split_traps == 0 || !split_by_offset.exists(0) || !split_by_offset.exists(15))
+          tb_error("reach: the split fault was not reached at offsets 0 and 15");
+      end
+      "fence_inflight": begin
+        $display("reached: fence.i redirects: %0d, with reads in flight: %0d, with a stale fill in flight: %0d",
+                 fence_redirects, fence_with_reads, fence_with_stale_reads);
+        if (fence_with_stale_reads == 0) tb_error("reach: no fence.i met a stale fill in flight");
+      end
+      default: ;
+    endcase
+  endtask
+
+endmodule
