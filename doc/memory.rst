@@ -171,9 +171,17 @@ Kills
 ``kill_ptr`` (``lvf_pkg::ftq_younger``), and ``kill_all`` removes every
 request. Both apply to requests accepted before the kill cycle. A request
 accepted in the kill cycle is kept. A killed request is not answered in the
-kill cycle or later, starts no AXI read and no walk, and changes no cache
-state. Reads and walks that it started earlier complete normally, and their
-results are installed.
+kill cycle or later and starts no walk.
+
+The kill reaches only the response and the request queue in its own cycle.
+A request that leaves F2 in the kill cycle therefore still acts on its
+lookup like a prefetch of its lines: it touches the replacement state,
+invalidates ways with parity errors, and takes or joins MSHRs for its cache
+misses, so their lines are read and installed. A request that ``resp_ready``
+holds in F2 in the kill cycle does none of this. A request killed in F1 or
+while it waits in the queue starts no AXI read and changes no cache state.
+Reads and walks that a killed request started earlier complete normally, and
+their results are installed.
 
 Exceptions
 ~~~~~~~~~~
@@ -387,9 +395,14 @@ The tag arrays exceed 4,096 bits, so the RAM wrapper builds each of them from
 ASAP7 macros. The data parity and valid arrays are under that size and are
 flops.
 
-Replacement touches a way when a request is answered from it and when a fill
-writes it. A fill takes the lowest invalid way of its set, or else the
-pseudo-LRU victim of the state at the start of the fill cycle.
+Replacement touches a way when a lookup that leaves F2 hits in it, whether
+the request is answered, waits or is killed, and when a fill writes it. The
+touches and parity invalidations of a lookup are written in the cycle after
+it leaves F2. A lookup that reads F1 in that cycle already sees the
+invalidated ways as invalid. A fill takes the lowest invalid way of its set,
+or else the pseudo-LRU victim, both from the state at the start of the fill
+cycle, before the updates of the previous lookup are written. The fill's own
+touch is applied after them.
 
 Parity
 ~~~~~~
@@ -399,8 +412,9 @@ the hit way in the chunks that the window reads. A way whose tag has an error
 is invalidated. If another way of the line hits without error, the line is
 used. Otherwise, or when the hit way's data has an error, that way is
 invalidated and the line is treated as a miss, so it is read again from the
-L2. The checks take effect when the request leaves F2, not while
-``resp_ready`` holds it, and ``parity_error`` pulses once in the next cycle.
+L2. The checks take effect when the request leaves F2, also when a kill
+removes it in that cycle, and not while ``resp_ready`` holds it.
+``parity_error`` pulses once in the next cycle.
 Two flips in one 64-bit word, or in one tag, are not detected.
 
 Fills
@@ -409,9 +423,10 @@ Fills
 A fill writes both data banks, the tag, the data parity and the valid bit of
 one way in one cycle. The F1 read cannot run in that cycle, so a request in
 F1 waits one cycle. At most one fill is written per cycle, and when several
-MSHRs hold complete lines the lowest-numbered one goes first. A fill and a
-parity invalidation of the same way in one cycle leave the way valid with the
-new line.
+MSHRs hold complete lines the lowest-numbered one goes first. When a lookup
+finds a parity error in a way in the fill cycle or in the cycle before, and
+the fill writes that way, the way stays valid with the new line, because the
+lookup checked the old one.
 
 fence.i
 ~~~~~~~
@@ -503,7 +518,8 @@ Where requests meet
        read. No second read is made.
    * - A demand miss and a prefetch of one line
      - One AXI read is made.
-   * - A fill and a parity invalidation of the same way
+   * - A fill of a way in which a lookup finds a parity error in the same
+       cycle or in the cycle before
      - The way is valid with the new line.
    * - A fill and ``fence.i``
      - The line is invalid from the next cycle.
@@ -514,6 +530,9 @@ Where requests meet
      - The response is dropped.
    * - A kill and a valid response of a killed request
      - ``resp_valid`` is low in the kill cycle.
+   * - A kill and the F2 lookup of a request that it removes
+     - The request is not answered. Its touches, parity invalidations and
+       MSHR requests are made, unless ``resp_ready`` holds it in F2.
    * - A kill and a new request
      - The request is kept.
    * - A redirect and a new request

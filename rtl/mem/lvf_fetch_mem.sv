@@ -146,11 +146,13 @@ module lvf_fetch_mem
   // F2 state needed by F1 and F0
   logic f2_killed;
   logic f2_head;
+  logic f2_hold;
   logic f2_stall;
 
   assign f2_killed = f2_valid_q && rq_killed[f2_idx_q];
   assign f2_head   = (f2_idx_q == rq_head);
-  assign f2_stall  = f2_valid_q && f2_head && !f2_killed && !ifu.resp_ready;
+  assign f2_hold   = f2_head && !ifu.resp_ready;
+  assign f2_stall  = f2_valid_q && f2_hold && !f2_killed;
 
   // A fill owns the arrays for its cycle, and a held response owns the read data
   assign f1_killed = f1_valid_q && rq_killed[f1_idx_q];
@@ -263,6 +265,7 @@ module lvf_fetch_mem
   // Answer only the oldest request
   logic resp_valid;
   logic answer;
+  logic f2_done;
   logic fire;
   logic to_wait;
 
@@ -270,6 +273,11 @@ module lvf_fetch_mem
   assign answer = resp_valid && ifu.resp_ready;
   assign fire = f2_valid_q && !f2_killed && !f2_stall;
   assign to_wait = fire && !answer;
+
+  // Let a lookup that leaves F2 update the cache and MSHRs even when this cycle's kill removes it.
+  // The kill then reaches only the response and the request queue, which keeps the redirect off
+  // the array and MSHR state.
+  assign f2_done = f2_valid_q && !f2_hold;
 
   assign ifu.resp_valid = resp_valid;
   assign ifu.resp_ptr = f2_ptr_q;
@@ -290,7 +298,7 @@ module lvf_fetch_mem
   // the answer logic
   assign walk_want = fire && (need_walk[0] || (line1_on && need_walk[1]));
   assign walk_line = !need_walk[0];
-  assign fill_want = {LINES{fire && !f2_stale_q}} & need_fill & {line1_on, 1'b1};
+  assign fill_want = {LINES{f2_done && !f2_stale_q}} & need_fill & {line1_on, 1'b1};
   assign any_mshr_done = mshr_done != '0;
 
   line_wait_t [LINES-1:0] line_wait;
@@ -411,9 +419,8 @@ module lvf_fetch_mem
       .f2_hit      (cache_hit),
       .f2_parity   (cache_parity),
       .f2_window   (cache_window),
-      .f2_fire     (fire),
+      .f2_done     (f2_done),
       .f2_used     (used),
-      .f2_touch    (used & cache_hit & {LINES{answer}}),
       .parity_error(parity_error),
       .fill_valid  (fill_valid),
       .fill_key    (fill_key),

@@ -19,10 +19,9 @@ module lvf_icache
     output logic [      LINES-1:0] f2_parity,
     output logic [WINDOW_BITS-1:0] f2_window,
 
-    // F2 outcome: lines looked up, and lines answered
-    input  logic             f2_fire,
+    // F2 outcome: the lookup leaves F2, and the lines it used
+    input  logic             f2_done,
     input  logic [LINES-1:0] f2_used,
-    input  logic [LINES-1:0] f2_touch,
     output logic             parity_error,
 
     // Fill from an MSHR, written in the cycle it is offered
@@ -84,19 +83,20 @@ module lvf_icache
   logic      [       WAY_W-1:0] fill_way;
   way_mask_t                    fill_ways;
   logic      [CACHE_PLRU_W-1:0] touch_plru_next   [     LINES];
-  logic                         touch             [     LINES];
-  logic      [       WAY_W-1:0] touch_way         [     LINES];
+  set_t      [       LINES-1:0] update_set_q;
+  logic      [       LINES-1:0] touch_q;
+  logic      [       WAY_W-1:0] touch_way_q       [     LINES];
 
   assign fill_set  = fill_key.set;
 
-  // Chain the fill's touch after an F2 touch of the same set in this cycle. The victim itself
-  // ignores that touch, which keeps the F2 answer logic off the array enables.
+  // Chain the fill's touch after a pending touch of the same set. The victim itself ignores that
+  // touch, so the victim path starts at the array.
   assign fill_plru = plru_q[fill_set];
 
   always_comb begin
     fill_plru_touched = fill_plru;
     for (int l = 0; l < LINES; l++) begin
-      if (touch[l] && (f2_set_q[l] == fill_set)) fill_plru_touched = touch_plru_next[l];
+      if (touch_q[l] && (update_set_q[l] == fill_set)) fill_plru_touched = touch_plru_next[l];
     end
   end
 
@@ -217,8 +217,19 @@ module lvf_icache
     end
   end
 
-  // Valid bits, read in F1
+  // Valid bits, read in F1 past the pending parity drops
+  way_mask_t [LINES-1:0] drop_q;
+  way_mask_t [LINES-1:0] read_valid;
   way_mask_t [LINES-1:0] f2_valid_q;
+
+  always_comb begin
+    for (int l = 0; l < LINES; l++) begin
+      read_valid[l] = valid_q[read_set[l]];
+      for (int k = 0; k < LINES; k++) begin
+        if (update_set_q[k] == read_set[l]) read_valid[l] = read_valid[l] & ~drop_q[k];
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -226,7 +237,7 @@ module lvf_icache
     end else if (fence_i) begin
       f2_valid_q <= '0;
     end else if (read) begin
-      for (int l = 0; l < LINES; l++) f2_valid_q[l] <= valid_q[read_set[l]];
+      f2_valid_q <= read_valid;
     end
   end
 
@@ -300,16 +311,18 @@ module lvf_icache
     end
   end
 
-  // F2 updates: parity invalidation and replacement touches
+  // F2 outcome per line: ways to drop for parity, and the way to touch
   way_mask_t [LINES-1:0] drop_ways;
+  logic      [LINES-1:0] touch;
+  logic      [WAY_W-1:0] touch_way [LINES];
 
   always_comb begin
     for (int l = 0; l < LINES; l++) begin
       drop_ways[l] = '0;
-      if (f2_fire && f2_used[l]) begin
+      if (f2_done && f2_used[l]) begin
         drop_ways[l] = tag_bad[l] | (line_data_bad[l] ? hit_ways[l] : '0);
       end
-      touch[l] = f2_fire && f2_touch[l];
+      touch[l] = f2_done && f2_used[l] && f2_hit[l];
       touch_way[l] = '0;
       for (int w = 0; w < CACHE_WAYS; w++) begin
         touch_way[l] = touch_way[l] | (WAY_W'(w) & {WAY_W{hit_ways[l][w]}});
@@ -317,10 +330,30 @@ module lvf_icache
     end
   end
 
+  // Register the F2 updates and apply them in the next cycle, to keep the tag compare and the PMP
+  // check off the per-set enables. A way that a fill rewrites in the F2 cycle is not dropped,
+  // because its parity was checked on the old line.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      touch_q <= '0;
+      drop_q  <= '0;
+    end else begin
+      for (int l = 0; l < LINES; l++) begin
+        touch_q[l] <= touch[l];
+        drop_q[l]  <= drop_ways[l] & ~((fill_set == f2_set_q[l]) ? fill_ways : '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    update_set_q <= f2_set_q;
+    touch_way_q  <= touch_way;
+  end
+
   // Register the error pulse, one cycle after the lookup
   always_ff @(posedge clk) begin
     if (!rst_n) parity_error <= 1'b0;
-    else parity_error <= f2_fire && ((f2_parity & f2_used) != '0);
+    else parity_error <= f2_done && ((f2_parity & f2_used) != '0);
   end
 
   for (genvar l = 0; l < LINES; l++) begin : g_touch
@@ -329,9 +362,9 @@ module lvf_icache
     lvf_plru #(
         .WAYS(CACHE_WAYS)
     ) u_touch_plru (
-        .state      (plru_q[f2_set_q[l]]),
-        .touch_valid(touch[l]),
-        .touch_way  (touch_way[l]),
+        .state      (plru_q[update_set_q[l]]),
+        .touch_valid(touch_q[l]),
+        .touch_way  (touch_way_q[l]),
         .next_state (touch_plru_next[l]),
         .victim     (unused_victim)
     );
@@ -343,11 +376,11 @@ module lvf_icache
       for (int s = 0; s < CACHE_SETS; s++) valid_q[s] <= '0;
     end else begin
       for (int l = 0; l < LINES; l++) begin
-        if (drop_ways[l] != '0) valid_q[f2_set_q[l]] <= valid_q[f2_set_q[l]] & ~drop_ways[l];
+        if (drop_q[l] != '0) valid_q[update_set_q[l]] <= valid_q[update_set_q[l]] & ~drop_q[l];
       end
       if (fill_valid) begin
-        valid_q[fill_set] <= (valid_q[fill_set] & ~(fill_set == f2_set_q[0] ? drop_ways[0] : '0) &
-            ~(fill_set == f2_set_q[1] ? drop_ways[1] : '0)) | fill_ways;
+        valid_q[fill_set] <= (valid_q[fill_set] & ~(fill_set == update_set_q[0] ? drop_q[0] : '0) &
+            ~(fill_set == update_set_q[1] ? drop_q[1] : '0)) | fill_ways;
       end
     end
   end
@@ -357,7 +390,7 @@ module lvf_icache
       for (int s = 0; s < CACHE_SETS; s++) plru_q[s] <= '0;
     end else begin
       for (int l = 0; l < LINES; l++) begin
-        if (touch[l]) plru_q[f2_set_q[l]] <= touch_plru_next[l];
+        if (touch_q[l]) plru_q[update_set_q[l]] <= touch_plru_next[l];
       end
       if (fill_valid) plru_q[fill_set] <= fill_plru_next;
     end

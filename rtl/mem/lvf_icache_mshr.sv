@@ -230,7 +230,7 @@ module lvf_icache_mshr
         error_q[m]  <= 1'b0;
         second_q[m] <= 1'b0;
       end else begin
-        unique case (state_q[m])
+        case (state_q[m])
           MSHR_IDLE: begin
             if (allocated) begin
               state_q[m]  <= MSHR_ADDR;

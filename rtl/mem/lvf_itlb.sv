@@ -257,7 +257,7 @@ module lvf_itlb
         walk_state_q[s] <= WALK_IDLE;
         walk_stale_q[s] <= 1'b0;
       end else begin
-        unique case (walk_state_q[s])
+        case (walk_state_q[s])
           WALK_IDLE: begin
             if (walk_start[s]) walk_state_q[s] <= WALK_REQ;
           end

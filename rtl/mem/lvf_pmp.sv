@@ -87,7 +87,7 @@ module lvf_pmp
 
     always_comb begin
       for (int i = 0; i < PMP_ENTRIES; i++) begin
-        unique case (mode_q[i])
+        case (mode_q[i])
           PMP_TOR: match[i] = below[i] && ((i == 0) || !below[(i>0)?i-1 : 0]);
           PMP_NA4, PMP_NAPOT: match[i] = ((granule ^ bound_q[i]) & ~mask_q[i]) == '0;
           default: match[i] = 1'b0;
