@@ -678,6 +678,29 @@ int lvf_resolve(int handle, long long start_pc, svBit taken_valid, int taken_off
   int predicted_taken = taken_valid && taken_offset == control_offset;
   uint64_t predicted_next = predicted_taken ? (uint64_t)next_pc : sequential;
 
+  // The check stage corrects every direct target and every jal before an op
+  // reaches the back end, so a final prediction never gets those wrong
+  if ((inst & 0x7F) == 0x6F || ((inst & 0x7F) == 0x63 && predicted_taken)) {
+    uint64_t direct_target;
+    if ((inst & 0x7F) == 0x6F) {
+      int32_t imm = (int32_t)((((inst >> 31) & 1) << 20) | (((inst >> 12) & 0xFF) << 12) |
+                              (((inst >> 20) & 1) << 11) | (((inst >> 21) & 0x3FF) << 1));
+      imm = (imm << 11) >> 11;
+      direct_target = control_pc + (uint64_t)(int64_t)imm;
+    } else {
+      int32_t imm = (int32_t)((((inst >> 31) & 1) << 12) | (((inst >> 7) & 1) << 11) |
+                              (((inst >> 25) & 0x3F) << 5) | (((inst >> 8) & 0xF) << 1));
+      imm = (imm << 19) >> 19;
+      direct_target = control_pc + (uint64_t)(int64_t)imm;
+    }
+    uint64_t port_target = (uint64_t)((int64_t)(direct_target << 14) >> 14);
+    if (!predicted_taken)
+      model_error("jal %llx reached the back end predicted not taken", (unsigned long long)control_pc);
+    else if ((uint64_t)next_pc != port_target)
+      model_error("direct control-flow op %llx is predicted taken to %llx, its target is %llx",
+                  (unsigned long long)control_pc, (unsigned long long)next_pc, (unsigned long long)port_target);
+  }
+
   // The path after a jump predicted not taken is left open by the interface
   if (predicted_taken || (inst & 0x7F) == 0x63) {
     op->has_pred = 1;
