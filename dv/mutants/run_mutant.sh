@@ -33,7 +33,7 @@ IFS=$'\t' read -r _ unit file line old new kind test <<<"$row"
 # Copy the tree and check that the line is still there
 rm -rf "$dir/tree" "$dir/build"
 mkdir -p "$dir/tree"
-for part in Makefile tools rtl dv include; do
+for part in Makefile tools syn rtl dv include; do
   [[ -e $here/$part ]] && cp -r "$here/$part" "$dir/tree/"
 done
 current=$(sed -n "${line}p" "$dir/tree/$file" 2>/dev/null)
