@@ -1,0 +1,168 @@
+Design review
+=============
+
+The architecture plan was reviewed before design work by reviewers who had no
+part in it and worked from the requirements and the plan alone. They worked
+concrete cases through the plan and kept only faults they could show. A second
+review of the plan, done the same way, added five cases. The table gives each
+failing case, its severity, the fix now in the design, and the test or run
+that covers it. A case marked "not yet run" belongs to a unit that is not
+built yet, and its rule is already in the specification.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - R1
+     - The fetch of the redirect target, started in the redirect cycle, was
+       sent a second time when s1 wrote its FTQ entry, so its ops were
+       delivered twice.
+     - critical
+     - That fetch is the send of entry ``i + 1``. The entry is marked as
+       already sent, and ``ifu_ptr`` advances with ``bpu_ptr`` when s1
+       writes it. The same holds for IFU redirects.
+     - COVER_R1
+   * - R2
+     - A branch released before s3 carried s1's predicted direction, so a
+       later s3 flip went unnoticed by the back end and wrong-path ops
+       committed.
+     - critical
+     - Ops carry no prediction. The back end reads the final prediction
+       through the PC read ports, and only the ops up to the first
+       control-flow instruction are released before s3 has passed the
+       entry.
+     - COVER_R2
+   * - R3
+     - A block served by the micro-op cache lost the spill bit of its last
+       32-bit instruction, so the next block decoded its upper half as an
+       op.
+     - critical
+     - Every block passes its spill bit on in FTQ order, whichever path
+       serves it, and micro-op lines store it.
+     - COVER_R3
+   * - R4
+     - A micro-op line filled while a branch was predicted taken hit after
+       the prediction changed, and the ops after the branch were never
+       fetched.
+     - critical
+     - Lines record their end, fills take the whole window, and only a hit
+       that reaches the predicted end kills the cache-path copy.
+     - not yet run (micro-op cache)
+   * - R5
+     - A mispredict on a fused ``auipc``/``jalr`` was applied at the
+       ``auipc``, so the return stack missed the call and the jump slot was
+       trained on the wrong instruction.
+     - critical
+     - The FTQ maps a mispredict on a fused pair whose second instruction is
+       a jump to the jump's offset for truncation, repair and training.
+     - COVER_R5
+   * - R6
+     - A redirect into a full FTQ made the redirect-cycle fetch write an
+       entry that was still waiting to commit.
+     - critical
+     - One entry is kept in reserve for the first block after a redirect,
+       and writeback is accepted only inside [``commit_ptr``,
+       ``bpu_ptr``).
+     - COVER_R6
+   * - R7
+     - Lines cached in machine mode were fetched in supervisor mode from a
+       region that PMP denies, with no fault.
+     - critical
+     - A 16-entry PMP checker checks both lines of every cache-path window,
+       and micro-op lines are tagged with the privilege.
+     - COVER_R7
+   * - R8
+     - An address-specific ``sfence.vma`` inside a superpage left micro-op
+       lines of that page hitting.
+     - critical
+     - An address-specific ``sfence.vma`` clears every non-global micro-op
+       line of its ASID, or every line when it names no ASID.
+     - not yet run (micro-op cache)
+   * - R9
+     - A call chain deeper than the return stack overwrote an uncommitted
+       push, and a later redirect restored a wrong return address.
+     - major
+     - s1 stalls while the speculative stack has no free slot.
+     - not yet run (return stack)
+   * - R10
+     - The next-line predictor mispredicted every target across an 8 KiB
+       boundary and aliased heavily, which put the micro-op path below 7.2
+       ops per cycle.
+     - critical
+     - NLP entries carry a region state, and the uBTB allocates only for
+       taken blocks the NLP got wrong.
+     - COVER_R10
+   * - R11
+     - Boundaries, expansion and fusion in one stage did not fit in 3.0 ns.
+     - major
+     - Fusion moves to its own stage F4, and the check stage becomes F5.
+     - COVER_R11
+   * - R12
+     - ``sfence.vma`` had to search the micro-op tag SRAM.
+     - major
+     - Valid, G and ASID bits of micro-op lines are flops.
+     - not yet run (micro-op cache)
+   * - R13
+     - A 256-bit history buffer let a restore read bits that younger blocks
+       had overwritten.
+     - major
+     - The global history buffer holds 512 bits.
+     - COVER_R13
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A stale FTB fall-through that ends inside an op, or before ops already
+       released, was not checked, so the next block decoded the op's upper
+       half or delivered ops twice.
+     - critical
+     - The check stage raises an IFU redirect with a false hit when the
+       not-taken end cuts an op or skips a parcel, or lies before ops
+       already released, and ends the entry after the last such op.
+     - COVER_S1
+   * - S2
+     - An s3 override of the redirect target's block to the sequential path
+       cleared the spill bit that the next block needed.
+     - critical
+     - The spill bit is kept with the FTQ index of its block, and an
+       override of entry N drops only the bits of younger entries.
+     - COVER_S2
+   * - S3
+     - A walk that waited across an ASID switch was walked from the new
+       ``satp`` and installed under the old ASID.
+     - critical
+     - Every walk request carries its own root PPN and ASID, and the walker
+       must walk from that root.
+     - COVER_S3
+   * - S4
+     - A second redirect with all 64 entries live made the redirect-cycle
+       fetch reuse the oldest uncommitted entry.
+     - critical
+     - With 64 entries live, the first block after a redirect waits for a
+       commit before its FTQ write and before its early fetch passes F5.
+     - COVER_S4
+   * - S5
+     - A non-canonical jump target was cut to 50 bits and delivered as a
+       valid address with the fault.
+     - major
+     - The full 64-bit redirect target is kept in a register and delivered
+       as the faulting op's PC.
+     - COVER_S5
