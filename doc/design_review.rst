@@ -29,17 +29,17 @@ First review
      - That fetch is the send of entry ``i + 1``. The entry is marked as
        already sent, and ``ifu_ptr`` advances with ``bpu_ptr`` when s1
        writes it. The same holds for IFU redirects.
-     - COVER_R1
+     - ``ftq_early_send``, ``top_collide``, and the reference model's check for an FTQ index and offset delivered twice in every top-level test
    * - R2
      - A branch released before s3 carried s1's predicted direction, so a
        later s3 flip went unnoticed by the back end and wrong-path ops
        committed.
      - critical
      - Ops carry no prediction. The back end reads the final prediction
-       through the PC read ports, and only the ops up to the first
-       control-flow instruction are released before s3 has passed the
-       entry.
-     - COVER_R2
+       through the PC read ports, and a block leaves the check stage only
+       once its prediction is final, so no op is released before s3 has
+       passed its entry.
+     - ``ftq_pcr``, ``top_collide``
    * - R3
      - A block served by the micro-op cache lost the spill bit of its last
        32-bit instruction, so the next block decoded its upper half as an
@@ -47,7 +47,7 @@ First review
      - critical
      - Every block passes its spill bit on in FTQ order, whichever path
        serves it, and micro-op lines store it.
-     - COVER_R3
+     - ``top_rvc_dense``, ``top_review_s2``
    * - R4
      - A micro-op line filled while a branch was predicted taken hit after
        the prediction changed, and the ops after the branch were never
@@ -63,7 +63,7 @@ First review
      - critical
      - The FTQ maps a mispredict on a fused pair whose second instruction is
        a jump to the jump's offset for truncation, repair and training.
-     - COVER_R5
+     - ``ftq_fused``, ``top_far_calls``
    * - R6
      - A redirect into a full FTQ made the redirect-cycle fetch write an
        entry that was still waiting to commit.
@@ -71,14 +71,14 @@ First review
      - One entry is kept in reserve for the first block after a redirect,
        and writeback is accepted only inside [``commit_ptr``,
        ``bpu_ptr``).
-     - COVER_R6
+     - ``ftq_full_queue``, ``ftq8_full_queue``, ``top_full_queue``, ``top_full_stall``
    * - R7
      - Lines cached in machine mode were fetched in supervisor mode from a
        region that PMP denies, with no fault.
      - critical
      - A 16-entry PMP checker checks both lines of every cache-path window,
        and micro-op lines are tagged with the privilege.
-     - COVER_R7
+     - ``mem_pmp``, ``top_pmp``, ``top_pmp_cache_path``
    * - R8
      - An address-specific ``sfence.vma`` inside a superpage left micro-op
        lines of that page hitting.
@@ -99,12 +99,12 @@ First review
      - critical
      - NLP entries carry a region state, and the uBTB allocates only for
        taken blocks the NLP got wrong.
-     - COVER_R10
+     - ``bpu_bench_aligned``, ``bpu_bench_cross``, ``top_perf_cache_cross8k``. Segments scattered over 64 KiB or 1 MiB miss the budget (``bpu_bench_scatter64k``, ``bpu_bench_scatter1m``, known issues)
    * - R11
      - Boundaries, expansion and fusion in one stage did not fit in 3.0 ns.
      - major
      - Fusion moves to its own stage F4, and the check stage becomes F5.
-     - COVER_R11
+     - ``top_latency_cache`` (6 cycles) and ``make synth-lvf_ifu``
    * - R12
      - ``sfence.vma`` had to search the micro-op tag SRAM.
      - major
@@ -115,7 +115,7 @@ First review
        had overwritten.
      - major
      - The global history buffer holds 512 bits.
-     - COVER_R13
+     - ``bpu_full_restore``, ``top_full_queue_oldest``
 
 Second review
 -------------
@@ -135,34 +135,35 @@ Second review
        half or delivered ops twice.
      - critical
      - The check stage raises an IFU redirect with a false hit when the
-       not-taken end cuts an op or skips a parcel, or lies before ops
-       already released, and ends the entry after the last such op.
-     - COVER_S1
+       not-taken end cuts an op or skips a parcel, and ends the entry after
+       the last op. Ops are never released before the final prediction, so
+       the second form of the case cannot occur.
+     - ``top_review_s1``
    * - S2
      - An s3 override of the redirect target's block to the sequential path
        cleared the spill bit that the next block needed.
      - critical
      - The spill bit is kept with the FTQ index of its block, and an
        override of entry N drops only the bits of younger entries.
-     - COVER_S2
+     - ``top_review_s2``
    * - S3
      - A walk that waited across an ASID switch was walked from the new
        ``satp`` and installed under the old ASID.
      - critical
      - Every walk request carries its own root PPN and ASID, and the walker
        must walk from that root.
-     - COVER_S3
+     - ``top_review_s3``
    * - S4
      - A second redirect with all 64 entries live made the redirect-cycle
        fetch reuse the oldest uncommitted entry.
      - critical
      - With 64 entries live, the first block after a redirect waits for a
        commit before its FTQ write and before its early fetch passes F5.
-     - COVER_S4
+     - ``ftq_full_queue``, ``top_review_s4``, ``top_review_s4_ifu``
    * - S5
      - A non-canonical jump target was cut to 50 bits and delivered as a
        valid address with the fault.
      - major
      - The full 64-bit redirect target is kept in a register and delivered
        as the faulting op's PC.
-     - COVER_S5
+     - ``ftq_noncanonical``, ``top_review_s5``
