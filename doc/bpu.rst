@@ -571,6 +571,15 @@ The region bases (start PC plus and minus one region, and the line
 increment) are computed from the stage register in parallel with the
 lookups, so no stage holds more than one add in series.
 
+The FTB read address of a bank goes to the twelve macros of its four ways.
+Each way has its own address mux, so that no gate at the end of the s1 loop
+drives more than the three macros of one way. The muxes of a bank are equal,
+and synthesis would merge them into one gate. To avoid that, the s0 index
+(``rd_index``) and the bank selects (``bank_read``) carry the ``keep``
+attribute and each way's address (``sram_addr``) carries ``dont_touch``. If
+you synthesize with a tool that ignores these attributes, check that each
+way still has its own address driver.
+
 Checks
 ------
 

@@ -18,7 +18,10 @@ pair them. A memory (an unpacked array that is written by index and never
 reset as a whole) is built of flops if it holds up to 4,096 bits, which is the
 limit of the layout flow as well. A larger one must sit behind a RAM wrapper.
 The cells that the platform keeps out of designs (``*x1p*``, ``*xp*``,
-``SDF*`` and ``ICG*``) are not used.
+``SDF*`` and ``ICG*``) are not used. Synthesis honours the ``keep`` and
+``dont_touch`` attributes of the RTL. The FTB uses them to give each of its
+ways an address mux of its own, as the Timing section of the branch
+prediction unit's document describes.
 
 Running synthesis
 -----------------
@@ -50,9 +53,10 @@ The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts, whose
 ASAP7 platform holds the libraries. The settings that do not depend on the
 tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
-threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. With four
-runs of two threads sharing eight cores, a unit took up to 137 s and the whole
-block 227 s.
+threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
+runs of the results below (``make -j4 synth-units synth``, four runs of two
+threads at a time on eight cores), a unit took up to 48 s and the whole block
+185 s.
 
 Unit tops
 ~~~~~~~~~
@@ -113,9 +117,10 @@ run of the whole block.
 Results
 -------
 
-The table lists the results per top. The figures come from the make target
-named in each row, started at the times given in its title. ``make
-synth-table`` prints the same table, from which these rows were copied.
+The table lists the results per top. All rows come from one call of ``make
+-j4 synth-units synth``, in which every run read the same RTL, and each row
+names the target that produced it. ``make synth-table`` prints the same
+table, from which these rows were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
   in square micrometres.
@@ -128,7 +133,7 @@ synth-table`` prints the same table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 12:07 and 12:10 UTC
+.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 13:21:59 and 13:22:26 UTC
    :header-rows: 1
 
    * - Top
@@ -143,44 +148,44 @@ synth-table`` prints the same table, from which these rows were copied.
      - Worst path
    * - ``lvf_top``
      - ``make synth``
-     - missed
-     - 430,536
-     - 77,049
+     - met
+     - 415,263
+     - 77,071
      - 68
-     - 93,342.3
-     - -69
-     - 15
-     - port ``rd_ftq_ptr[0]`` to ``u_fetch_mem.u_icache.plru_q[55][1]``
+     - 91,082.7
+     - 41
+     - 144
+     - ``u_ftq.u_control.commit_ptr_q[1]`` to ``u_ftq.u_control.ifu_ptr_q[0]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
-     - 76,601
+     - 77,615
      - 15,087
      - 24
-     - 19,210.9
-     - 104
-     - 7
-     - ``train_q[210]`` to ``u_ubtb.payload_q[11][36]``
+     - 19,261.5
+     - 128
+     - 3
+     - ``train_q[210]`` to ``u_ftb.g_bank[0].u_wbuf.entries[1][36]``
    * - ``lvf_ftq``
      - ``make synth-lvf_ftq``
-     - missed
-     - 190,942
+     - met
+     - 192,903
      - 38,264
      - 8
-     - 28,654.9
-     - -150
-     - 47
-     - port ``bpu.s3_ptr[0]`` to ``u_commit_state.state[1568]``
+     - 28,909.8
+     - 234
+     - 77
+     - port ``be_redirect[1219]`` to ``u_redirect.restart_data[45]``
    * - ``lvf_commit``
      - ``make synth-lvf_commit``
      - met
-     - 8,545
+     - 8,582
      - 2,380
      - 0
-     - 1,234.5
-     - 664
-     - 606
-     - ``head_q[55]`` to ``decoded_q[3]``
+     - 1,236.4
+     - 629
+     - 604
+     - ``decoded_q[196]`` to ``packet_q[316]``
    * - ``lvf_regs``
      - ``make synth-lvf_regs``
      - met
@@ -194,23 +199,23 @@ synth-table`` prints the same table, from which these rows were copied.
    * - ``lvf_fetch_mem``
      - ``make synth-lvf_fetch_mem``
      - met
-     - 111,193
-     - 20,237
+     - 108,395
+     - 20,262
      - 40
-     - 38,928.1
-     - 119
-     - 100
-     - ``f2_vaddr_q[7]`` to ``u_mshr.drop_q[1]``
+     - 38,809.1
+     - 150
+     - 99
+     - ``f2_vaddr_q[6]`` to ``u_mshr.state_q[11]``
    * - ``lvf_ifu``
      - ``make synth-lvf_ifu``
      - met
-     - 60,281
-     - 5,284
+     - 37,924
+     - 5,331
      - 0
-     - 7,568.7
-     - 1
-     - 12
-     - ``f5_pred[11]`` to port ``mem.req_vaddr[47]``
+     - 4,973.9
+     - 166
+     - 30
+     - ``f5_pred[18]`` to port ``mem.req_vaddr[14]``
    * - ``lvf_ibuf``
      - ``make synth-lvf_ibuf``
      - met
@@ -237,90 +242,85 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - -150
-     - ``lvf_ftq``
-     - port ``bpu.s3_ptr[0]``
-     - ``u_commit_state.state[1568]``
-     - 521
-   * - -69
+   * - 41
      - ``lvf_top``
-     - port ``rd_ftq_ptr[0]``
-     - ``u_fetch_mem.u_icache.plru_q[55][1]``
-     - 223
-   * - -60
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[0]``
-     - ``u_ftq.u_control.ifu_ptr_q[3]``
+     - ``u_ftq.u_control.commit_ptr_q[1]``
+     - ``u_ftq.u_control.ifu_ptr_q[0]``
      - 7
-   * - -28
+   * - 79
      - ``lvf_top``
-     - port ``rd_ftq_ptr[0]``
-     - ``u_fetch_mem.u_mshr.state_q[6]``
-     - 4
-   * - -13
+     - ``u_bpu.train_q[210]``
+     - ``u_bpu.u_ubtb.payload_q[13][36]``
+     - 64
+   * - 87
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[7]``
-     - ``u_fetch_mem.u_icache.plru_q[226][1]``
-     - 39
-   * - -6
+     - ``u_ifu.f5_pred[13]``
+     - ``u_ftq.u_entry_state.mispredict_q[70]``
+     - 84
+   * - 87
      - ``lvf_top``
-     - ``u_ifu.f5_block[95]``
-     - ``u_ifu.f5_lanes[576]``
-     - 142
-   * - -5
+     - ``u_bpu.train_q[210]``
+     - ``u_bpu.u_ftb.g_bank[0].u_wbuf.entries[3][36]``
+     - 16
+   * - 125
      - ``lvf_top``
-     - port ``rd_ftq_ptr[0]``
-     - ``u_fetch_mem.u_icache.valid_q[56][1]``
-     - 103
-   * - -5
+     - ``u_fetch_mem.f2_vaddr_q[6]``
+     - ``u_ifu.f3_data[165]``
+     - 225
+   * - 128
+     - ``lvf_bpu``
+     - ``train_q[210]``
+     - ``u_ftb.g_bank[0].u_wbuf.entries[1][36]``
+     - 16
+   * - 135
+     - ``lvf_bpu``
+     - ``train_q[210]``
+     - ``u_ubtb.payload_q[16][36]``
+     - 64
+   * - 138
      - ``lvf_top``
-     - ``u_ifu.f5_pred[18]``
-     - ``u_ftq.u_targets.entries[7701]``
-     - 61
-   * - 1
-     - ``lvf_ifu``
-     - ``f5_pred[11]``
-     - port ``mem.req_vaddr[47]``
-     - 50
-   * - 4
+     - ``u_fetch_mem.f2_vaddr_q[6]``
+     - ``u_fetch_mem.u_mshr.older_q[14]``
+     - 9
+   * - 139
      - ``lvf_top``
-     - port ``rd_ftq_ptr[0]``
-     - ``u_fetch_mem.u_mshr.key_q[133]``
-     - 132
+     - ``u_ftq.u_control.commit_ptr_q[1]``
+     - ``u_fetch_mem.u_rq.walk_wait_q[3]``
+     - 1
+   * - 150
+     - ``lvf_fetch_mem``
+     - ``f2_vaddr_q[6]``
+     - ``u_mshr.state_q[11]``
+     - 8
 
 Start and end points are registers unless they are named as ports.
+
+The s1 loop ends at the address pins of the FTB macros. Those paths are not
+among the thousand worst endpoints of ``make synth`` above, the last of which
+has 283 ps of slack. When one gate drove the address pins of all four ways of
+a bank, the same target missed the clock by 177 ps on them.
 
 Known issues
 ------------
 
-Each issue below was found by the runs of the results table.
+The issues below were found by the runs of the results table, unless an
+issue names another run.
 
-1. The whole block misses the clock by 69 ps, and 82 of its thousand worst
-   endpoints miss (total negative slack 1,381 ps), although the estimate after
-   layout has 15 ps to spare. 78 of these paths start at the redirect port
-   ``rd_ftq_ptr``, so a back-end redirect reaches the memory side in the
-   cycle it arrives. They end in the replacement and valid bits of the
-   instruction cache (74), the FTQ pointers and the MSHR state. The others
-   run from ``u_fetch_mem.f2_vaddr_q`` to the replacement bits, inside the
-   IFU from ``f5_block`` to ``f5_lanes``, and from the IFU's ``f5_pred`` to
-   the FTQ target queue.
+1. The whole block meets the clock by 41 ps, on the path from the FTQ commit
+   pointer to the IFU pointer (``u_ftq.u_control.commit_ptr_q`` to
+   ``u_ftq.u_control.ifu_ptr_q``). The margin of this path changes with edits
+   elsewhere in the block. A run of ``make synth`` whose RTL differed only in
+   the form of the FTB address muxes missed by 85 ps on it, with 23 of its
+   thousand worst endpoints below zero, all starting at the commit pointer.
+   In the same form, ``make synth-lvf_bpu`` missed by 1 ps on the NLP
+   training path from ``train_q`` to ``u_nlp.valid_q``.
 
-2. ``lvf_ftq`` alone misses by 150 ps, with 110 of its thousand worst
-   endpoints missing (total negative slack 6,820 ps). The paths start at
-   the port ``bpu.s3_ptr``, which gets the unit budget of 600 ps, and end in
-   the commit state. In the whole block that pointer comes from a BPU
-   register, and no such path is among the worst, so the unit run is the
-   more pessimistic of the two.
+2. Synthesis warns that the address muxes of the FTB ways share gates. They
+   share the read of the head entry of their bank's write buffer, which
+   synthesis does not copy. That input is not on the s1 loop, and each way's
+   final mux stays its own, so the warning is expected.
 
-3. ``lvf_ifu`` meets the clock by 1 ps, on the path from ``f5_pred`` to the
-   output ``mem.req_vaddr``. The memory request address leaves the unit
-   without a register.
-
-4. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
+3. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
    removed, because nothing reads those columns of the meta yet. The unit run
    of ``lvf_ftq`` keeps all 6, so the block has 68 macros where the units
    have 72.
-
-5. The RTL was being edited while the runs were made, so each row shows the
-   RTL as it stood when its run started. The IFU files changed between the
-   ``lvf_ifu`` run and the run of the whole block.

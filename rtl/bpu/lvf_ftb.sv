@@ -37,12 +37,18 @@ module lvf_ftb
 
   logic        [FTB_STORED_W-1:0] rdata            [                FTB_BANKS] [FTB_WAYS];
   ftb_stored_t                    stored           [                FTB_BANKS] [FTB_WAYS];
-  logic        [   FTB_BANKS-1:0] bank_read;
   logic        [   FTB_BANKS-1:0] bank_drain;
   logic        [   FTB_BANKS-1:0] wbuf_push;
   logic        [   FTB_BANKS-1:0] wbuf_empty;
   ftb_write_t                     wbuf_head        [                FTB_BANKS];
   ftb_write_t                     train_write;
+
+  // Keep the s0 read index and bank selects as single nets, where the
+  // per-way address copies begin
+  (* keep *)
+  logic        [ FTB_INDEX_W-1:0] rd_index;
+  (* keep *)
+  logic        [   FTB_BANKS-1:0] bank_read;
 
   logic        [      PLRU_W-1:0] plru_q           [FTB_BANKS * FTB_BANK_SETS];
   logic        [   FTB_SET_W-1:0] touch_set;
@@ -52,6 +58,9 @@ module lvf_ftb
   logic        [      PLRU_W-1:0] train_next;
   logic        [   FTB_WAY_W-1:0] train_victim;
   logic        [   FTB_WAY_W-1:0] train_target_way;
+
+  // Read index of s0
+  assign rd_index = ftb_index(rd_pc);
 
   // Banks and ways
   for (genvar bank = 0; bank < FTB_BANKS; bank++) begin : g_bank
@@ -81,6 +90,10 @@ module lvf_ftb
       logic                    write_way;
       logic                    sram_en;
       logic                    sram_we;
+      // Give each way its own address mux, so that no gate drives the address
+      // pins of more than its three macros. The attribute stops synthesis from
+      // merging the four equal copies of a bank back into one.
+      (* dont_touch = "true" *)
       logic [ FTB_INDEX_W-1:0] sram_addr;
       logic [FTB_STORED_W-1:0] sram_wdata;
 
@@ -93,7 +106,7 @@ module lvf_ftb
           sram_addr  = init_row;
           sram_wdata = '0;
         end else if (bank_read[bank]) begin
-          sram_addr  = ftb_index(rd_pc);
+          sram_addr  = rd_index;
           sram_wdata = wbuf_head[bank].data;
         end else begin
           sram_addr  = wbuf_head[bank].index;
