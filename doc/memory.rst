@@ -277,9 +277,10 @@ at most one outstanding. A request carries the virtual page number, the mode,
 and the ASID and root PPN of the context that made it. ``ptw_req_vpn`` is
 always address bits 47:12, so in Sv39 its bits 35:27 repeat address bit 38.
 When both walks wait to be sent, the demand walk goes first. A response fills
-the ITLB with the ASID and mode of its request. If the filled page is already
-held by an entry, that entry is overwritten, so no two entries match one
-lookup.
+the ITLB with the ASID and mode of its request. If an entry of the same
+mode already maps the page, globally or under the request's ASID, that entry
+is overwritten, so no two entries match one lookup. Entries of the other
+mode are kept.
 
 A response is dropped when its ID has no outstanding walk, when an
 ``sfence.vma`` arrived after the request was made, and when it arrives in the

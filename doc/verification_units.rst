@@ -372,6 +372,15 @@ Memory-side tests
        beats and responses afterwards, a request in the first cycle after
        reset
      - 6 requests in the first cycle, one stale read beat
+   * - ``mem_itlb_modes``
+     - An emptied ITLB filled with global pages in Sv39 and Sv48, then pages
+       of one ASID in both modes, then four switches between the modes
+     - 8 returns to a mode with no walk
+   * - ``mem_fill_wait``
+     - 12 cold lines and 6 ITLB misses, one request at a time, with slow L2
+       and walker; ``req_ready`` checked while a request waits, and each
+       answer no earlier than its line's last beat allows
+     - 400 cycles with a request waiting
    * - ``mem_random_init``
      - ``mem_random`` with ``lvf_fetch_mem`` started from a random
        two-state initial state (``@random-init=lvf_fetch_mem``)

@@ -472,6 +472,134 @@
     env.read_latency_max  = 40;
   endtask
 
+  // Entries of one page in Sv39 and in Sv48 are separate, so switching modes back and forth walks each once
+  task automatic test_itlb_modes();
+    fetch_ctx_t ctx_sv39 [2];
+    fetch_ctx_t ctx_sv48 [2];
+    vaddr_t     base [2];
+    int unsigned walks_before;
+
+    // Add an Sv48 space with the ASID of space A
+    env.world.add_space(ROOT_A48, ASID_A, SATP_SV48);
+    for (int page = 0; page < 4; page++) begin
+      env.world.add_leaf(ROOT_A48, 1'b0, 0, VPN_W'((CODE_VA >> 12) + page),
+                         PPN_W'((CODE_C_PA >> 12) + 16 + page), 1'b1, 1'b1, 2'd0);
+    end
+
+    // Pick global pages, then pages of one ASID
+    ctx_sv39[0] = space_ctx(PRIV_S, 0);
+    ctx_sv48[0] = space_ctx(PRIV_S, 1);
+    base[0]     = GLOBAL_VA;
+    ctx_sv39[1] = space_ctx(PRIV_U, 0);
+    ctx_sv48[1] = ctx_sv39[1];
+    ctx_sv48[1].satp_mode = SATP_SV48;
+    ctx_sv48[1].satp_ppn  = ROOT_A48;
+    base[1]     = CODE_VA;
+
+    for (int kind = 0; kind < 2; kind++) begin
+      int unsigned lines;
+      lines = (kind == 0) ? 2 * 64 : 4 * 64;
+      $display("%s: %s pages at %h", test_name, (kind == 0) ? "global" : "ASID", base[kind]);
+
+      // Start from an empty ITLB and fill both modes
+      set_context(ctx_sv39[kind]);
+      sfence_case(ctx_sv39[kind], 1'b0, 1'b0, '0, '0);
+      warm(base[kind], lines);
+      set_context(ctx_sv48[kind]);
+      warm(base[kind], lines);
+
+      // Switch back and forth, expecting hits alone
+      for (int round = 0; round < 4; round++) begin
+        fetch_ctx_t ctx;
+        ctx = (round % 2 == 0) ? ctx_sv39[kind] : ctx_sv48[kind];
+        set_context(ctx);
+        walks_before = env.walk_count;
+        warm(base[kind], lines);
+        if (env.walk_count != walks_before)
+          env.fail($sformatf("%s pages at %h in %s: %0d walks after both modes were filled",
+                             (kind == 0) ? "global" : "ASID", base[kind], ctx.satp_mode.name(),
+                             env.walk_count - walks_before));
+        cover_mode_return++;
+      end
+    end
+  endtask
+
+  // A waiting request is not replayed before its walk or fill is done, so req_ready stays high meanwhile
+  task automatic wait_first_event(string what, vaddr_t vaddr, bit on_walk, output longint unsigned event_cycle);
+    longint unsigned accepted;
+    longint unsigned now;
+    int unsigned waited;
+
+    issue(vaddr);
+    waited = 0;
+    while (!accepted_now) begin
+      step();
+      waited++;
+      if (waited > DRAIN_LIMIT) begin
+        env.fail($sformatf("%s at %h: request not accepted", what, vaddr));
+        event_cycle = 0;
+        return;
+      end
+    end
+    accepted = env.cycle;
+
+    // The values seen now belong to the cycle that the monitor counts next
+    step(2);
+    forever begin
+      now = env.cycle + 1;
+      if (on_walk ? ptw_resp_valid : (axi_rvalid && axi_rlast)) break;
+      if (!ifu.req_ready)
+        env.fail($sformatf("%s at %h: req_ready low %0d cycles after acceptance, before the %s came back", what,
+                           vaddr, now - accepted, on_walk ? "walk" : "line"));
+      cover_wait_cycles++;
+      if (now - accepted > DRAIN_LIMIT) begin
+        env.fail($sformatf("%s at %h: no %s after %0d cycles", what, vaddr, on_walk ? "walk response" : "last beat",
+                           DRAIN_LIMIT));
+        break;
+      end
+      step();
+    end
+    event_cycle = now;
+  endtask
+
+  task automatic test_fill_wait();
+    fetch_ctx_t ctx;
+    longint unsigned last_beat;
+    longint unsigned walk_back;
+    issue_gap_percent  = 0;
+    resp_ready_percent = 100;
+
+    // Wait on cold lines in machine mode
+    for (int round = 0; round < 12; round++) begin
+      vaddr_t vaddr;
+      vaddr = vaddr_t'(CODE_PA) + vaddr_t'(32'h3_0000 + round * 32'h240 + 2 * env.rng.below(16));
+      env.read_latency_min = 20 + 10 * round;
+      env.read_latency_max = env.read_latency_min;
+      wait_first_event("cold line", vaddr, 1'b0, last_beat);
+      drain();
+      if (last_response_cycle < last_beat + 4)
+        env.fail($sformatf("cold line at %h answered %0d cycles after its last beat, at least 4 expected", vaddr,
+                           last_response_cycle - last_beat));
+    end
+    env.read_latency_min = 4;
+    env.read_latency_max = 40;
+
+    // Wait on ITLB misses in user mode
+    ctx = space_ctx(PRIV_U, 0);
+    set_context(ctx);
+    for (int round = 0; round < 6; round++) begin
+      sfence_case(ctx, 1'b0, 1'b0, '0, '0);
+      step(2);
+      env.walk_latency_min = 20 + 10 * round;
+      env.walk_latency_max = env.walk_latency_min;
+      wait_first_event("ITLB miss", CODE_VA + vaddr_t'(round * 4096 + 2 * env.rng.below(2048)), 1'b1, walk_back);
+      drain();
+    end
+    env.walk_latency_min = 2;
+    env.walk_latency_max = 30;
+    issue_gap_percent = 20;
+  endtask
+
   task automatic run_test(string name);
     wait_init();
     last_response_cycle = env.cycle;
@@ -488,6 +616,8 @@
       "mem_pmp":           test_pmp();
       "mem_noncanonical":  test_noncanonical();
       "mem_reset":         test_reset();
+      "mem_itlb_modes":    test_itlb_modes();
+      "mem_fill_wait":     test_fill_wait();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -516,6 +646,8 @@
       "mem_faults":       require("AXI error beat", env.error_beats, 2);
       "mem_pmp":          require("window with an exception", exceptions_seen, 100);
       "mem_noncanonical": require("exception answered in two cycles", fast_checked, 40);
+      "mem_itlb_modes":   require("return to a mode whose entries were kept", cover_mode_return, 8);
+      "mem_fill_wait":    require("cycle checked while a request waits", cover_wait_cycles, 400);
       "mem_reset": begin
         require("request in the first cycle after reset", cover_first_cycle_request, 6);
         require("read beat after reset for an earlier read", env.stale_beats, 1);

@@ -13,5 +13,7 @@ $(call lvf_sim_test,mem_sfence,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_sfe
 $(call lvf_sim_test,mem_faults,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_faults)
 $(call lvf_sim_test,mem_pmp,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_pmp)
 $(call lvf_sim_test,mem_noncanonical,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1,+test=mem_noncanonical)
+$(call lvf_sim_test,mem_itlb_modes,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_itlb_modes)
+$(call lvf_sim_test,mem_fill_wait,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_fill_wait)
 $(call lvf_sim_test,mem_reset,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_reset)
 $(call lvf_sim_test,mem_random_init,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_random @random-init=lvf_fetch_mem)
