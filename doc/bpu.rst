@@ -178,6 +178,17 @@ uBTB entry at s1 and from the bimodal table at s2. Slot 0 is tested before
 slot 1. ``s2_ftb_entry`` and ``s3_ftb_entry`` are the decoded FTB entry on a
 hit (invalid slots read as zero) and all zero on a miss.
 
+Every prediction covers at least the first parcel of its block. A block that
+was not taken with a ``fall_through`` of 0 would end at its own start, and
+its next PC would be its start, so fetch would repeat it forever. The FTB and
+uBTB decode therefore reads a stored ``fall_through`` of 0 as 16, the NLP
+stores 16 as 0 and reads it back as 16, and a miss predicts 16. The decode
+reads such an entry as a full block rather than as a miss, because a miss
+would make the commit unit fill a second way with the same block. The commit
+unit reads the entry it updates in the same way (see the commit unit's
+document, section FTB entry build). No unit writes such an entry today, so
+the rule costs nothing in normal operation.
+
 ``s3_meta`` holds:
 
 .. list-table::
@@ -191,6 +202,9 @@ hit (invalid slots read as zero) and all zero on a miss.
      - the uBTB provided the s1 prediction
    * - ``ftb_hit``, ``ftb_way``
      - the FTB hit at s2, and its way
+   * - ``ftb_stamp``
+     - the writes of the block's FTB bank that had reached the SRAM when s0
+       read it (see `Repeated misses`_)
    * - ``bim_ctr``
      - the two bimodal counters read for the block
    * - ``tage_meta``, ``sc_meta``, ``ittage_meta``
@@ -294,7 +308,7 @@ FTB entry
      - As above.
    * - ``fall_through``
      - 5
-     - 0 to 17.
+     - 1 to 17. A stored 0 reads as 16.
    * - slot 0: ``valid``, ``offset``, ``is_rvc``, ``always_taken``,
        ``target_low``, ``region``
      - 1, 4, 1, 1, 12, 2
@@ -458,9 +472,11 @@ packet held has an FTB write for a bank whose write buffer is full.
      - Rule
    * - FTB
      - With ``ftb_write``, ``new_entry`` is written at ``start_pc``, into the
-       way ``meta.ftb_way`` when ``old_hit`` is set and into the
-       pseudo-LRU victim otherwise. The way written is touched. An s2 hit
-       also touches its way, before the write when both name one set.
+       way ``meta.ftb_way`` when ``old_hit`` is set. Otherwise it goes to
+       the way of a recent write of the same block or to the pseudo-LRU
+       victim, or it is dropped (see `Repeated misses`_). The way written is
+       touched. An s2 hit also touches its way, before the write when both
+       name one set.
    * - bimodal
      - The counter of each slot with ``br_valid`` steps toward
        ``br_taken``, saturating at 0 and 3. The counters are read in the
@@ -509,6 +525,49 @@ entry at the block's index:
 
 So the uBTB fills only with taken blocks that collide in the NLP, and an NLP
 entry that is not used again before the next collision is replaced.
+
+Repeated misses
+~~~~~~~~~~~~~~~
+
+A block can be predicted again before its first fill reaches the FTB, for
+example a tight loop while commits wait. Every copy then misses at s1 and
+reaches training with ``old_hit`` clear. The FTB keeps each set free of a
+second way with the same tag by remembering its recent writes.
+
+Each bank numbers its writes with an 8-bit count (``FTB_SEQ_W``) and keeps
+the last 16 of them (``FTB_RECENT``) in flops, each with its set, tag and way,
+in the slot given by the low bits of its number. When s0 reads a bank, the
+FTB notes how many of the bank's writes have reached the SRAM (the count less
+the write buffer's fill), and the block carries that number to training as
+``meta.ftb_stamp``. The writes that the lookup did not see are the ones
+numbered from ``ftb_stamp`` on.
+
+A packet without ``old_hit`` is placed as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - a recent write of the bank has the block's set and tag
+     - write the way recorded there
+   * - no match, and at most 16 writes of the bank were not seen by the
+       lookup
+     - all of them are recorded, so none of them filled the block. Write
+       the pseudo-LRU victim.
+   * - no match, and more than 16 writes were not seen
+     - drop the FTB write. The packet still trains the other tables, and
+       the block is filled at a later miss.
+
+Every write that reaches the write buffer takes the next number and clears
+the older recorded writes of the same block or of the same set and way, so a
+record never names a way that another block has since taken. A write with
+``valid`` 0 records nothing else. The lookup compares 16 entries against the
+held packet in parallel with the pseudo-LRU read, and the stamp costs one
+8-bit subtract, so training keeps its single cycle. A fill is dropped only
+while more than 16 writes of one bank happen between a lookup and its
+training, which takes many new blocks in flight at once (cold code with a
+stalled back end).
 
 Write buffers
 ~~~~~~~~~~~~~
@@ -566,6 +625,10 @@ design:
      - ``ftq.restart`` fields, offset compares, fold update, s0 mux.
    * - FTB read
      - SRAM output, 8 tag compares, one select, region mux, s2 registers.
+   * - training
+     - Held packet, target region subtract and compare for the stored
+       entry, and in parallel the recent-write compares (16 x 48 bits) and
+       the pseudo-LRU read, way select, write buffer entry.
 
 The region bases (start PC plus and minus one region, and the line
 increment) are computed from the stage register in parallel with the
@@ -612,6 +675,14 @@ asserts:
        the held packet waits for a full buffer.
    * - write buffers
      - No FTB write enters a full buffer.
+   * - one way per block
+     - No FTB write of a valid entry names a set in which another way
+       already holds, or is about to hold, the same tag. The checker keeps
+       the tags of every way as the writes leave them. A write is made only
+       for a training packet with ``ftb_write``.
+   * - no empty block
+     - Every prediction at ``enq_valid``, ``s2_valid`` and ``s3_valid`` is
+       taken or has a ``fall_through`` other than 0.
    * - known controls
      - ``enq_valid``, ``s2_valid``, ``s2_override``, ``s3_valid``,
        ``s3_override`` and ``update.ready`` are never unknown out of reset.
@@ -619,8 +690,9 @@ asserts:
 Limitations
 -----------
 
-* The FTB does not check for an existing tag before it fills a missing
-  block, so two misses of one block in flight can hold two ways.
+* A fill is dropped when more than 16 writes of its FTB bank happen between
+  the block's lookup and its training, so cold code with a stalled back end
+  takes more than one pass to reach the FTB.
 * Jump targets more than one 8 MiB region away (``jalr`` only) mispredict.
 * A block whose FTB entry has a not-taken branch costs an s2 override unless
   the NLP or uBTB holds it, because the history must shift its bit.

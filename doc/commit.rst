@@ -134,6 +134,13 @@ A block that simply runs to its 32 bytes keeps ``fall_through`` 16, also when
 its last op starts at parcel 15 and spills into the next block. A slot that
 ends up unused keeps its old contents with ``valid`` cleared.
 
+A built entry never has a ``fall_through`` of 0, which would describe a block
+that ends at its own start. A predicted entry with 0 is read as 16 before the
+build, as the FTB decode reads it. An evicted slot lies after the two kept
+ones, at parcel 2 or later, and the parcel after a jump is 1 or later, so no
+rule of the table above can produce 0. The commit checker
+asserts this on every packet.
+
 ``ftb_write`` is set when the entry should be written:
 
 .. list-table::
@@ -193,8 +200,10 @@ Limitations
 
 The update starts from the entry as it was predicted. When two blocks with
 the same start PC are in flight and both change the entry, the second update
-does not see the first and overwrites it, and two misses of one start PC
-allocate twice. The BPU decides how a write to an existing tag is placed.
+does not see the first and overwrites it. When both missed, both packets ask
+for a fill, and the BPU writes the second into the way that the first took,
+or drops it when it cannot tell (see the branch prediction unit's document,
+section Repeated misses).
 
 Checks
 ------
@@ -210,4 +219,5 @@ Checks
 * a packet held while stalled,
 * ``br_taken`` within ``br_valid``, at most one taken branch and only with a
   taken cfi, slot 0 never a jump, an entry written with ``valid`` 0 only over
-  a hit, and an unwritten hit entry left unchanged.
+  a hit, and an unwritten hit entry left unchanged,
+* a built entry whose ``fall_through`` is never 0.

@@ -65,6 +65,7 @@ prediction (``block_pred_t``) ends it in one of two ways:
 * Not taken: the block holds the ops that start before parcel
   ``min(fall_through, 16)``, and the next block starts at
   ``start_pc + 2 * fall_through``. Without an FTB hit, ``fall_through`` is 16.
+  It is never 0, so every block holds at least its first parcel.
 
 When the last op of a not-taken block with ``fall_through`` 16 starts at parcel
 15 and is 4 bytes long, it spills into the next block. Every block passes a

@@ -191,6 +191,15 @@ Tests
        eight
      - stalls and ``update.ready`` low with each bank full, then the FTB
        probe
+   * - ``bpu_ftb_repeat_miss``
+     - One tight loop block with commits held, so 62 copies of it are in
+       flight and each missed the FTB when it was predicted
+     - every fill of the block in one way, and no set with two valid ways of
+       one tag
+   * - ``bpu_ftb_repeat_miss_far``
+     - A ring of 40 blocks with commits held, so a copy trains after more
+       than 16 writes of its bank
+     - fills in one way each, and the skipped fills of the repeated-miss rule
    * - ``bpu_reset``
      - Six resets of 1 to 6 cycles in random traffic, with ``start``, a
        packet and ``enq_ready`` in the first cycle after reset, ``boot_pc``

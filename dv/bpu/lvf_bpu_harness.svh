@@ -296,6 +296,7 @@
     head.resolved_target = entry.resolved_target;
     head.mispredict = entry.mispredict;
     packet = build_packet(head);
+    packet.read_cycle = entry.read_cycle;
     packets.push_back(packet);
     packet_at.push_back(cycle + 3);
     cover_packets++;

@@ -357,6 +357,7 @@ package lvf_bpu_tb_pkg;
     logic          mispredict;
     logic          false_hit;
     block_pred_t   pred;
+    longint unsigned read_cycle;
   } packet_t;
 
   // The FTQ head as the commit unit reads it
@@ -661,7 +662,8 @@ package lvf_bpu_tb_pkg;
     ftb_entry_t entry;
     entry = '0;
     entry.valid = valid;
-    entry.fall_through = payload.fall_through;
+    // A stored fall-through of zero reads as a full block
+    entry.fall_through = payload.fall_through == 0 ? block_end_t'(16) : payload.fall_through;
     if (payload.br.valid) begin
       entry.slot[0].valid = 1'b1;
       entry.slot[0].offset = payload.br.offset;
@@ -797,6 +799,7 @@ package lvf_bpu_tb_pkg;
     bit              pc_relaxed[vaddr_t];
     int unsigned     known_way[vaddr_t];
     pending_write_t  fifo[2][$];
+    longint unsigned bank_writes[2][$];
     logic [HIST_BITS-1:0] ghist;
 
     int unsigned     ubtb_fills;
@@ -819,6 +822,8 @@ package lvf_bpu_tb_pkg;
       known_way.delete();
       fifo[0].delete();
       fifo[1].delete();
+      bank_writes[0].delete();
+      bank_writes[1].delete();
       ghist = '0;
     endfunction
 
@@ -1226,11 +1231,13 @@ package lvf_bpu_tb_pkg;
       set = hash_ftb_set(pc);
       ftb_writes++;
 
-      // A fill of a block already held leaves two copies; a fourth fill of
-      // one set may take a way that another block still uses
+      // A fill of a block already held goes to its way or is dropped, and a
+      // fill after more writes than the FTB records may be dropped; a fourth
+      // fill of one set may take a way that another block still uses
       if (!packet.old_hit) begin
         last = versions.exists(pc) ? versions[pc].size() - 1 : -1;
         if (last >= 0 && versions[pc][last].valid) pc_relaxed[pc] = 1'b1;
+        if (writes_since(pc[5], packet.read_cycle) + FTB_WBUF_DEPTH > FTB_RECENT) pc_relaxed[pc] = 1'b1;
         set_allocs[set] = set_allocs.exists(set) ? set_allocs[set] + 1 : 1;
         if (set_allocs[set] > 3) relax(set);
         if (known_way.exists(pc)) known_way.delete(pc);
@@ -1244,6 +1251,17 @@ package lvf_bpu_tb_pkg;
       write.pc = pc;
       write.index = versions[pc].size() - 1;
       fifo[pc[5]].push_back(write);
+      bank_writes[pc[5]].push_back(cycle);
+      if (bank_writes[pc[5]].size() > 256) void'(bank_writes[pc[5]].pop_front());
+    endfunction
+
+    // Writes of a bank from a cycle on; the oldest kept is taken as far back
+    function int unsigned writes_since(int unsigned bank, longint unsigned from);
+      int unsigned count;
+      count = 0;
+      for (int i = 0; i < bank_writes[bank].size(); i++) if (bank_writes[bank][i] >= from) count++;
+      if (bank_writes[bank].size() == 256 && bank_writes[bank][0] >= from) count = FTB_RECENT + 1;
+      return count;
     endfunction
 
     function void relax(int unsigned set);

@@ -358,6 +358,72 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Blocks in flight more than once, all copies missing in the FTB
+  // ---------------------------------------------------------------------------
+
+  vaddr_t      repeat_pc;
+  bit          repeat_watch = 1'b0;
+  int unsigned repeat_misses;
+  int unsigned repeat_drops;
+  int unsigned repeat_way_writes[4];
+
+  // Count packets of the block that missed, the FTB ways its writes take,
+  // and the fills of any block that the FTB dropped
+  always @(posedge clk) begin
+    if (repeat_watch && rst_n) begin
+      if (dut.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
+      if (update.valid && update.ready && update.start_pc == repeat_pc && !update.old_hit && update.ftb_write)
+        repeat_misses++;
+      if (dut.u_ftb.train_write_valid && dut.train_q.start_pc == repeat_pc && dut.train_q.entry.valid)
+        repeat_way_writes[dut.u_ftb.train_target_way]++;
+    end
+  end
+
+  // A ring of jal blocks, 64 bytes apart; one block jumps to itself
+  task automatic test_repeat_miss(int unsigned blocks);
+    int unsigned waited;
+    int unsigned ways;
+    vaddr_t      pcs[$];
+    repeat_pc = CODE_BASE + vaddr_t'(20'h5_0000);
+    new_program();
+    for (int unsigned k = 0; k < blocks; k++)
+      block_with_jal(repeat_pc + vaddr_t'(64 * k), repeat_pc + vaddr_t'(64 * ((k + 1) % blocks)));
+    prog.entry_pc = repeat_pc;
+    repeat_misses = 0;
+    repeat_drops = 0;
+    foreach (repeat_way_writes[way]) repeat_way_writes[way] = 0;
+
+    // Hold commits from boot, so every copy of the loop block is predicted
+    // before the first one trains
+    commit_hold = 1'b1;
+    reset_and_boot();
+    repeat_watch = 1'b1;
+    waited = 0;
+    while (live.size() < FTQ_DEPTH - 2 && waited < 4000) begin
+      run_cycles(1);
+      waited++;
+    end
+    $display("%s: %0d blocks in flight with commits held, from a ring of %0d", test_name, live.size(), blocks);
+    if (live.size() < FTQ_DEPTH - 2) fail("the queue did not fill with copies of the loop block");
+
+    // Let them all commit
+    commit_hold = 1'b0;
+    run_cycles(800);
+    repeat_watch = 1'b0;
+    ways = 0;
+    foreach (repeat_way_writes[way]) begin
+      if (repeat_way_writes[way] > 0) ways++;
+      $display("%s: FTB way %0d took %0d writes of the block", test_name, way, repeat_way_writes[way]);
+    end
+    require("packet of a copy that missed in the FTB", repeat_misses, 2);
+    if (blocks > FTB_RECENT) require("fill dropped after more writes than the FTB records", repeat_drops, 1);
+    else if (repeat_drops != 0) fail($sformatf("%0d fills dropped with at most %0d writes between copies", repeat_drops, blocks));
+    if (ways != 1) fail($sformatf("the block at %h was written to %0d ways of its set", repeat_pc, ways));
+    written_blocks(pcs);
+    probe_ftb(pcs);
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random traffic, with restarts of every kind
   // ---------------------------------------------------------------------------
 
@@ -540,6 +606,8 @@
       "bpu_wbuf_both_banks": test_wbuf(1'b0);
       "bpu_reset":           test_reset(1'b0);
       "bpu_reset_transfer":  test_reset(1'b1);
+      "bpu_ftb_repeat_miss": test_repeat_miss(1);
+      "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
       "bpu_random":          test_random(40000, 1'b1);
       "bpu_random_init":     test_random(8000, 1'b1);
       default: fail($sformatf("unknown test %s", test_name));

@@ -12,6 +12,8 @@ $(call lvf_sim_test,bpu_wbuf_one_bank,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bp
 $(call lvf_sim_test,bpu_wbuf_both_banks,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_wbuf_both_banks)
 $(call lvf_sim_test,bpu_reset,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_reset)
 $(call lvf_sim_test,bpu_reset_transfer,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_reset_transfer)
+$(call lvf_sim_test,bpu_ftb_repeat_miss,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ftb_repeat_miss)
+$(call lvf_sim_test,bpu_ftb_repeat_miss_far,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ftb_repeat_miss_far)
 
 # Random traffic on fixed seeds
 $(call lvf_sim_test,bpu_history,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_history)

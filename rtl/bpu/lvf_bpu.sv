@@ -243,6 +243,11 @@ module lvf_bpu
   assign ftq.enq_pred = s1_pred;
   assign s1_enq_fire = ftq.enq_valid && ftq.enq_ready;
 
+  // FTB writes that the s1 lookup saw, carried to training in the meta
+  logic [FTB_SEQ_W-1:0] s1_ftb_stamp;
+  logic [FTB_SEQ_W-1:0] s2_ftb_stamp_q;
+  logic [FTB_SEQ_W-1:0] train_stamp_q;
+
   lvf_ftb u_ftb (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -255,6 +260,7 @@ module lvf_bpu
       .s1_hit           (s1_ftb_hit),
       .s1_way           (s1_ftb_way),
       .s1_entry         (s1_ftb_entry),
+      .s1_stamp         (s1_ftb_stamp),
       .touch_valid      (s2_valid && s2_ftb_hit_q),
       .touch_pc         (s2_pc_q),
       .touch_way        (s2_ftb_way_q),
@@ -264,6 +270,7 @@ module lvf_bpu
       .train_way        (train_q.ftb_way),
       .train_entry_valid(train_q.entry.valid),
       .train_payload    (train_payload),
+      .train_stamp      (train_stamp_q),
       .wbuf_full        (ftb_wbuf_full)
   );
 
@@ -314,6 +321,7 @@ module lvf_bpu
       s2_ftb_hit_q    <= s1_ftb_hit;
       s2_ftb_way_q    <= s1_ftb_way;
       s2_ftb_entry_q  <= s1_ftb_entry;
+      s2_ftb_stamp_q  <= s1_ftb_stamp;
       s2_bim_ctr_q    <= s1_bim_ctr;
       s2_nlp_hit_q    <= cfg.nlp && nlp_hit;
       s2_ubtb_hit_q   <= ubtb_use;
@@ -343,6 +351,7 @@ module lvf_bpu
     s2_meta.ubtb_hit = s2_ubtb_hit_q;
     s2_meta.ftb_hit = s2_ftb_hit_q;
     s2_meta.ftb_way = s2_ftb_way_q;
+    s2_meta.ftb_stamp = s2_ftb_stamp_q;
     s2_meta.bim_ctr = s2_bim_ctr_q;
   end
 
@@ -465,6 +474,7 @@ module lvf_bpu
       train_q.cfi_offset  <= update.cfi_offset;
       train_q.cfi_kind    <= update.cfi_kind;
       train_q.cfi_target  <= update.cfi_target;
+      train_stamp_q       <= update.meta.ftb_stamp;
     end
   end
 

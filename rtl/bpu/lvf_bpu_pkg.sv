@@ -50,6 +50,9 @@ package lvf_bpu_pkg;
   localparam int unsigned FTB_SET_W = FTB_INDEX_W + 1;
   localparam int unsigned FTB_TAG_W = 40;
   localparam int unsigned FTB_WBUF_DEPTH = 4;
+  localparam int unsigned FTB_RECENT = 16;
+  localparam int unsigned FTB_RECENT_W = 4;
+  localparam int unsigned FTB_SEQ_W = 8;
 
   // Bimodal table
   localparam int unsigned BIM_ENTRIES = 1024;
@@ -61,7 +64,7 @@ package lvf_bpu_pkg;
   localparam int unsigned INIT_ROW_W = FTB_INDEX_W;
 
   // Meta space kept for the predictors of the next stage
-  localparam int unsigned TAGE_META_W = 64;
+  localparam int unsigned TAGE_META_W = 56;
   localparam int unsigned SC_META_W = 32;
   localparam int unsigned ITTAGE_META_W = 32;
 
@@ -198,6 +201,7 @@ package lvf_bpu_pkg;
     logic                     ubtb_hit;
     logic                     ftb_hit;
     logic [FTB_WAY_W-1:0]     ftb_way;
+    logic [FTB_SEQ_W-1:0]     ftb_stamp;
     ctr2_t [1:0]              bim_ctr;
     logic [TAGE_META_W-1:0]   tage_meta;
     logic [SC_META_W-1:0]     sc_meta;
@@ -345,13 +349,19 @@ package lvf_bpu_pkg;
     return payload;
   endfunction
 
+  // Read a fall-through of zero as a full block, so that no prediction can
+  // end a block at its own start
+  function automatic block_end_t nonempty_fall_through(block_end_t fall_through);
+    return (fall_through == '0) ? block_end_t'(BLOCK_PARCELS) : fall_through;
+  endfunction
+
   // Invalid slots decode to zero, so entries compare equal across stages
   function automatic ftb_entry_t ftb_unpack(vaddr_t pc, pc_bases_t bases, logic valid,
                                             ftb_payload_t payload);
     ftb_entry_t entry;
     entry = '0;
     entry.valid = valid;
-    entry.fall_through = payload.fall_through;
+    entry.fall_through = nonempty_fall_through(payload.fall_through);
     if (payload.br.valid) begin
       entry.slot[0].valid        = 1'b1;
       entry.slot[0].offset       = payload.br.offset;

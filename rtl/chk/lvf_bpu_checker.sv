@@ -15,13 +15,19 @@ module lvf_bpu_checker
     input logic                          enq_ready,
     input ftq_ptr_t                      enq_ptr,
     input vaddr_t                        enq_start_pc,
+    input logic                          enq_taken,
+    input block_end_t                    enq_fall_through,
     input bpu_snapshot_t                 enq_snapshot,
     input logic                          s2_valid,
     input logic                          s2_override,
     input ftq_ptr_t                      s2_ptr,
+    input logic                          s2_taken,
+    input block_end_t                    s2_fall_through,
     input logic                          s3_valid,
     input logic                          s3_override,
     input ftq_ptr_t                      s3_ptr,
+    input logic                          s3_taken,
+    input block_end_t                    s3_fall_through,
     input logic                          update_valid,
     input logic                          update_ready,
     input vaddr_t                        update_start_pc,
@@ -29,6 +35,9 @@ module lvf_bpu_checker
     input logic                          train_done,
     input vaddr_t                        train_start_pc,
     input logic                          ftb_push,
+    input logic                          ftb_written,
+    input logic          [FTB_WAY_W-1:0] ftb_push_way,
+    input logic                          ftb_push_valid,
     input logic          [FTB_BANKS-1:0] ftb_wbuf_full
 );
 
@@ -37,6 +46,57 @@ module lvf_bpu_checker
 
   logic enq_fire;
   assign enq_fire = enq_valid && enq_ready;
+
+  // Tags of every FTB way as the writes will leave them
+  localparam int unsigned FTB_SETS = FTB_BANKS * FTB_BANK_SETS;
+
+  logic [FTB_TAG_W:0] ftb_shadow[FTB_SETS][FTB_WAYS];
+  logic [FTB_SET_W-1:0] push_set;
+  logic [FTB_TAG_W-1:0] push_tag;
+  logic push_duplicate;
+
+  assign push_set = ftb_set(train_start_pc);
+  assign push_tag = ftb_tag(train_start_pc);
+
+  // Find another valid way of the set that holds the pushed tag
+  always_comb begin
+    push_duplicate = 1'b0;
+    for (int unsigned way = 0; way < FTB_WAYS; way++) begin
+      if (FTB_WAY_W'(way) != ftb_push_way && ftb_shadow[push_set][way] == {1'b1, push_tag}) begin
+        push_duplicate = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned set = 0; set < FTB_SETS; set++) begin
+        for (int unsigned way = 0; way < FTB_WAYS; way++) begin
+          ftb_shadow[set][way] <= '0;
+        end
+      end
+    end else if (ftb_written) begin
+      ftb_shadow[push_set][ftb_push_way] <= {ftb_push_valid, push_tag};
+    end
+  end
+
+  // Check that every block predicted covers at least its first parcel
+  a_enq_not_empty :
+  assert property (@(posedge clk) rst_n && enq_valid |-> enq_taken || enq_fall_through != '0)
+  else $error("lvf_bpu: empty block enqueued at %h", enq_start_pc);
+
+  a_s2_not_empty :
+  assert property (@(posedge clk) rst_n && s2_valid |-> s2_taken || s2_fall_through != '0)
+  else $error("lvf_bpu: empty block from s2 for entry %0d", s2_ptr.idx);
+
+  a_s3_not_empty :
+  assert property (@(posedge clk) rst_n && s3_valid |-> s3_taken || s3_fall_through != '0)
+  else $error("lvf_bpu: empty block from s3 for entry %0d", s3_ptr.idx);
+
+  // Check that no FTB set gets a second way with the same tag
+  a_ftb_tag_unique :
+  assert property (@(posedge clk) rst_n && ftb_written && ftb_push_valid |-> !push_duplicate)
+  else $error("lvf_bpu: FTB block %h written to a second way of its set", train_start_pc);
 
   // Check the enqueue
   a_enq_not_killed :
@@ -132,6 +192,10 @@ module lvf_bpu_checker
   else $error("lvf_bpu: update refused while the buffers had room");
 
   // Check the write buffers
+  a_written_asked :
+  assert property (@(posedge clk) rst_n && ftb_written |-> ftb_push)
+  else $error("lvf_bpu: FTB write without a training request");
+
   a_wbuf_no_overflow :
   assert property (@(posedge clk) rst_n && ftb_push |-> !ftb_wbuf_full[ftb_bank(train_start_pc)])
   else $error("lvf_bpu: FTB write buffer overflow");

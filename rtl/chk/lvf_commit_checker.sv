@@ -148,6 +148,11 @@ module lvf_commit_checker
       bpu_valid && packet.ftb_write && !packet.new_entry.valid |-> packet.old_hit)
   else $error("invalid entry written over a miss");
 
+  a_entry_not_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bpu_valid |-> packet.new_entry.fall_through != '0)
+  else $error("FTB entry built with an empty block at %h", packet.start_pc);
+
   a_hit_unchanged :
   assert property (@(posedge clk) disable iff (!rst_n)
       bpu_valid && packet.old_hit && !packet.false_hit && !packet.ftb_write |->

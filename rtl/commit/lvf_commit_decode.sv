@@ -6,6 +6,7 @@ module lvf_commit_decode (
 );
 
   import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
   import lvf_commit_pkg::*;
 
   logic         [BLOCK_PARCELS-1:0] pair_jump;
@@ -145,7 +146,12 @@ module lvf_commit_decode (
 
   // Rebuild on a miss or a false hit, else update the predicted entry
   assign rebuild = !head.ftb_hit || head.false_hit;
-  assign base    = rebuild ? rebuilt : head.ftb_entry;
+
+  // Read a predicted fall-through of zero as a full block, as the FTB does
+  always_comb begin
+    base = rebuild ? rebuilt : head.ftb_entry;
+    base.fall_through = nonempty_fall_through(base.fall_through);
+  end
 
   // Assemble the decoded block
   always_comb begin
