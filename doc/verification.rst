@@ -24,8 +24,9 @@ the model's RVC expander with the GNU assembler over all 49,152 compressed
 encodings.
 
 You need ``gcc-riscv64-unknown-elf``, ``qemu-system-misc`` and Python 3 for
-the programs, and the simulator named in ``tools/``. The testbench also
-builds under Verilator 5.052, which is used for coverage.
+the programs, and the simulator named in ``tools/``. The top-level tests
+also run under Verilator 5.052, which is used for coverage (see "Running
+under Verilator").
 
 Programs and traces
 -------------------
@@ -382,6 +383,73 @@ latency counts from the cycle in which ``rd_valid`` is high to the first cycle
 in which the op at the target is valid, for every redirect after 3,000
 committed instructions of a hot loop. Direction accuracy counts mispredicted
 conditional branches after 20,000 committed instructions.
+
+Running under Verilator
+-----------------------
+
+The top-level testbench, the reference model and the checkers also run under
+Verilator 5.052, which will measure line and branch coverage. One build
+serves every top-level test. ``make vl-build`` verilates the flattened file
+lists of the top-level tests with ``--binary --timing --assert`` into
+``build/verilator/top``, and the targets below rebuild it only when a source
+of the last build has changed.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Target
+     - Runs
+   * - ``make vl-test-NAME``
+     - every seed of the registered top-level test NAME
+   * - ``make vl-smoke``
+     - ``top_straight``, ``top_registers``, ``top_loops``, ``top_random_1``,
+       ``top_smc``, ``top_paging`` and ``top_reset``, 11 seeds in all
+   * - ``make vl-test``
+     - every registered top-level test
+
+Each seed runs in ``build/verilator/tests/NAME/seedN``, where ``sim.log``
+holds its messages, and writes a result line in the same form as the
+simulator's tests, under the name ``vl-NAME``. The entries of
+``dv/known_issues.txt`` hold for that name too. A run passes when it reaches
+``$finish`` and its log has no ``%Error`` or ``%Fatal`` line. The error
+limit is raised, so a run goes on past its first ``$error`` as it does in
+the simulator.
+
+The seed is passed as ``+verilator+seed+N``. Verilator draws other random
+numbers than the simulator, so one seed gives other cycle counts in the two,
+and only the verdicts compare. Verilator cannot start a single module from
+random values, so ``@random-init`` becomes ``+verilator+rand+reset+2``, which
+starts every variable without an initial value from a random value, the
+testbench's included. ``VL_JOBS`` (2 unless you set it) gives the threads of
+Verilator and the jobs of its C++ build. The build turns off Verilator's lint
+warnings, because ``make lint`` checks the design, and ``MULTIDRIVEN``,
+because the parity monitor writes the cache arrays.
+
+Note that Verilator 5.052 keeps the first of two non-blocking writes to one
+variable in one time step when they come from a process that has waited on
+an event or a delay, where the standard makes the last one win. Testbench
+code must write a port at most once per time step from such a process. The
+APB driver writes its ports from a process of its own for this reason.
+
+``make vl-test`` and ``make test`` gave the same verdict for each of the 60
+top-level runs, with ``top_latency_uop`` and ``top_direction`` failing as
+known issues in both. The table gives the time of ``make vl-smoke`` from an
+empty build folder, with the programs built in the same call, on an 8-core
+machine that other jobs were loading. The build takes most of it, and each
+run takes 1 to 3 s.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cores
+     - Verilator build
+     - ``make vl-smoke``
+   * - 2 (``taskset``, ``make -j2 VL_JOBS=2``)
+     - 109 s
+     - 2 min 4 s
+   * - 3 (``taskset``, ``make -j3 VL_JOBS=3``)
+     - 82 s
+     - 1 min 32 s
 
 Limits
 ------

@@ -16,29 +16,39 @@ module lvf_tb_apb
     input  logic        apb_pslverr
 );
 
-  int accesses = 0;
+  typedef struct packed {
+    logic        select;
+    logic        enable;
+    logic        write;
+    logic [11:0] address;
+    logic [31:0] data;
+    logic [3:0]  strobe;
+  } bus_t;
 
+  int   accesses = 0;
+  bus_t bus = '0;
+
+  // Copy the bus state to the ports
+  // A transfer that ends and the next one that starts set PSEL and PENABLE in
+  // the same time step. Only this process writes the ports, once per change,
+  // because Verilator 5.052 keeps the first of two non-blocking writes to one
+  // variable in one time step from a suspended process, not the last.
   initial begin
-    apb_psel = 0;
-    apb_penable = 0;
-    apb_pwrite = 0;
-    apb_paddr = 0;
-    apb_pwdata = 0;
-    apb_pstrb = 0;
+    {apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb} = '0;
+    forever begin
+      @(bus);
+      {apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb} <= bus;
+    end
   end
 
   // One transfer: setup phase, then access phase until PREADY
   task automatic transfer(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                           input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
     int wait_cycles = 0;
-    apb_psel <= 1;
-    apb_penable <= 0;
-    apb_pwrite <= write;
-    apb_paddr <= addr;
-    apb_pwdata <= write ? wdata : 32'h0;
-    apb_pstrb <= write ? strb : 4'h0;
+    bus = '{select: 1, enable: 0, write: write, address: addr, data: write ? wdata : 32'h0,
+            strobe: write ? strb : 4'h0};
     @(posedge clk);
-    apb_penable <= 1;
+    bus.enable = 1;
     do begin
       @(posedge clk);
       wait_cycles++;
@@ -46,8 +56,8 @@ module lvf_tb_apb
     if (wait_cycles != 1) tb_error($sformatf("apb: access to %h took %0d wait states, expected none", addr, wait_cycles - 1));
     rdata = apb_prdata;
     slverr = apb_pslverr;
-    apb_psel <= 0;
-    apb_penable <= 0;
+    bus.select = 0;
+    bus.enable = 0;
     accesses++;
   endtask
 

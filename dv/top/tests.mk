@@ -26,6 +26,10 @@ lvf_top_test = $(eval $(call lvf_top_test_rules,$(strip $1),$(strip $2),$(strip 
 define lvf_top_test_rules
 $$(call lvf_sim_test,$1,$(TOP_LISTS),tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+LVF_TOP_TESTS += $1
+LVF_TOP_CASE_$1 := $2
+LVF_TOP_SEEDS_$1 := $3
+LVF_TOP_ARGS_$1 := $4
 endef
 
 # Straight-line code, loops, compressed code, calls and indirect jumps
