@@ -194,6 +194,12 @@ Knobs
      - Measurements and their targets.
    * - ``reach``
      - The scenario that a directed test must reach (see below).
+   * - ``parity_inject``, ``parity_count``, ``parity_interval``, ``parity_timeout``, ``parity_start_items``
+     - Parity flips (``data``, ``tag``, ``data_parity`` or ``none``), how
+       many, the cycles from a refill to the next flip, the cycles allowed
+       for a refetch, and the trace items committed before the first flip
+       (see below). They cannot be combined with ``resets`` or
+       ``ctrl_toggle_permille``, because the counter reads share the APB.
 
 A random start state of the block's registers is set with
 ``@random-init=lvf_top`` among a test's arguments.
@@ -257,6 +263,43 @@ youngest delivered pointer and the oldest pointer not yet committed.
      - A first redirect is issued with 63 entries live after ``dlv_ready``
        was held low for ``full_queue_stall`` cycles, and the target's op
        then waits at the held port in the 64th entry.
+
+Parity errors
+~~~~~~~~~~~~~
+
+The parity monitor (``lvf_tb_parity``) flips single bits in the instruction
+cache's arrays: in the simulation models of the data and tag macros, and in
+the data parity flops of ``lvf_icache``. It writes them through hierarchical
+references, and the design itself is not changed. The flips aim at the lines
+of the program ranges ``parity_hot`` and ``parity_partner`` (each up to its
+``_end`` symbol), and start once ``parity_start_items`` trace items have
+committed, when every target line is resident. For each flip the monitor
+finds the one way whose tag and data equal the memory image, flips one bit,
+and waits until the line has been read again from the L2 and filled before
+it makes the next flip. Data flips alternate between the two data banks, and
+every third tag target is the tag's parity bit.
+
+A parity run fails unless all of the following hold.
+
+* The flipped line is read again from the L2 within ``parity_timeout``
+  cycles, the flipped word was read by a lookup before that, and no other
+  fill rewrote it first.
+* Every op delivered from the target lines, on any path, carries the bits of
+  the memory image.
+* ``PARITY_ERRORS``, read over APB after each refill and at the end, lies
+  between the bounds below. With ``parity_inject=none`` it must read 0.
+* All flips were made, at least one flipped word was read as line 1 of a
+  window, a data run flipped a word in data bank 1 and delivered ops over a
+  flipped byte, and a tag run flipped a parity bit.
+
+The counter is checked against bounds, because the specification counts every
+lookup that finds the error, and which lookups leave F2 is not seen at the
+ports. A lookup that reads F1 in the cycle in which the first one leaves F2
+still sees the way as valid and counts again. The lower bound is one per
+refetched flip, because a way is invalidated only by a lookup that counts. The
+upper bound is the number of F1 reads of the flipped word, seen at the macro
+model's port, before the refetch request, because a lookup that reads F1
+after the invalidation sees the way as invalid.
 
 Tests
 -----
@@ -361,6 +404,14 @@ Tests
      - a page remapped by a store that commits while a walk of it, started
        ahead of the store, is in flight, then ``sfence.vma`` by ASID
      - ``sfence.vma`` by ASID during a miss
+   * - ``top_parity_data``, ``top_parity_tag``, ``top_parity_data_parity``
+     - a hot loop over five lines and a routine one cache way above it, 14
+       flips in the data, tag or data parity arrays, micro-op cache
+       disabled, with delivery stalls or L2 backpressure
+     - invalidation and refetch after a parity error, ``PARITY_ERRORS``
+   * - ``top_parity_clean``
+     - the same program without flips
+     - ``PARITY_ERRORS`` stays 0
    * - ``top_perf_cache_*``, ``top_perf_uop_*``
      - benchmark loop at 0x8010_0000, across an 8 KiB boundary, and at
        0x8010_2A40
@@ -481,3 +532,10 @@ The following are not checked, or are checked only in part.
   demand walk on the predicted path, not a prefetch walk.
 * A run does not count as a pass unless the program reaches its end, so a
   test whose trace did not build fails when the model cannot load it.
+* The parity runs flip bits at random points of a hot loop. No test aims a
+  flip at a lookup in the cycle of a fill to the same way, at a lookup that a
+  kill removes in F2, or at two flips in one word, which parity cannot
+  detect. ``PARITY_ERRORS`` is checked against bounds, not an exact count.
+* The parity monitor writes arrays that the macro models and ``lvf_icache``
+  write in their own processes, so the simulator warns in every top-level
+  build that these arrays have a second writer.

@@ -194,6 +194,8 @@ module tb;
 
   lvf_tb_reach reach (.*);
 
+  lvf_tb_parity parity (.*);
+
   // Knobs
   string       elf_path;
   string       trace_path;
@@ -380,6 +382,7 @@ module tb;
   endtask
 
   task automatic finish_test();
+    parity.finish();
     lvf_report();
     $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
              cycle, backend.delivered_ops, backend.dropped_ops, backend.committed_ops, backend.redirects,
