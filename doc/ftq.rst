@@ -60,6 +60,14 @@ Pointer arithmetic, arbitration and the next value of every pointer are in
 ``lvf_ftq_control``, and the redirect datapath, the flush and the registered
 restart are in ``lvf_ftq_redirect``.
 
+``lvf_ftq_control`` also keeps the live slots, from ``commit_ptr`` to
+``bpu_ptr``, in one flop per entry, so that the back-end redirect pointer is
+checked against them without a decode of ``commit_ptr``. The sent slots are
+decoded from the pointer flops. ``lvf_ftq_entry_state`` applies a redirect to
+the mispredict bits of its entry one cycle late, from flops, and
+``head_mispredict`` takes a pending update through a bypass, so the delay is
+not seen at the ports.
+
 Parameters
 ----------
 
@@ -327,6 +335,9 @@ the new next PC. The flush kills the fetch of every entry younger than ``k``.
 The fetch of ``k`` itself goes on, and no request is repeated for it. An s1
 enqueue in the override cycle is dropped, and an s3 override also drops the
 s2 result of that cycle.
+While ``valid`` is low outside reset, the other fields of the flush are
+undefined, because the override entry and target are selected before the
+override is known to win.
 
 Redirects
 ---------

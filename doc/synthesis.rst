@@ -54,9 +54,8 @@ ASAP7 platform holds the libraries. The settings that do not depend on the
 tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
 threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
-runs of the results below (``make -j4 synth-units synth``, four runs of two
-threads at a time on eight cores), a unit took up to 48 s and the whole block
-185 s.
+runs of the results below (``make synth-units synth``, one run of two threads
+at a time), a unit took up to 33 s and the whole block 150 s.
 
 Unit tops
 ~~~~~~~~~
@@ -118,8 +117,8 @@ Results
 -------
 
 The table lists the results per top. All rows come from one call of ``make
--j4 synth-units synth``, in which every run read the same RTL, and each row
-names the target that produced it. ``make synth-table`` prints the same
+synth-units synth``, in which every run read the same RTL, and each row names
+the target that produced it. ``make synth-table`` prints the same
 table, from which these rows were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
@@ -133,7 +132,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 13:21:59 and 13:22:26 UTC
+.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 15:00:44 and 15:02:22 UTC
    :header-rows: 1
 
    * - Top
@@ -149,43 +148,43 @@ table, from which these rows were copied.
    * - ``lvf_top``
      - ``make synth``
      - met
-     - 415,263
-     - 77,071
+     - 419,215
+     - 78,812
      - 68
-     - 91,082.7
-     - 41
-     - 144
-     - ``u_ftq.u_control.commit_ptr_q[1]`` to ``u_ftq.u_control.ifu_ptr_q[0]``
+     - 91,798.2
+     - 27
+     - 10
+     - ``u_bpu.s2_pc_q[2]`` to ``u_bpu.u_ubtb.payload_q[4][35]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
-     - 77,615
-     - 15,087
+     - 84,874
+     - 16,775
      - 24
-     - 19,261.5
-     - 128
-     - 3
-     - ``train_q[210]`` to ``u_ftb.g_bank[0].u_wbuf.entries[1][36]``
+     - 20,294.6
+     - 241
+     - 18
+     - ``train_q[208]`` to ``u_ftb.g_bank[0].u_wbuf.entries[2][35]``
    * - ``lvf_ftq``
      - ``make synth-lvf_ftq``
      - met
-     - 192,903
-     - 38,264
+     - 191,772
+     - 38,367
      - 8
-     - 28,909.8
-     - 234
-     - 77
-     - port ``be_redirect[1219]`` to ``u_redirect.restart_data[45]``
+     - 28,812.4
+     - 78
+     - 85
+     - port ``be_redirect[1212]`` to ``u_redirect.restart_data[47]``
    * - ``lvf_commit``
      - ``make synth-lvf_commit``
      - met
-     - 8,582
+     - 8,604
      - 2,380
      - 0
-     - 1,236.4
-     - 629
-     - 604
-     - ``decoded_q[196]`` to ``packet_q[316]``
+     - 1,237.8
+     - 772
+     - 793
+     - ``head_q[55]`` to ``decoded_q[3]``
    * - ``lvf_regs``
      - ``make synth-lvf_regs``
      - met
@@ -242,62 +241,62 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 41
+   * - 27
      - ``lvf_top``
-     - ``u_ftq.u_control.commit_ptr_q[1]``
-     - ``u_ftq.u_control.ifu_ptr_q[0]``
-     - 7
-   * - 79
+     - ``u_bpu.s2_pc_q[2]``
+     - ``u_bpu.u_ubtb.payload_q[4][35]``
+     - 664
+   * - 78
+     - ``lvf_ftq``
+     - port ``be_redirect[1212]``
+     - ``u_redirect.restart_data[47]``
+     - 35
+   * - 144
      - ``lvf_top``
-     - ``u_bpu.train_q[210]``
-     - ``u_bpu.u_ubtb.payload_q[13][36]``
-     - 64
-   * - 87
+     - ``u_bpu.s2_pc_q[2]``
+     - ``u_bpu.u_ubtb.tag_q[29][19]``
+     - 260
+   * - 146
      - ``lvf_top``
-     - ``u_ifu.f5_pred[13]``
-     - ``u_ftq.u_entry_state.mispredict_q[70]``
-     - 84
-   * - 87
-     - ``lvf_top``
-     - ``u_bpu.train_q[210]``
-     - ``u_bpu.u_ftb.g_bank[0].u_wbuf.entries[3][36]``
-     - 16
-   * - 125
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[6]``
-     - ``u_ifu.f3_data[165]``
-     - 225
-   * - 128
-     - ``lvf_bpu``
-     - ``train_q[210]``
-     - ``u_ftb.g_bank[0].u_wbuf.entries[1][36]``
-     - 16
-   * - 135
-     - ``lvf_bpu``
-     - ``train_q[210]``
-     - ``u_ubtb.payload_q[16][36]``
-     - 64
-   * - 138
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[6]``
-     - ``u_fetch_mem.u_mshr.older_q[14]``
-     - 9
-   * - 139
-     - ``lvf_top``
-     - ``u_ftq.u_control.commit_ptr_q[1]``
-     - ``u_fetch_mem.u_rq.walk_wait_q[3]``
+     - port ``rd_ftq_ptr[2]``
+     - ``u_fetch_mem.u_rq.waiting_q[0]``
      - 1
    * - 150
      - ``lvf_fetch_mem``
      - ``f2_vaddr_q[6]``
      - ``u_mshr.state_q[11]``
      - 8
+   * - 160
+     - ``lvf_fetch_mem``
+     - ``f2_vaddr_q[6]``
+     - ``u_mshr.older_q[13]``
+     - 10
+   * - 166
+     - ``lvf_ifu``
+     - ``f5_pred[18]``
+     - port ``mem.req_vaddr[14]``
+     - 50
+   * - 168
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.older_q[2]``
+     - 2
+   * - 169
+     - ``lvf_top``
+     - ``u_bpu.s2_pc_q[2]``
+     - ``u_bpu.u_ubtb.valid_q[14]``
+     - 8
+   * - 171
+     - ``lvf_top``
+     - port ``rd_ftq_ptr[2]``
+     - ``u_fetch_mem.u_rq.line_wait_q[10]``
+     - 15
 
 Start and end points are registers unless they are named as ports.
 
 The s1 loop ends at the address pins of the FTB macros. Those paths are not
 among the thousand worst endpoints of ``make synth`` above, the last of which
-has 283 ps of slack. When one gate drove the address pins of all four ways of
+has 199 ps of slack. When one gate drove the address pins of all four ways of
 a bank, the same target missed the clock by 177 ps on them.
 
 Known issues
@@ -306,21 +305,34 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. The whole block meets the clock by 41 ps, on the path from the FTQ commit
-   pointer to the IFU pointer (``u_ftq.u_control.commit_ptr_q`` to
-   ``u_ftq.u_control.ifu_ptr_q``). The margin of this path changes with edits
-   elsewhere in the block. A run of ``make synth`` whose RTL differed only in
-   the form of the FTB address muxes missed by 85 ps on it, with 23 of its
-   thousand worst endpoints below zero, all starting at the commit pointer.
-   In the same form, ``make synth-lvf_bpu`` missed by 1 ps on the NLP
-   training path from ``train_q`` to ``u_nlp.valid_q``.
+1. In ``make synth`` the whole block meets the clock by 27 ps, on the uBTB
+   update path of the BPU from ``u_bpu.s2_pc_q`` to
+   ``u_bpu.u_ubtb.payload_q``, with 664 of its thousand worst endpoints on
+   that path. The worst paths of the same run that pass through the FTQ run
+   from the back-end redirect port through the flush to the fetch memory
+   request queue (146 ps), and the worst that end in the FTQ are the s1
+   writes of the fetch targets from ``u_bpu.s1_pc_q`` (195 ps). No path ends
+   in the FTQ pointers or entry state among the thousand worst endpoints.
 
-2. Synthesis warns that the address muxes of the FTB ways share gates. They
+2. The slack of a path can change by about 200 ps with edits elsewhere in the
+   block, because synthesis trades the spare time of every path for area
+   against its layout estimate, and not against the wire loads by fan-out
+   that the Slack column uses. High fan-out nets on a path widen the
+   difference. The path of the fetch memory from ``f2_vaddr_q`` to
+   ``u_mshr`` ranged from -24 ps to 168 ps in runs of ``make synth`` whose
+   RTL differed only in the FTQ and the BPU.
+
+3. ``make synth-lvf_ftq`` meets the clock by 78 ps, from the back-end
+   redirect port through the start PC read and the PC adder to the
+   registered restart (``u_redirect.restart_data``). In the whole block the
+   same path is not among the thousand worst endpoints.
+
+4. Synthesis warns that the address muxes of the FTB ways share gates. They
    share the read of the head entry of their bank's write buffer, which
    synthesis does not copy. That input is not on the s1 loop, and each way's
    final mux stays its own, so the warning is expected.
 
-3. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
+5. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
    removed, because nothing reads those columns of the meta yet. The unit run
    of ``lvf_ftq`` keeps all 6, so the block has 68 macros where the units
    have 72.

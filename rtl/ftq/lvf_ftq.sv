@@ -59,6 +59,7 @@ module lvf_ftq #(
   logic                     s3_override_fire;
   logic                     override_fire;
   ftq_ptr_t                 override_ptr;
+  logic                     override_from_s3;
   logic                     s3_data_write;
   logic                     s2_data_write;
   logic                     s3_pred_write;
@@ -163,6 +164,7 @@ module lvf_ftq #(
       .s2_override_fire  (s2_override_fire),
       .override_fire     (override_fire),
       .override_ptr      (override_ptr),
+      .override_from_s3  (override_from_s3),
       .s3_data_write     (s3_data_write),
       .s2_data_write     (s2_data_write),
       .s3_pred_write     (s3_pred_write),
@@ -178,7 +180,9 @@ module lvf_ftq #(
 
   assign enq_write = bpu.enq_valid && bpu.enq_ready;
 
-  // Read the rows of the redirected entry
+  // Read the rows of the redirected entry. The same index writes the entry,
+  // because an IFU redirect never fires beside a back-end one, and it does
+  // not wait for the live check that be_fire makes.
   assign redirect_read_idx = be_redirect.valid ? be_redirect.ptr.idx : ifu.wb_ptr.idx;
 
   // Fetch targets
@@ -213,7 +217,7 @@ module lvf_ftq #(
       .s3_idx        (bpu.s3_ptr.idx),
       .s3_pred       (bpu.s3_pred),
       .redirect_write(redirect_fire),
-      .redirect_idx  (redirect_ptr.idx),
+      .redirect_idx  (redirect_read_idx),
       .redirect_end  (redirect_pred),
       .read_idx      (target_read_idx),
       .read_data     (target_read)
@@ -345,7 +349,7 @@ module lvf_ftq #(
       .false_hit_write     (wb_accept && ifu.wb_false_hit),
       .false_hit_idx       (ifu.wb_ptr.idx),
       .redirect_write      (redirect_fire),
-      .redirect_idx        (redirect_ptr.idx),
+      .redirect_idx        (redirect_read_idx),
       .redirect_keep       (redirect_keep),
       .redirect_mispredict (redirect_mispredict),
       .redirect_taken      (redirect_taken),
@@ -391,8 +395,8 @@ module lvf_ftq #(
       .wb_start_pc      (target_read[READ_WB_START].start_pc),
       .snapshot_row     (snapshot_read[ROW_REDIRECT]),
       .override_fire    (override_fire),
-      .override_ptr     (override_ptr),
-      .override_next_pc (s3_override_fire ? bpu.s3_pred.next_pc : bpu.s2_pred.next_pc),
+      .override_ptr     (override_from_s3 ? bpu.s3_ptr : bpu.s2_ptr),
+      .override_next_pc (override_from_s3 ? bpu.s3_pred.next_pc : bpu.s2_pred.next_pc),
       .redirect_pred    (redirect_pred),
       .keep             (redirect_keep),
       .mispredict       (redirect_mispredict),

@@ -60,6 +60,7 @@ module lvf_ftq_control
     output logic     s2_override_fire,
     output logic     override_fire,
     output ftq_ptr_t override_ptr,
+    output logic     override_from_s3,
     output logic     s3_data_write,
     output logic     s2_data_write,
     output logic     s3_pred_write,
@@ -104,58 +105,54 @@ module lvf_ftq_control
   assign commit_ptr = commit_ptr_q;
   assign early_sent = early_sent_q;
 
-  // Order every pointer by its age, its distance from commit_ptr. Each age is
-  // one subtraction from a flop or an input, so that the compares below run
-  // side by side and only the final selects wait for the events.
-  pos_t commit_pos;
-  pos_t bpu_age;
-  pos_t pf_age;
-  pos_t ifu_age;
-  pos_t ifu_wb_age;
-  pos_t s2_age;
-  pos_t s3_age;
-  pos_t s2_next_age;
-  pos_t s3_next_age;
-
-  assign commit_pos = ptr_pos(commit_ptr_q);
-  assign bpu_age = ptr_pos(bpu_ptr_q) - commit_pos;
-  assign pf_age = ptr_pos(pf_ptr_q) - commit_pos;
-  assign ifu_age = ptr_pos(ifu_ptr_q) - commit_pos;
-  assign ifu_wb_age = ptr_pos(ifu_wb_ptr_q) - commit_pos;
-  assign s2_age = ptr_pos(s2_ptr) - commit_pos;
-  assign s3_age = ptr_pos(s3_ptr) - commit_pos;
-  assign s2_next_age = s2_age + pos_t'(1);
-  assign s3_next_age = s3_age + pos_t'(1);
-
-  // Decode which slots hold a live entry and which a sent one, from flops.
-  // A pointer from a port is then checked by one lookup and a wrap compare
-  // instead of a subtraction, which keeps those checks short.
+  // Keep the live slots, [commit_ptr, bpu_ptr), in flops beside the
+  // pointers, because the back-end redirect checks its pointer against them
+  // straight from the port. The sent slots, [commit_ptr, ifu_ptr), are
+  // decoded from the pointer flops, which keeps the request handshake, the
+  // last input to arrive, off 64 more flops.
   logic [  IDX_W-1:0] commit_idx;
-  logic [ENTRIES-1:0] slot_live;
+  logic [  IDX_W-1:0] ifu_idx;
+  logic [ENTRIES-1:0] slot_live_q;
   logic [ENTRIES-1:0] slot_sent;
-  logic               live_wraps;
+  logic [ENTRIES-1:0] slot_live_next;
   logic               sent_wraps;
-  logic               queue_full;
+  logic               sent_full;
 
   assign commit_idx = commit_ptr_q.idx[IDX_W-1:0];
-  assign queue_full = bpu_age == pos_t'(ENTRIES);
-  assign live_wraps = bpu_ptr_q.idx[IDX_W-1:0] < commit_idx;
-  assign sent_wraps = ifu_ptr_q.idx[IDX_W-1:0] < commit_idx;
+  assign ifu_idx    = ifu_ptr_q.idx[IDX_W-1:0];
+  assign sent_wraps = ifu_idx < commit_idx;
+  assign sent_full  = ifu_idx == commit_idx && ifu_ptr_q.wrap != commit_ptr_q.wrap;
 
   always_comb begin
     for (int e = 0; e < ENTRIES; e++) begin
       logic from_commit;
-      logic below_bpu;
       logic below_ifu;
       from_commit = IDX_W'(e) >= commit_idx;
-      below_bpu = IDX_W'(e) < bpu_ptr_q.idx[IDX_W-1:0];
-      below_ifu = IDX_W'(e) < ifu_ptr_q.idx[IDX_W-1:0];
-      slot_live[e] = queue_full || (live_wraps ? (from_commit || below_bpu) :
-          (from_commit && below_bpu));
-      slot_sent[e] = (ifu_age == pos_t'(ENTRIES)) || (sent_wraps ? (from_commit || below_ifu) :
+      below_ifu = IDX_W'(e) < ifu_idx;
+      slot_sent[e] = sent_full || (sent_wraps ? (from_commit || below_ifu) :
           (from_commit && below_ifu));
     end
   end
+
+  // One slot as a mask
+  function automatic logic [ENTRIES-1:0] slot_of(logic [IDX_W-1:0] slot);
+    logic [ENTRIES-1:0] slots;
+    slots = '0;
+    slots[slot] = 1'b1;
+    return slots;
+  endfunction
+
+  // Slots from first through last, going round the end of the queue
+  function automatic logic [ENTRIES-1:0] slots_through(logic [IDX_W-1:0] last,
+                                                       logic [IDX_W-1:0] first);
+    logic [ENTRIES-1:0] from_first;
+    logic [ENTRIES-1:0] to_last;
+    for (int e = 0; e < ENTRIES; e++) begin
+      from_first[e] = IDX_W'(e) >= first;
+      to_last[e]    = IDX_W'(e) <= last;
+    end
+    return (last >= first) ? (from_first & to_last) : (from_first | to_last);
+  endfunction
 
   // The entry at a slot carries commit_ptr's wrap flag from commit_ptr on
   function automatic logic wrap_matches(ftq_ptr_t ptr, ftq_ptr_t base);
@@ -168,49 +165,65 @@ module lvf_ftq_control
     return slots[ptr.idx[IDX_W-1:0]] && wrap_matches(ptr, base);
   endfunction
 
-  // Order two pointers that both lie within one queue length
+  // Order two pointers that lie less than one queue length apart
   function automatic logic younger(ftq_ptr_t a, ftq_ptr_t b);
     return (a.wrap == b.wrap) ? (a.idx[IDX_W-1:0] > b.idx[IDX_W-1:0]) :
         (a.idx[IDX_W-1:0] < b.idx[IDX_W-1:0]);
   endfunction
 
-  // Occupancy and the reserve entry
-  assign enq_ready = rst_n && (bpu_age < pos_t'(ENTRIES - 1) ||
-      (early_sent_q && bpu_age < pos_t'(ENTRIES)));
+  // Order a pointer against an older one up to one queue length behind it.
+  // Equal slots with unlike wrap flags are then a full queue length apart.
+  function automatic logic beyond(ftq_ptr_t a, ftq_ptr_t b);
+    return (a.wrap == b.wrap) ? (a.idx[IDX_W-1:0] > b.idx[IDX_W-1:0]) :
+        (a.idx[IDX_W-1:0] <= b.idx[IDX_W-1:0]);
+  endfunction
+
+  // Occupancy and the reserve entry, by slot and wrap compares
+  logic [IDX_W-1:0] bpu_idx;
+  logic             queue_full;
+  logic             queue_last;
+
+  assign bpu_idx    = bpu_ptr_q.idx[IDX_W-1:0];
+  assign queue_full = bpu_idx == commit_idx && bpu_ptr_q.wrap != commit_ptr_q.wrap;
+  assign queue_last = IDX_W'(bpu_idx + IDX_W'(1)) == commit_idx;
+  assign enq_ready  = rst_n && !queue_full && (!queue_last || early_sent_q);
 
   assign fetch_pending = rst_n && (ifu_ptr_q != bpu_ptr_q);
   assign prefetch_pending = rst_n && (pf_ptr_q != bpu_ptr_q);
-  assign chk_written = rst_n && in_slots(chk_ptr, slot_live, commit_ptr_q);
+  assign chk_written = rst_n && in_slots(chk_ptr, slot_live_q, commit_ptr_q);
   assign head_valid = rst_n && (commit_ptr_q != ifu_wb_ptr_q) && head_ready;
 
   // Back-end redirect, for a live entry
-  assign be_fire = rst_n && be_valid && in_slots(be_ptr, slot_live, commit_ptr_q);
+  assign be_fire = rst_n && be_valid && in_slots(be_ptr, slot_live_q, commit_ptr_q);
 
   // Writeback of a sent entry that the back-end redirect does not kill
-  assign wb_accept = rst_n && wb_valid && in_slots(
-      wb_ptr, slot_sent, commit_ptr_q
-  ) && !(be_fire && !younger(
-      be_ptr, wb_ptr
-  ));
+  logic wb_sent;
+
+  assign wb_sent = in_slots(wb_ptr, slot_sent, commit_ptr_q);
+  assign wb_accept = rst_n && wb_valid && wb_sent && !(be_fire && !younger(be_ptr, wb_ptr));
 
   // Drop an IFU redirect in any cycle with a back-end redirect, live or not,
-  // so that the redirect rows can be read before the live check settles.
-  assign ifu_redirect_fire = wb_accept && wb_redirect && !be_valid;
+  // so that the redirect rows can be read before the live check settles. It
+  // then needs no wait for be_fire either.
+  assign ifu_redirect_fire = rst_n && wb_valid && wb_redirect && wb_sent && !be_valid;
   assign redirect_fire = be_fire || ifu_redirect_fire;
   assign redirect_ptr = be_fire ? be_ptr : wb_ptr;
 
   // Overrides, s3 ahead of s2
   logic s3_live;
   logic s2_live;
+  logic s3_wins;
 
-  assign s3_live = in_slots(s3_ptr, slot_live, commit_ptr_q);
-  assign s2_live = in_slots(s2_ptr, slot_live, commit_ptr_q);
+  assign s3_live = in_slots(s3_ptr, slot_live_q, commit_ptr_q);
+  assign s2_live = in_slots(s2_ptr, slot_live_q, commit_ptr_q);
 
-  assign s3_override_fire = rst_n && s3_valid && s3_override && s3_live && !redirect_fire;
+  assign s3_wins = s3_valid && s3_override && s3_live;
+  assign s3_override_fire = rst_n && s3_wins && !redirect_fire;
   assign s2_override_fire = rst_n && s2_valid && s2_override && s2_live && !redirect_fire &&
       !s3_override_fire;
   assign override_fire = s3_override_fire || s2_override_fire;
   assign override_ptr = s3_override_fire ? s3_ptr : s2_ptr;
+  assign override_from_s3 = s3_wins;
 
   // An override kills the writeback of a younger entry. Its data then lands
   // in a dead slot, so only ifu_wb_ptr needs to know.
@@ -254,35 +267,49 @@ module lvf_ftq_control
   assign s3_next         = ptr_inc(s3_ptr);
   assign s2_next         = ptr_inc(s2_ptr);
   assign wb_next         = ptr_inc(wb_ptr);
-  assign redirect_next   = be_fire ? ptr_inc(be_ptr) : wb_next;
+  assign redirect_next   = be_valid ? ptr_inc(be_ptr) : wb_next;
   assign commit_ptr_next = consume ? commit_inc : commit_ptr_q;
   assign commit_next_idx = commit_ptr_next.idx;
 
   // Pull-back tests of each pointer against the entry after each override.
-  // pf_ptr takes the request step too when it equals ifu_ptr, because it
-  // never falls behind ifu_ptr.
+  // They matter only for a live override entry, so each is one compare of
+  // two pointers with no detour through commit_ptr. The tests with and
+  // without a request step are made side by side. pf_ptr takes the request
+  // step too when it equals ifu_ptr, because it never falls behind ifu_ptr.
   logic pf_step;
-  logic ifu_past_s3;
-  logic ifu_past_s2;
-  logic pf_past_s3;
-  logic pf_past_s2;
+  logic ifu_step_past_s3;
+  logic ifu_step_past_s2;
+  logic ifu_hold_past_s3;
+  logic ifu_hold_past_s2;
+  logic pf_step_past_s3;
+  logic pf_step_past_s2;
+  logic pf_hold_past_s3;
+  logic pf_hold_past_s2;
   logic ifu_wb_past_s3;
   logic ifu_wb_past_s2;
   logic wb_ahead;
 
-  assign pf_step        = pf_fire || (req_fire && pf_ptr_q == ifu_ptr_q);
-  assign ifu_past_s3    = req_fire ? ifu_age > s3_age : ifu_age > s3_next_age;
-  assign ifu_past_s2    = req_fire ? ifu_age > s2_age : ifu_age > s2_next_age;
-  assign pf_past_s3     = pf_step ? pf_age > s3_age : pf_age > s3_next_age;
-  assign pf_past_s2     = pf_step ? pf_age > s2_age : pf_age > s2_next_age;
-  assign ifu_wb_past_s3 = ifu_wb_age > s3_next_age;
-  assign ifu_wb_past_s2 = ifu_wb_age > s2_next_age;
-  assign wb_ahead       = !younger(ifu_wb_ptr_q, wb_ptr);
+  assign pf_step          = pf_fire || (req_fire && pf_ptr_q == ifu_ptr_q);
+  assign ifu_step_past_s3 = beyond(ifu_ptr_q, s3_ptr);
+  assign ifu_step_past_s2 = beyond(ifu_ptr_q, s2_ptr);
+  assign ifu_hold_past_s3 = younger(ifu_ptr_q, s3_next);
+  assign ifu_hold_past_s2 = younger(ifu_ptr_q, s2_next);
+  assign pf_step_past_s3  = beyond(pf_ptr_q, s3_ptr);
+  assign pf_step_past_s2  = beyond(pf_ptr_q, s2_ptr);
+  assign pf_hold_past_s3  = younger(pf_ptr_q, s3_next);
+  assign pf_hold_past_s2  = younger(pf_ptr_q, s2_next);
+  assign ifu_wb_past_s3   = younger(ifu_wb_ptr_q, s3_next);
+  assign ifu_wb_past_s2   = younger(ifu_wb_ptr_q, s2_next);
+  assign wb_ahead         = !younger(ifu_wb_ptr_q, wb_ptr);
 
   // Next pointers
   ftq_ptr_t bpu_next;
   ftq_ptr_t ifu_next;
+  ftq_ptr_t ifu_step_next;
+  ftq_ptr_t ifu_hold_next;
   ftq_ptr_t pf_next;
+  ftq_ptr_t pf_step_next;
+  ftq_ptr_t pf_hold_next;
   ftq_ptr_t ifu_wb_next;
 
   always_comb begin
@@ -299,38 +326,68 @@ module lvf_ftq_control
     end
   end
 
-  // Advance ifu_ptr with bpu_ptr when s1 writes the early-sent entry
+  // Advance ifu_ptr with bpu_ptr when s1 writes the early-sent entry. Both
+  // outcomes of a fetch request are made first, because req_ready can
+  // depend on this cycle's flush and arrives last.
   always_comb begin
     if (redirect_fire) begin
-      ifu_next = redirect_next;
+      ifu_step_next = redirect_next;
     end else if (early_send_consume) begin
-      ifu_next = bpu_inc;
-    end else if (s3_override_fire && ifu_past_s3) begin
-      ifu_next = s3_next;
-    end else if (s2_override_fire && ifu_past_s2) begin
-      ifu_next = s2_next;
-    end else if (req_fire) begin
-      ifu_next = ifu_inc;
+      ifu_step_next = bpu_inc;
+    end else if (s3_override_fire && ifu_step_past_s3) begin
+      ifu_step_next = s3_next;
+    end else if (s2_override_fire && ifu_step_past_s2) begin
+      ifu_step_next = s2_next;
     end else begin
-      ifu_next = ifu_ptr_q;
+      ifu_step_next = ifu_inc;
     end
   end
 
   always_comb begin
     if (redirect_fire) begin
-      pf_next = redirect_next;
+      ifu_hold_next = redirect_next;
     end else if (early_send_consume) begin
-      pf_next = bpu_inc;
-    end else if (s3_override_fire && pf_past_s3) begin
-      pf_next = s3_next;
-    end else if (s2_override_fire && pf_past_s2) begin
-      pf_next = s2_next;
-    end else if (pf_step) begin
-      pf_next = pf_inc;
+      ifu_hold_next = bpu_inc;
+    end else if (s3_override_fire && ifu_hold_past_s3) begin
+      ifu_hold_next = s3_next;
+    end else if (s2_override_fire && ifu_hold_past_s2) begin
+      ifu_hold_next = s2_next;
     end else begin
-      pf_next = pf_ptr_q;
+      ifu_hold_next = ifu_ptr_q;
     end
   end
+
+  assign ifu_next = req_fire ? ifu_step_next : ifu_hold_next;
+
+  always_comb begin
+    if (redirect_fire) begin
+      pf_step_next = redirect_next;
+    end else if (early_send_consume) begin
+      pf_step_next = bpu_inc;
+    end else if (s3_override_fire && pf_step_past_s3) begin
+      pf_step_next = s3_next;
+    end else if (s2_override_fire && pf_step_past_s2) begin
+      pf_step_next = s2_next;
+    end else begin
+      pf_step_next = pf_inc;
+    end
+  end
+
+  always_comb begin
+    if (redirect_fire) begin
+      pf_hold_next = redirect_next;
+    end else if (early_send_consume) begin
+      pf_hold_next = bpu_inc;
+    end else if (s3_override_fire && pf_hold_past_s3) begin
+      pf_hold_next = s3_next;
+    end else if (s2_override_fire && pf_hold_past_s2) begin
+      pf_hold_next = s2_next;
+    end else begin
+      pf_hold_next = pf_ptr_q;
+    end
+  end
+
+  assign pf_next = pf_step ? pf_step_next : pf_hold_next;
 
   // Move ifu_wb_ptr forward only, and never past ifu_ptr
   always_comb begin
@@ -347,6 +404,33 @@ module lvf_ftq_control
     end
   end
 
+  // Next live slots. A redirect or an override leaves the slots from
+  // commit_ptr through its entry, and a consume clears the head slot.
+  logic [ENTRIES-1:0] redirect_slots;
+  logic [ENTRIES-1:0] override_slots;
+  logic [ENTRIES-1:0] head_slot;
+
+  assign redirect_slots = slots_through(
+      be_valid ? be_ptr.idx[IDX_W-1:0] : wb_ptr.idx[IDX_W-1:0], commit_idx
+  );
+  assign override_slots = slots_through(
+      s3_wins ? s3_ptr.idx[IDX_W-1:0] : s2_ptr.idx[IDX_W-1:0], commit_idx
+  );
+  assign head_slot = consume ? slot_of(commit_idx) : '0;
+
+  always_comb begin
+    if (redirect_fire) begin
+      slot_live_next = redirect_slots;
+    end else if (override_fire) begin
+      slot_live_next = override_slots;
+    end else if (enq_fire) begin
+      slot_live_next = slot_live_q | slot_of(bpu_idx);
+    end else begin
+      slot_live_next = slot_live_q;
+    end
+    slot_live_next = slot_live_next & ~head_slot;
+  end
+
   // Pointer registers
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -356,12 +440,14 @@ module lvf_ftq_control
       ifu_wb_ptr_q <= '0;
       commit_ptr_q <= '0;
       early_sent_q <= 1'b0;
+      slot_live_q  <= '0;
     end else begin
       bpu_ptr_q    <= bpu_next;
       pf_ptr_q     <= pf_next;
       ifu_ptr_q    <= ifu_next;
       ifu_wb_ptr_q <= ifu_wb_next;
       commit_ptr_q <= commit_ptr_next;
+      slot_live_q  <= slot_live_next;
 
       if (redirect_fire) begin
         early_sent_q <= 1'b1;

@@ -59,6 +59,12 @@ module lvf_ftq_entry_state
 
   localparam int unsigned IDX_W = $clog2(ENTRIES);
 
+  // Redirect pending on the mispredict bits
+  logic                     mispredict_write;
+  logic [        IDX_W-1:0] mispredict_idx;
+  logic [BLOCK_PARCELS-1:0] mispredict_keep;
+  logic [BLOCK_PARCELS-1:0] mispredict_set;
+
   typedef enum logic [1:0] {
     HIT_MISS  = 2'd0,
     HIT_HIT   = 2'd1,
@@ -75,6 +81,34 @@ module lvf_ftq_entry_state
   logic       [ENTRIES-1:0]                    resolved_taken_q;
   offset_t    [ENTRIES-1:0]                    resolved_offset_q;
   vaddr_t     [ENTRIES-1:0]                    resolved_target_q;
+
+  // Apply a redirect to the mispredict bits one cycle late, from flops. Its
+  // mask comes from the redirect offset late in the cycle and would otherwise
+  // be driven to every entry. The head read sees the pending update through
+  // a bypass, so the late write is not visible at the ports.
+  function automatic logic [BLOCK_PARCELS-1:0] mispredict_update(logic [BLOCK_PARCELS-1:0] bits,
+                                                                 logic [BLOCK_PARCELS-1:0] keep,
+                                                                 logic [BLOCK_PARCELS-1:0] set);
+    return (bits & keep) | set;
+  endfunction
+
+  // Hold the redirect, unless s1 rewrites its slot in the same cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mispredict_write <= 1'b0;
+    end else begin
+      mispredict_write <= redirect_write &&
+          !(enq_write && enq_idx[IDX_W-1:0] == redirect_idx[IDX_W-1:0]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (redirect_write) begin
+      mispredict_idx  <= redirect_idx[IDX_W-1:0];
+      mispredict_keep <= redirect_keep;
+      mispredict_set  <= redirect_mispredict;
+    end
+  end
 
   // Update flags
   always_ff @(posedge clk) begin
@@ -123,8 +157,11 @@ module lvf_ftq_entry_state
           meta_written_q[e] <= 1'b1;
         end
 
+        if (mispredict_write && mispredict_idx == IDX_W'(e)) begin
+          mispredict_q[e] <= mispredict_update(mispredict_q[e], mispredict_keep, mispredict_set);
+        end
+
         if (redirect_write && redirect_idx[IDX_W-1:0] == IDX_W'(e)) begin
-          mispredict_q[e]      <= (mispredict_q[e] & redirect_keep) | redirect_mispredict;
           resolved_q[e]        <= 1'b1;
           resolved_taken_q[e]  <= redirect_taken;
           resolved_offset_q[e] <= redirect_offset;
@@ -142,19 +179,26 @@ module lvf_ftq_entry_state
     end
   end
 
-  // Reads
-  logic [IDX_W-1:0] head;
+  // Reads, with the pending update bypassed to the head
+  logic [        IDX_W-1:0] head;
+  logic                     head_pending;
+  logic [BLOCK_PARCELS-1:0] head_mispredict_next;
 
-  assign head                 = head_idx[IDX_W-1:0];
-  assign sent                 = sent_q[sent_idx[IDX_W-1:0]];
-  assign final_pred           = final_q[final_idx[IDX_W-1:0]];
+  assign head_pending = mispredict_write && mispredict_idx == head;
+  assign head_mispredict_next = mispredict_update(
+      mispredict_q[head], mispredict_keep, mispredict_set
+  );
 
-  assign head_ftb_hit         = ftb_written_q[head] && hit_q[head] != HIT_MISS;
-  assign head_false_hit       = hit_q[head] == HIT_FALSE;
-  assign head_meta_written    = meta_written_q[head];
-  assign head_mispredict      = mispredict_q[head];
-  assign head_resolved        = resolved_q[head];
-  assign head_resolved_taken  = resolved_taken_q[head];
+  assign head = head_idx[IDX_W-1:0];
+  assign sent = sent_q[sent_idx[IDX_W-1:0]];
+  assign final_pred = final_q[final_idx[IDX_W-1:0]];
+
+  assign head_ftb_hit = ftb_written_q[head] && hit_q[head] != HIT_MISS;
+  assign head_false_hit = hit_q[head] == HIT_FALSE;
+  assign head_meta_written = meta_written_q[head];
+  assign head_mispredict = head_pending ? head_mispredict_next : mispredict_q[head];
+  assign head_resolved = resolved_q[head];
+  assign head_resolved_taken = resolved_taken_q[head];
   assign head_resolved_offset = resolved_offset_q[head];
   assign head_resolved_target = resolved_target_q[head];
 

@@ -38,7 +38,7 @@ module lvf_ftq_redirect
     input vaddr_t        wb_start_pc,
     input bpu_snapshot_t snapshot_row,
 
-    // Winning override this cycle
+    // Winning override this cycle, and the stage that would win it
     input logic     override_fire,
     input ftq_ptr_t override_ptr,
     input vaddr_t   override_next_pc,
@@ -137,13 +137,18 @@ module lvf_ftq_redirect
     redirect_pred.fall_through = is_mispredict ? op_end : block_end_t'(op_offset);
   end
 
-  // Resolution
+  // Resolution. The op's one-hot offset is decoded beside the fused lookup
+  // and shifted to the jump after it, so no decode waits for cfi_offset.
+  logic [BLOCK_PARCELS-1:0] op_select;
+
   always_comb begin
-    mispredict = '0;
-    mispredict[cfi_offset] = is_mispredict;
+    op_select = '0;
+    op_select[op_offset] = 1'b1;
   end
 
-  assign resolved_taken  = taken;
+  assign mispredict = !is_mispredict ? '0 : fused ? (op_select << 2) : op_select;
+
+  assign resolved_taken = taken;
   assign resolved_offset = redirect_pred.taken_offset;
   assign resolved_target = target;
 
@@ -164,7 +169,9 @@ module lvf_ftq_redirect
     end
   end
 
-  // Flush the fetch side
+  // Flush the fetch side. The override entry and target do not wait for
+  // override_fire, because the IFU compares the pointer before its request
+  // handshake, so they are undefined while valid is low.
   always_comb begin
     flush              = '0;
     flush.target_cause = EXC_INST_ACCESS;
@@ -176,8 +183,8 @@ module lvf_ftq_redirect
       flush.target       = be_target[VADDR_W-1:0];
       flush.target_fault = !target_canonical;
       flush.target_cause = translated ? EXC_INST_PAGE : EXC_INST_ACCESS;
-    end else if (override_fire && !ifu_redirect_fire) begin
-      flush.valid  = 1'b1;
+    end else if (rst_n) begin
+      flush.valid  = override_fire;
       flush.ptr    = override_ptr;
       flush.target = override_next_pc;
     end
