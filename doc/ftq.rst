@@ -530,6 +530,17 @@ Assertions
        for an entry in [``commit_ptr``, ``ifu_wb_ptr``), s2 and s3 results
        only for live entries, and a waiting fetch request is held unless a
        flush or a redirect withdraws it.
+   * - allocations
+     - A pointer moves back only on a redirect or an override,
+       ``commit_ptr`` moves by one on each consume, s1 writes no slot that
+       holds an allocation, and the allocations held are exactly the slots
+       in [``commit_ptr``, ``bpu_ptr``).
+   * - writeback order
+     - The check stage writes entries back in order, once per allocation.
+   * - live slots
+     - The live-slot flops of ``lvf_ftq_control`` equal [``commit_ptr``,
+       ``bpu_ptr``) (``lvf_ftq_control_checker``, bound to
+       ``lvf_ftq_control``).
    * - reset
      - No transfer is offered while ``rst_n`` is low.
 

@@ -1,2 +1,3 @@
 rtl/chk/lvf_ftq_checker.sv
+rtl/chk/lvf_ftq_control_checker.sv
 rtl/chk/lvf_ftq_bind.sv

@@ -48,3 +48,13 @@ bind lvf_ftq lvf_ftq_checker #(
     .head_ptr          (commit.head_ptr),
     .pf_req_valid      (pf_req_valid)
 );
+
+bind lvf_ftq_control lvf_ftq_control_checker #(
+    .ENTRIES(ENTRIES)
+) u_ftq_control_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .commit_ptr(commit_ptr_q),
+    .bpu_ptr   (bpu_ptr_q),
+    .slot_live (slot_live_q)
+);

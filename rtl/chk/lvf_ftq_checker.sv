@@ -100,11 +100,13 @@ module lvf_ftq_checker
   // Shadow state per slot
   logic [ENTRIES-1:0] sent_shadow;
   logic [ENTRIES-1:0] committed_shadow;
+  logic [ENTRIES-1:0] written_shadow;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent_shadow      <= '0;
       committed_shadow <= '0;
+      written_shadow   <= '0;
     end else begin
       if (req_fire) begin
         sent_shadow[ifu_slot] <= 1'b1;
@@ -112,12 +114,66 @@ module lvf_ftq_checker
       if (consume) begin
         committed_shadow[commit_slot] <= 1'b1;
       end
+      if (wb_accept) begin
+        written_shadow[wb_slot] <= 1'b1;
+      end
       if (enq_fire) begin
         sent_shadow[bpu_slot]      <= early_send_consume;
         committed_shadow[bpu_slot] <= 1'b0;
+        written_shadow[bpu_slot]   <= 1'b0;
       end
     end
   end
+
+  // Track each allocation from enqueue to consume or kill, apart from the
+  // pointers, so that a lost or reused entry shows as a difference
+  typedef logic [IDX_W-1:0] slot_t;
+
+  function automatic pos_t slot_age(slot_t slot);
+    slot_t age;
+    age = slot - commit_slot;
+    return {1'b0, age};
+  endfunction
+
+  logic               drop;
+  pos_t               drop_age;
+  logic [ENTRIES-1:0] held;
+  logic [ENTRIES-1:0] live_slots;
+  logic [ENTRIES-1:0] older_than_wb;
+
+  assign drop     = redirect_fire || override_fire;
+  assign drop_age = pos(redirect_fire ? redirect_ptr : override_ptr) - pos(commit_ptr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held <= '0;
+    end else begin
+      for (int e = 0; e < ENTRIES; e++) begin
+        if (drop && slot_age(slot_t'(e)) > drop_age) begin
+          held[e] <= 1'b0;
+        end
+        if (consume && slot_t'(e) == commit_slot) begin
+          held[e] <= 1'b0;
+        end
+        if (enq_fire && slot_t'(e) == bpu_slot) begin
+          held[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int e = 0; e < ENTRIES; e++) begin
+      live_slots[e]    = slot_age(slot_t'(e)) < bpu_age;
+      older_than_wb[e] = slot_age(slot_t'(e)) < wb_age;
+    end
+  end
+
+  // Pointers move back only on a redirect or an override. Pass commit_ptr
+  // in, because an assertion samples only the arguments of a function.
+  function automatic logic forward(ftq_ptr_t now, pos_t earlier, ftq_ptr_t base);
+    return pos(now) - pos(base) >= earlier - pos(base);
+  endfunction
 
 `ifdef LVF_FORMAL
 
@@ -144,6 +200,35 @@ module lvf_ftq_checker
     end
   end
 
+  // Last cycle's pointers
+  logic stepped;
+  logic drop_q;
+  pos_t commit_expected;
+  pos_t bpu_pos_q;
+  pos_t pf_pos_q;
+  pos_t ifu_pos_q;
+  pos_t ifu_wb_pos_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stepped         <= 1'b0;
+      drop_q          <= 1'b0;
+      commit_expected <= '0;
+      bpu_pos_q       <= '0;
+      pf_pos_q        <= '0;
+      ifu_pos_q       <= '0;
+      ifu_wb_pos_q    <= '0;
+    end else begin
+      stepped         <= 1'b1;
+      drop_q          <= drop;
+      commit_expected <= pos(commit_ptr) + pos_t'(consume);
+      bpu_pos_q       <= pos(bpu_ptr);
+      pf_pos_q        <= pos(pf_ptr);
+      ifu_pos_q       <= pos(ifu_ptr);
+      ifu_wb_pos_q    <= pos(ifu_wb_ptr);
+    end
+  end
+
   // Properties as single expressions
   pos_t redirect_next_pos;
   logic order_ok;
@@ -163,6 +248,12 @@ module lvf_ftq_checker
   logic consume_ok;
   logic be_window_ok;
   logic stage_live_ok;
+  logic wb_order_ok;
+  logic alloc_free_ok;
+  logic consume_held_ok;
+  logic held_live_ok;
+  logic commit_step_ok;
+  logic forward_ok;
 
   assign redirect_next_pos = pos(redirect_ptr_q) + pos_t'(1);
 
@@ -175,6 +266,9 @@ module lvf_ftq_checker
       ifu_age < bpu_age);
 
   assign wb_sent_ok = !wb_accept || sent_shadow[wb_slot];
+
+  assign wb_order_ok = !wb_accept || (!written_shadow[wb_slot] &&
+      (older_than_wb & ~written_shadow) == '0);
 
   assign commit_once_ok = !consume || (!committed_shadow[commit_slot] &&
       commit_ptr != ifu_wb_ptr && head_ptr == commit_ptr);
@@ -210,6 +304,18 @@ module lvf_ftq_checker
 
   assign stage_live_ok = (!s2_valid || s2_age < bpu_age) && (!s3_valid || s3_age < bpu_age);
 
+  assign alloc_free_ok = !enq_write || !held[bpu_slot];
+
+  assign consume_held_ok = !consume || held[commit_slot];
+
+  assign held_live_ok = held == live_slots;
+
+  assign commit_step_ok = !stepped || pos(commit_ptr) == commit_expected;
+
+  assign forward_ok = !stepped || drop_q || (forward(bpu_ptr, bpu_pos_q, commit_ptr) &&
+      forward(pf_ptr, pf_pos_q, commit_ptr) && forward(ifu_ptr, ifu_pos_q, commit_ptr) &&
+      forward(ifu_wb_ptr, ifu_wb_pos_q, commit_ptr));
+
   // Single-expression forms for the proofs
   assert property (@(posedge clk) !rst_n || order_ok);
   assert property (@(posedge clk) !rst_n || no_overwrite_ok);
@@ -224,11 +330,27 @@ module lvf_ftq_checker
   assert property (@(posedge clk) !rst_n || enq_ok);
   assert property (@(posedge clk) !rst_n || request_held_ok);
   assert property (@(posedge clk) quiet_ok);
+  assert property (@(posedge clk) !rst_n || alloc_free_ok);
+  assert property (@(posedge clk) !rst_n || consume_held_ok);
+  assert property (@(posedge clk) !rst_n || held_live_ok);
+  assert property (@(posedge clk) !rst_n || commit_step_ok);
+  assert property (@(posedge clk) !rst_n || forward_ok);
 
   // Neighbour protocol, assumed in the proofs
+
+  // The commit unit consumes only a presented head
   assume property (@(posedge clk) !rst_n || consume_ok);
+
+  // The check stage writes back only entries it was sent, in order and once
+  // per allocation
   assume property (@(posedge clk) !rst_n || wb_sent_ok);
+  assume property (@(posedge clk) !rst_n || wb_order_ok);
+
+  // The back end redirects only ops delivered and not yet committed
   assume property (@(posedge clk) !rst_n || be_window_ok);
+
+  // The BPU's s2 and s3 stages hold only live entries, because kill empties
+  // them
   assume property (@(posedge clk) !rst_n || stage_live_ok);
 
 `else
@@ -262,6 +384,10 @@ module lvf_ftq_checker
   assert property (wb_accept |-> sent_shadow[wb_slot])
   else $error("FTQ writeback of an entry never sent");
 
+  writeback_order :
+  assert property (wb_accept |-> !written_shadow[wb_slot] && (older_than_wb & ~written_shadow) == '0)
+  else $error("IFU wrote back an entry out of order or twice in one allocation");
+
   request_held :
   assert property (req_valid && !req_ready && !flush_valid && !redirect_fire |=>
                    req_valid && $stable(
@@ -278,6 +404,30 @@ module lvf_ftq_checker
   consume_with_head :
   assert property (head_consume |-> head_valid)
   else $error("head_consume without head_valid");
+
+  // Allocations held, apart from the pointers
+  alloc_free :
+  assert property (enq_write |-> !held[bpu_slot])
+  else $error("FTQ slot rewritten before its allocation committed");
+
+  consume_held :
+  assert property (consume |-> held[commit_slot])
+  else $error("FTQ consumed a slot that holds no allocation");
+
+  held_live :
+  assert property (held == live_slots)
+  else $error("FTQ live window differs from the allocations held");
+
+  commit_step :
+  assert property (rst_n |=> pos(commit_ptr) == $past(pos(commit_ptr)) + pos_t'($past(consume)))
+  else $error("FTQ commit_ptr moved other than by one consume");
+
+  forward_only :
+  assert property (rst_n && !drop |=> forward(bpu_ptr, $past(pos(bpu_ptr)), commit_ptr) &&
+                   forward(pf_ptr, $past(pos(pf_ptr)), commit_ptr) &&
+                   forward(ifu_ptr, $past(pos(ifu_ptr)), commit_ptr) &&
+                   forward(ifu_wb_ptr, $past(pos(ifu_wb_ptr)), commit_ptr))
+  else $error("FTQ pointer moved back without a redirect or override");
 
   // Writeback window
   writeback_window :

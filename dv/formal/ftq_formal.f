@@ -1,0 +1,1 @@
+dv/formal/lvf_ftq_formal.sv
