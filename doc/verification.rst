@@ -404,6 +404,12 @@ Tests
      - a page remapped by a store that commits while a walk of it, started
        ahead of the store, is in flight, then ``sfence.vma`` by ASID
      - ``sfence.vma`` by ASID during a miss
+   * - ``top_stale_target``
+     - a ``jal`` and a taken branch trained into the FTB, their targets
+       rewritten by stores and ``fence.i``, the code run again, and an
+       unpredicted ``jal`` ahead of a trained one
+     - the check stage's IFU redirect to the new target of a stale FTB
+       entry
    * - ``top_parity_data``, ``top_parity_tag``, ``top_parity_data_parity``
      - a hot loop over five lines and a routine one cache way above it, 14
        flips in the data, tag or data parity arrays, micro-op cache

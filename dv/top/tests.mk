@@ -103,6 +103,9 @@ $(BUILD)/top/model/result: FORCE
 	@$(RUN_CHECK) model-rvc-expander $(@D) $(CHECK_TIMEOUT) python3 dv/model/check_rvc.py $(@D)
 LVF_TEST_RESULTS += $(BUILD)/top/model/result
 
+# Rewritten jump and branch targets that the FTB still predicts after fence.i
+$(call lvf_top_test,top_stale_target,stale_target,1 2,+stall_pct=10 +resolve_max=20)
+
 # Parity errors flipped into the instruction cache arrays, and a run without flips
 $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)

@@ -1,0 +1,2 @@
+-f rtl/common/common.f
+-f rtl/bpu/bpu.f
