@@ -183,8 +183,9 @@ pass. Every unit is in it now: ``common``, ``mem``, ``bpu``, ``commit``,
 Results
 -------
 
-The outcomes below are from one ``make mutants`` run, with the rows run one
-at a time, on the tree that adds ``top_stale_target`` and the waivers.
+The outcomes below are from one ``make -j8 mutants-ci`` run, which runs every
+row, on the tree that adds ``top_stale_target``, the equivalence job of M009
+and the waivers.
 
 .. list-table::
    :header-rows: 1
