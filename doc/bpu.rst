@@ -246,9 +246,9 @@ Tables
 
 ``pc`` is the block start PC. The FTB reads one bank in s0. In s1 it compares
 the tags of all eight ways, keeps the matches of the bank it read, and
-registers the decoded entry of the lowest matching way into s2. Two updates for the same
-missing block can fill two ways of a set, and the lowest way then wins until
-the other is replaced.
+registers the decoded entry of the lowest matching way into s2. A set never
+holds one block in two ways (see `Repeated misses`_), so at most one way
+matches.
 
 Compressed targets
 ~~~~~~~~~~~~~~~~~~

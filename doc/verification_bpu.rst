@@ -254,18 +254,20 @@ iteration.
      - 0.0
    * - scattered over 64 KiB
      - ``make test-bpu_bench_scatter64k``
-     - 0.865
-     - 38.9
+     - 0.859
+     - 41.0
    * - scattered over 1 MiB
      - ``make test-bpu_bench_scatter1m``
-     - 0.788
-     - 67.1
+     - 0.783
+     - 69.1
 
 In the scattered placements most ``jal`` targets lie more than one 8 KiB
 region away, so the NLP cannot hold them and sends them to the uBTB. More
 than 32 such blocks run in a cycle, the uBTB never hits, and each block costs
 an s2 override. The two scattered tests fail their budget check (see Known
-issues).
+issues). The scattered order is drawn from the simulator's random numbers, so
+an edit of the BPU testbench can change the placement that a seed gives and
+move these figures by a few cycles.
 
 Where the specification is open
 -------------------------------

@@ -387,8 +387,8 @@ Memory-side tests
      - as ``mem_random``
 
 The memory-side testbench does not inject parity errors, because no port
-reaches the arrays, so the parity path and ``parity_error`` pulses are not
-exercised. Hit and miss are counted only in directed tests where no line can
+reaches the arrays. The parity path and ``parity_error`` are exercised by the
+top-level ``top_parity_*`` tests, which flip bits in the array models. Hit and miss are counted only in directed tests where no line can
 have been replaced. Random traffic checks data, exceptions and order but not
 the number of reads.
 
