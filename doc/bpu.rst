@@ -462,7 +462,8 @@ Training
 
 The BPU takes a packet when ``update.valid`` and ``update.ready`` are both
 high, holds it for one cycle, and applies it to every table in the cycle it
-leaves, once. ``update.ready`` is low only before ``init_done`` and while the
+leaves, once. The uBTB entry itself is written one cycle later (see `uBTB
+write`_). ``update.ready`` is low only before ``init_done`` and while the
 packet held has an FTB write for a bank whose write buffer is full.
 
 .. list-table::
@@ -490,7 +491,8 @@ packet held has an FTB write for a bank whose write buffer is full.
        when the NLP asks for it (or ``cfg.nlp`` is off and the block ended
        taken), the pseudo-LRU victim is filled with the block's FTB entry
        and counters of 2, or 1 for a branch that was not taken. A hit or a
-       fill is touched, after the s1 touch of the same cycle.
+       fill is touched, after the s1 touch of the same cycle. The entry is
+       written in the next cycle.
 
 The block's FTB entry is ``new_entry`` with ``ftb_write`` and ``old_entry``
 with ``old_hit``. Without either the uBTB is not filled, and the NLP cannot
@@ -525,6 +527,24 @@ entry at the block's index:
 
 So the uBTB fills only with taken blocks that collide in the NLP, and an NLP
 entry that is not used again before the next collision is replaced.
+
+uBTB write
+~~~~~~~~~~
+
+The uBTB decides its update in the cycle the packet is applied and writes
+the entry one cycle later. The decision (hit or fill, way, tag, FTB entry and
+counters) is held in a write register, which reset clears. In the write
+cycle:
+
+* the s1 lookup sees the entry as it was before the write, so a block
+  filled by the packet of cycle t hits at s1 from cycle t + 2 on,
+* the training lookup of the next packet sees the table as the write will
+  leave it. A pending fill replaces the tag of its way, and a hit on the way
+  being written steps that write's counters.
+
+So two packets for one block in consecutive cycles never fill two ways, both
+count, and no update is lost. The pseudo-LRU state is touched in the
+training cycle, as the table above gives it.
 
 Repeated misses
 ~~~~~~~~~~~~~~~
@@ -577,8 +597,8 @@ writes its oldest entry in any cycle in which s0 does not read that bank.
 When either buffer is full, s1 does not enqueue for one cycle, so s0 reads
 nothing and both buffers drain, unless a restart or an override fires s0 in
 that cycle. A buffer never takes an entry while it is full, and no packet is
-dropped. The bimodal table, the NLP and the uBTB are flops and write in the
-cycle the packet is applied.
+dropped. The bimodal table and the NLP are flops and write in the cycle the
+packet is applied. The uBTB is also flops and writes one cycle later.
 
 Initialization
 --------------
@@ -587,10 +607,11 @@ After reset the BPU walks the 256 rows of the FTB in 256 cycles, writing
 every way of both banks with ``valid`` 0. In the same cycles it sets the
 bimodal counters to 2, four entries per cycle, and clears the FTB
 replacement state. The NLP and uBTB valid bits, the NLP useful bits, the
-uBTB replacement state and the 512 history bits are reset. ``init_done``
-rises after the last row. In the first cycle in which ``init_done`` is high
-and ``start`` is or has been high, s0 takes ``boot_pc`` with all history
-zero, and the block is offered to the FTQ from the next cycle.
+uBTB replacement state, the pending uBTB write and the 512 history bits are
+reset. ``init_done`` rises after the last row. In the first cycle in which
+``init_done`` is high and ``start`` is or has been high, s0 takes
+``boot_pc`` with all history zero, and the block is offered to the FTQ from
+the next cycle.
 ``update.ready`` is low until ``init_done``, and ``enq_valid`` until that
 first block.
 
@@ -629,10 +650,20 @@ design:
      - Held packet, target region subtract and compare for the stored
        entry, and in parallel the recent-write compares (16 x 48 bits) and
        the pseudo-LRU read, way select, write buffer entry.
+   * - uBTB replacement
+     - s2 override or FTQ ``enq_ready``, s1 touch, select of the prepared
+       pseudo-LRU state and victim, uBTB write register.
 
 The region bases (start PC plus and minus one region, and the line
 increment) are computed from the stage register in parallel with the
 lookups, so no stage holds more than one add in series.
+
+The uBTB victim of a fill depends on the s1 touch, and the touch is known
+only once the s2 override and ``enq_ready`` have settled. The uBTB therefore
+builds the next pseudo-LRU state and the victim both with and without the s1
+touch, and the touch selects between them. Because the write is registered
+(see `uBTB write`_), the touch reaches 36 flops rather than the write enables
+of all 32 entries.
 
 The FTB read address of a bank goes to the twelve macros of its four ways.
 Each way has its own address mux, so that no gate at the end of the s1 loop
@@ -675,6 +706,9 @@ asserts:
        the held packet waits for a full buffer.
    * - write buffers
      - No FTB write enters a full buffer.
+   * - uBTB tags
+     - No two valid uBTB entries hold the same tag, and the uBTB write
+       register is valid only in a cycle that follows a training cycle.
    * - one way per block
      - No FTB write of a valid entry names a set in which another way
        already holds, or is about to hold, the same tag. The checker keeps

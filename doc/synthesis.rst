@@ -55,7 +55,7 @@ tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
 threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
 runs of the results below (``make synth-units synth``, one run of two threads
-at a time), a unit took up to 33 s and the whole block 150 s.
+at a time), a unit took up to 33 s and the whole block 137 s.
 
 Unit tops
 ~~~~~~~~~
@@ -132,7 +132,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 15:00:44 and 15:02:22 UTC
+.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 15:36:38 and 15:38:21 UTC
    :header-rows: 1
 
    * - Top
@@ -148,23 +148,23 @@ table, from which these rows were copied.
    * - ``lvf_top``
      - ``make synth``
      - met
-     - 419,215
-     - 78,812
+     - 419,617
+     - 78,900
      - 68
-     - 91,798.2
-     - 27
-     - 10
-     - ``u_bpu.s2_pc_q[2]`` to ``u_bpu.u_ubtb.payload_q[4][35]``
+     - 91,860.0
+     - 99
+     - 20
+     - ``u_fetch_mem.f2_vaddr_q[9]`` to ``u_fetch_mem.u_mshr.older_q[8]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
-     - 84,874
-     - 16,775
+     - 85,750
+     - 16,866
      - 24
-     - 20,294.6
-     - 241
-     - 18
-     - ``train_q[208]`` to ``u_ftb.g_bank[0].u_wbuf.entries[2][35]``
+     - 20,384.7
+     - 312
+     - 1
+     - ``train_q[209]`` to ``u_ftb.g_bank[1].u_wbuf.entries[3][36]``
    * - ``lvf_ftq``
      - ``make synth-lvf_ftq``
      - met
@@ -241,63 +241,75 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 27
-     - ``lvf_top``
-     - ``u_bpu.s2_pc_q[2]``
-     - ``u_bpu.u_ubtb.payload_q[4][35]``
-     - 664
    * - 78
      - ``lvf_ftq``
      - port ``be_redirect[1212]``
      - ``u_redirect.restart_data[47]``
      - 35
-   * - 144
+   * - 99
      - ``lvf_top``
-     - ``u_bpu.s2_pc_q[2]``
-     - ``u_bpu.u_ubtb.tag_q[29][19]``
-     - 260
-   * - 146
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_fetch_mem.u_mshr.older_q[8]``
+     - 11
+   * - 104
      - ``lvf_top``
-     - port ``rd_ftq_ptr[2]``
-     - ``u_fetch_mem.u_rq.waiting_q[0]``
-     - 1
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_fetch_mem.u_rq.retry_q[0]``
+     - 4
+   * - 104
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_fetch_mem.u_rq.line_wait_q[2]``
+     - 24
+   * - 111
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_fetch_mem.u_mshr.key_q[88]``
+     - 176
+   * - 112
+     - ``lvf_top``
+     - ``u_bpu.train_q[209]``
+     - ``u_bpu.u_nlp.valid_q[1]``
+     - 36
+   * - 117
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_ifu.f3_data[50]``
+     - 252
+   * - 118
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_ifu.f3_exc_cause[4]``
+     - 3
+   * - 124
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[9]``
+     - ``u_fetch_mem.u_mshr.user_q[2]``
+     - 4
    * - 150
      - ``lvf_fetch_mem``
      - ``f2_vaddr_q[6]``
      - ``u_mshr.state_q[11]``
      - 8
-   * - 160
-     - ``lvf_fetch_mem``
-     - ``f2_vaddr_q[6]``
-     - ``u_mshr.older_q[13]``
-     - 10
-   * - 166
-     - ``lvf_ifu``
-     - ``f5_pred[18]``
-     - port ``mem.req_vaddr[14]``
-     - 50
-   * - 168
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[7]``
-     - ``u_fetch_mem.u_mshr.older_q[2]``
-     - 2
-   * - 169
-     - ``lvf_top``
-     - ``u_bpu.s2_pc_q[2]``
-     - ``u_bpu.u_ubtb.valid_q[14]``
-     - 8
-   * - 171
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[2]``
-     - ``u_fetch_mem.u_rq.line_wait_q[10]``
-     - 15
 
 Start and end points are registers unless they are named as ports.
 
 The s1 loop ends at the address pins of the FTB macros. Those paths are not
 among the thousand worst endpoints of ``make synth`` above, the last of which
-has 199 ps of slack. When one gate drove the address pins of all four ways of
+has 242 ps of slack. When one gate drove the address pins of all four ways of
 a bank, the same target missed the clock by 177 ps on them.
+
+The uBTB update path is not among those endpoints either. When training
+wrote the uBTB entries in the cycle of the packet, ``make synth`` met the
+clock by only 27 ps, from ``u_bpu.s2_pc_q`` through the s2 override, the s1
+touch and the uBTB victim to the write enables of ``u_bpu.u_ubtb.payload_q``
+(664 of its thousand worst endpoints). With the write registered but the
+victim still taken after the s1 touch, the same target missed the clock by
+16 ps, from ``u_ftq.u_control.ifu_ptr_q`` through ``enq_ready`` to
+``u_bpu.u_ubtb.plru_q``. The uBTB now prepares its replacement state for
+both outcomes of the touch, as the Timing section of the branch prediction
+unit's document describes, and its worst endpoint is the write register
+(``u_bpu.u_ubtb.write_q``, 190 ps from ``u_bpu.train_q``).
 
 Known issues
 ------------
@@ -305,14 +317,16 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 27 ps, on the uBTB
-   update path of the BPU from ``u_bpu.s2_pc_q`` to
-   ``u_bpu.u_ubtb.payload_q``, with 664 of its thousand worst endpoints on
-   that path. The worst paths of the same run that pass through the FTQ run
-   from the back-end redirect port through the flush to the fetch memory
-   request queue (146 ps), and the worst that end in the FTQ are the s1
-   writes of the fetch targets from ``u_bpu.s1_pc_q`` (195 ps). No path ends
-   in the FTQ pointers or entry state among the thousand worst endpoints.
+1. In ``make synth`` the whole block meets the clock by 99 ps, on the fetch
+   memory path from ``u_fetch_mem.f2_vaddr_q`` to
+   ``u_fetch_mem.u_mshr.older_q``. Paths that start at
+   ``u_fetch_mem.f2_vaddr_q`` hold 561 of the thousand worst endpoints. The
+   worst BPU path (112 ps) runs from the held training packet
+   ``u_bpu.train_q`` through the target region subtract of the NLP to
+   ``u_bpu.u_nlp.valid_q``. The worst paths that end in the FTQ are the s1
+   writes of the fetch targets from ``u_bpu.s1_pc_q`` (236 ps), and no path
+   that starts at the FTQ pointers or the redirect port is among the
+   thousand worst endpoints.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area

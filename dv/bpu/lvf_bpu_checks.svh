@@ -207,6 +207,9 @@
       end
     end
 
+    // uBTB write of the previous cycle's packet, after this cycle's s1 lookup
+    model.ubtb_land();
+
     // Training: the held packet leaves when update.ready is high
     leaving = held && update.ready === 1'b1;
     accept = update.valid === 1'b1 && update.ready === 1'b1;

@@ -807,6 +807,13 @@ package lvf_bpu_tb_pkg;
     int unsigned     ftb_writes;
     int unsigned     relaxed_sets;
 
+    // uBTB training of the last packet, which lands one cycle after it
+    bit              ubtb_due;
+    packet_t         ubtb_packet;
+    bit              ubtb_has_entry;
+    ftb_entry_t      ubtb_entry;
+    bit              ubtb_fill_wanted;
+
     function new();
       reset();
     endfunction
@@ -814,6 +821,7 @@ package lvf_bpu_tb_pkg;
     function void reset();
       for (int i = 0; i < NLP_ENTRIES; i++) nlp[i] = '0;
       ubtb.delete();
+      ubtb_due = 1'b0;
       for (int i = 0; i < BIM_ENTRIES; i++) bim[i] = {2'd2, 2'd2};
       versions.delete();
       set_allocs.delete();
@@ -1143,8 +1151,23 @@ package lvf_bpu_tb_pkg;
       end
       if (!cfg.nlp && ended_taken) to_ubtb = 1'b1;
 
-      ubtb_train(packet, has_entry, entry, to_ubtb);
+      // The uBTB array takes the write one cycle later (see ubtb_land)
+      if (ubtb_due) $fatal(1, "bpu_ref: a uBTB write was still due when the next packet trained");
+      ubtb_due = 1'b1;
+      ubtb_packet = packet;
+      ubtb_has_entry = has_entry;
+      ubtb_entry = entry;
+      ubtb_fill_wanted = to_ubtb;
       ftb_train(packet, cycle);
+    endfunction
+
+    // Apply the uBTB write of the packet that trained in the previous cycle.
+    // Call it after the s1 lookup of the cycle, which still sees the old
+    // entries, and before the training of the cycle.
+    function void ubtb_land();
+      if (!ubtb_due) return;
+      ubtb_due = 1'b0;
+      ubtb_train(ubtb_packet, ubtb_has_entry, ubtb_entry, ubtb_fill_wanted);
     endfunction
 
     // Every field but useful and is_rvc, whose source the packet does not carry

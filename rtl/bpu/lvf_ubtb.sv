@@ -24,6 +24,16 @@ module lvf_ubtb
 
   localparam int unsigned PLRU_W = UBTB_ENTRIES - 1;
 
+  // Array write, decided by training and applied in the next cycle
+  typedef struct packed {
+    logic                  fill;
+    logic                  payload_valid;
+    logic [UBTB_WAY_W-1:0] way;
+    logic [UBTB_TAG_W-1:0] tag;
+    ftb_payload_t          payload;
+    ctr2_t [1:0]           ctr;
+  } ubtb_write_t;
+
   logic         [UBTB_ENTRIES-1:0] valid_q;
   logic         [  UBTB_TAG_W-1:0] tag_q            [UBTB_ENTRIES];
   ftb_payload_t                    payload_q        [UBTB_ENTRIES];
@@ -36,14 +46,25 @@ module lvf_ubtb
   ctr2_t        [             1:0] s1_ctr;
   ftb_entry_t                      s1_entry;
 
+  logic                            write_valid_q;
+  ubtb_write_t                     write_q;
+
+  logic         [  UBTB_TAG_W-1:0] train_tag;
   logic         [UBTB_ENTRIES-1:0] train_match;
   logic         [  UBTB_WAY_W-1:0] train_way;
   logic         [  UBTB_WAY_W-1:0] victim;
   logic                            train_write_hit;
   logic                            train_write_new;
   logic         [  UBTB_WAY_W-1:0] train_target_way;
+  ctr2_t        [             1:0] train_old_ctr;
   ctr2_t        [             1:0] train_ctr;
   logic         [      PLRU_W-1:0] plru_mid;
+  logic         [  UBTB_WAY_W-1:0] touched_way;
+  logic         [  UBTB_WAY_W-1:0] touched_victim;
+  logic         [      PLRU_W-1:0] touched_next;
+  logic         [  UBTB_WAY_W-1:0] idle_way;
+  logic         [  UBTB_WAY_W-1:0] idle_victim;
+  logic         [      PLRU_W-1:0] idle_next;
   logic         [      PLRU_W-1:0] plru_next;
 
   // Look up every entry. Tags are unique, so the select is an AND-OR.
@@ -65,11 +86,19 @@ module lvf_ubtb
     s1_shift = entry_shift(s1_entry, {s1_ctr[1][1], s1_ctr[0][1]});
   end
 
-  // Training lookup
+  // Look up the training block in the table as the pending write will leave
+  // it. A second packet for the same block would otherwise miss and fill a
+  // second way, or update a way that the pending fill gives to another block.
+  assign train_tag = ubtb_tag(train_pc);
+
   always_comb begin
     train_way = '0;
     for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
-      train_match[way] = valid_q[way] && tag_q[way] == ubtb_tag(train_pc);
+      if (write_valid_q && write_q.fill && write_q.way == UBTB_WAY_W'(way)) begin
+        train_match[way] = write_q.tag == train_tag;
+      end else begin
+        train_match[way] = valid_q[way] && tag_q[way] == train_tag;
+      end
       if (train_match[way]) train_way = train_way | UBTB_WAY_W'(way);
     end
     train_hit = |train_match;
@@ -79,58 +108,102 @@ module lvf_ubtb
   assign train_write_new  = train_valid && !train_hit && train_alloc && train_entry_valid;
   assign train_target_way = train_hit ? train_way : victim;
 
-  // Step the counters of a hit, or start a new entry toward its outcome
+  // Step the counters of a hit, or start a new entry toward its outcome. A hit
+  // on the way of the pending write steps that write's counters, which the
+  // array does not hold yet.
   always_comb begin
+    train_old_ctr = (write_valid_q && write_q.way == train_way) ? write_q.ctr : ctr_q[train_way];
     for (int unsigned slot = 0; slot < 2; slot++) begin
       if (train_hit) begin
         train_ctr[slot] = train_br_valid[slot] ?
-            ctr_step(ctr_q[train_way][slot], train_br_taken[slot]) : ctr_q[train_way][slot];
+            ctr_step(train_old_ctr[slot], train_br_taken[slot]) : train_old_ctr[slot];
       end else begin
         train_ctr[slot] = (train_br_valid[slot] && !train_br_taken[slot]) ? 2'b01 : 2'b10;
       end
     end
   end
 
-  // Replacement: the s1 touch first, then the training write
+  // Replacement: the s1 touch first, then the training write. Both outcomes
+  // of the s1 touch are built and the late touch picks one at the end,
+  // because it waits for the FTQ and the s2 override.
   lvf_plru #(
       .WAYS(UBTB_ENTRIES)
   ) u_plru_lookup (
       .state      (plru_q),
-      .touch_valid(s1_touch && s1_hit),
+      .touch_valid(s1_hit),
       .touch_way  (s1_way),
       .next_state (plru_mid),
       // verilator lint_off PINCONNECTEMPTY
-      // The victim is taken after both touches, from the second instance.
+      // The victim is taken after the touch, from the touched instance.
       .victim     ()
       // verilator lint_on PINCONNECTEMPTY
   );
 
   lvf_plru #(
       .WAYS(UBTB_ENTRIES)
-  ) u_plru_train (
+  ) u_plru_touched (
       .state      (plru_mid),
       .touch_valid(train_write_hit || train_write_new),
-      .touch_way  (train_target_way),
-      .next_state (plru_next),
-      .victim     (victim)
+      .touch_way  (touched_way),
+      .next_state (touched_next),
+      .victim     (touched_victim)
   );
 
+  lvf_plru #(
+      .WAYS(UBTB_ENTRIES)
+  ) u_plru_idle (
+      .state      (plru_q),
+      .touch_valid(train_write_hit || train_write_new),
+      .touch_way  (idle_way),
+      .next_state (idle_next),
+      .victim     (idle_victim)
+  );
+
+  assign touched_way = train_hit ? train_way : touched_victim;
+  assign idle_way    = train_hit ? train_way : idle_victim;
+  assign victim      = s1_touch ? touched_victim : idle_victim;
+  assign plru_next   = s1_touch ? touched_next : idle_next;
+
+  // Register the write. The victim still depends on the late s1 touch, so
+  // the array is written one cycle later to keep that path off the enables
+  // of every entry.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      write_valid_q <= 1'b0;
+    end else begin
+      write_valid_q <= train_write_hit || train_write_new;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (train_write_hit || train_write_new) begin
+      write_q.fill          <= train_write_new;
+      write_q.payload_valid <= train_entry_valid;
+      write_q.way           <= train_target_way;
+      write_q.tag           <= train_tag;
+      write_q.payload       <= train_payload;
+      write_q.ctr           <= train_ctr;
+    end
+  end
+
+  // Replacement state and valid bits
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q <= '0;
       plru_q  <= '0;
     end else begin
       plru_q <= plru_next;
-      if (train_write_new) valid_q[train_target_way] <= 1'b1;
+      if (write_valid_q && write_q.fill) valid_q[write_q.way] <= 1'b1;
     end
   end
 
+  // Write the array
   always_ff @(posedge clk) begin
-    if (train_write_hit || train_write_new) begin
-      ctr_q[train_target_way] <= train_ctr;
-      if (train_entry_valid) payload_q[train_target_way] <= train_payload;
+    if (write_valid_q) begin
+      ctr_q[write_q.way] <= write_q.ctr;
+      if (write_q.payload_valid) payload_q[write_q.way] <= write_q.payload;
+      if (write_q.fill) tag_q[write_q.way] <= write_q.tag;
     end
-    if (train_write_new) tag_q[train_target_way] <= ubtb_tag(train_pc);
   end
 
 endmodule

@@ -35,5 +35,8 @@ bind lvf_bpu lvf_bpu_checker u_bpu_checker (
     .ftb_written     (u_ftb.train_write_valid),
     .ftb_push_way    (u_ftb.train_target_way),
     .ftb_push_valid  (train_q.entry.valid),
-    .ftb_wbuf_full   (ftb_wbuf_full)
+    .ftb_wbuf_full   (ftb_wbuf_full),
+    .ubtb_write_valid(u_ubtb.write_valid_q),
+    .ubtb_valid      (u_ubtb.valid_q),
+    .ubtb_tags       (u_ubtb.tag_q)
 );

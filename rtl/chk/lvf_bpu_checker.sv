@@ -4,41 +4,44 @@ module lvf_bpu_checker
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
 (
-    input logic                          clk,
-    input logic                          rst_n,
-    input logic                          init_done,
-    input logic                          kill,
-    input logic                          restart_valid,
-    input logic                          s0_fire,
-    input logic                          s1_valid,
-    input logic                          enq_valid,
-    input logic                          enq_ready,
-    input ftq_ptr_t                      enq_ptr,
-    input vaddr_t                        enq_start_pc,
-    input logic                          enq_taken,
-    input block_end_t                    enq_fall_through,
-    input bpu_snapshot_t                 enq_snapshot,
-    input logic                          s2_valid,
-    input logic                          s2_override,
-    input ftq_ptr_t                      s2_ptr,
-    input logic                          s2_taken,
-    input block_end_t                    s2_fall_through,
-    input logic                          s3_valid,
-    input logic                          s3_override,
-    input ftq_ptr_t                      s3_ptr,
-    input logic                          s3_taken,
-    input block_end_t                    s3_fall_through,
-    input logic                          update_valid,
-    input logic                          update_ready,
-    input vaddr_t                        update_start_pc,
-    input logic                          train_valid,
-    input logic                          train_done,
-    input vaddr_t                        train_start_pc,
-    input logic                          ftb_push,
-    input logic                          ftb_written,
-    input logic          [FTB_WAY_W-1:0] ftb_push_way,
-    input logic                          ftb_push_valid,
-    input logic          [FTB_BANKS-1:0] ftb_wbuf_full
+    input logic                             clk,
+    input logic                             rst_n,
+    input logic                             init_done,
+    input logic                             kill,
+    input logic                             restart_valid,
+    input logic                             s0_fire,
+    input logic                             s1_valid,
+    input logic                             enq_valid,
+    input logic                             enq_ready,
+    input ftq_ptr_t                         enq_ptr,
+    input vaddr_t                           enq_start_pc,
+    input logic                             enq_taken,
+    input block_end_t                       enq_fall_through,
+    input bpu_snapshot_t                    enq_snapshot,
+    input logic                             s2_valid,
+    input logic                             s2_override,
+    input ftq_ptr_t                         s2_ptr,
+    input logic                             s2_taken,
+    input block_end_t                       s2_fall_through,
+    input logic                             s3_valid,
+    input logic                             s3_override,
+    input ftq_ptr_t                         s3_ptr,
+    input logic                             s3_taken,
+    input block_end_t                       s3_fall_through,
+    input logic                             update_valid,
+    input logic                             update_ready,
+    input vaddr_t                           update_start_pc,
+    input logic                             train_valid,
+    input logic                             train_done,
+    input vaddr_t                           train_start_pc,
+    input logic                             ftb_push,
+    input logic                             ftb_written,
+    input logic          [   FTB_WAY_W-1:0] ftb_push_way,
+    input logic                             ftb_push_valid,
+    input logic          [   FTB_BANKS-1:0] ftb_wbuf_full,
+    input logic                             ubtb_write_valid,
+    input logic          [UBTB_ENTRIES-1:0] ubtb_valid,
+    input logic          [  UBTB_TAG_W-1:0] ubtb_tags       [UBTB_ENTRIES]
 );
 
   // The reset is synchronous, so each property takes the reset as sampled at
@@ -80,6 +83,20 @@ module lvf_bpu_checker
     end
   end
 
+  // Find two valid uBTB entries with one tag
+  logic ubtb_duplicate;
+
+  always_comb begin
+    ubtb_duplicate = 1'b0;
+    for (int unsigned first = 0; first < UBTB_ENTRIES; first++) begin
+      for (int unsigned second = first + 1; second < UBTB_ENTRIES; second++) begin
+        if (ubtb_valid[first] && ubtb_valid[second] && ubtb_tags[first] == ubtb_tags[second]) begin
+          ubtb_duplicate = 1'b1;
+        end
+      end
+    end
+  end
+
   // Check that every block predicted covers at least its first parcel
   a_enq_not_empty :
   assert property (@(posedge clk) rst_n && enq_valid |-> enq_taken || enq_fall_through != '0)
@@ -97,6 +114,15 @@ module lvf_bpu_checker
   a_ftb_tag_unique :
   assert property (@(posedge clk) rst_n && ftb_written && ftb_push_valid |-> !push_duplicate)
   else $error("lvf_bpu: FTB block %h written to a second way of its set", train_start_pc);
+
+  // Check that the uBTB holds a tag at most once, as its AND-OR select needs
+  a_ubtb_tag_unique :
+  assert property (@(posedge clk) rst_n |-> !ubtb_duplicate)
+  else $error("lvf_bpu: two uBTB entries hold one tag");
+
+  a_ubtb_write_trained :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && ubtb_write_valid |-> $past(train_done))
+  else $error("lvf_bpu: uBTB write without a training packet in the previous cycle");
 
   // Check the enqueue
   a_enq_not_killed :
