@@ -223,7 +223,7 @@ Tables
      - Tag
    * - NLP
      - 128 entries, direct mapped
-     - flops, 4,096 bits
+     - flops, 5,376 bits
      - ``pc[11:5] ^ pc[18:12]``
      - ``{pc[4:1], pc[16:12]}``, 9 bits
    * - uBTB
@@ -250,6 +250,9 @@ registers the decoded entry of the lowest matching way into s2. A set never
 holds one block in two ways (see `Repeated misses`_), so at most one way
 matches.
 
+The NLP is read by the s1 lookup and by training in the same cycle, so it is
+built of flops although it holds more than 4,096 bits.
+
 Compressed targets
 ~~~~~~~~~~~~~~~~~~
 
@@ -264,10 +267,10 @@ adder.
    * - Target of
      - Low bits kept
      - Region
-   * - FTB slot 0, NLP
+   * - FTB slot 0
      - ``target[12:1]``
      - 8 KiB (``pc[49:13]``)
-   * - FTB slot 1
+   * - FTB slot 1, NLP
      - ``target[22:1]``
      - 8 MiB (``pc[49:23]``)
 
@@ -286,9 +289,12 @@ adder.
      - FTB and uBTB: those of the block start, so the prediction is wrong.
        NLP: the entry is a fall-through entry.
 
-A direct branch always fits slot 0 and a ``jal`` always fits slot 1. A
-``jalr`` whose target lies further away is stored as far and mispredicts
-until the indirect predictor exists. The commit unit then sees the entry
+A direct branch always fits slot 0 and a ``jal`` always fits slot 1. The NLP
+keeps branch and jump targets alike in the slot 1 format, so it holds a
+``jal`` whose target lies in the 8 MiB region of its block or the next or
+previous one, and it uses the same region bases as the FTB and uBTB. A
+``jalr`` whose target lies further away is stored as far and mispredicts until
+the indirect predictor exists. The commit unit then sees the entry
 differ from the one it builds and writes it again on every commit.
 
 FTB entry
@@ -356,8 +362,8 @@ NLP entry
      - it is a conditional branch
      - two not-taken branches
    * - ``target_low``, ``region``
-     - 12, 2
-     - target
+     - 22, 2
+     - target, as FTB slot 1
      - 0, 3
 
 History

@@ -98,8 +98,15 @@ First review
        ops per cycle.
      - critical
      - NLP entries carry a region state, and the uBTB allocates only for
-       taken blocks the NLP got wrong.
-     - ``bpu_bench_aligned``, ``bpu_bench_cross``, ``top_perf_cache_cross8k``. Segments scattered over 64 KiB or 1 MiB miss the budget (``bpu_bench_scatter64k``, ``bpu_bench_scatter1m``, known issues)
+       taken blocks the NLP got wrong. The NLP now keeps its target in the
+       FTB jump slot's format (8 MiB regions), because with 8 KiB regions
+       it left far ``jal`` targets to the uBTB, which thrashed. With 8 KiB
+       regions ``make test-bpu_bench_scatter64k`` lost 41.0 cycles per
+       iteration and ``make test-bpu_bench_scatter1m`` lost 69.1. With the
+       jump format they lose 0.0 and 9.2.
+     - ``bpu_bench_aligned``, ``bpu_bench_cross``,
+       ``bpu_bench_scatter64k``, ``bpu_bench_scatter1m``,
+       ``bpu_nlp_region``, ``top_perf_cache_cross8k``
    * - R11
      - Boundaries, expansion and fusion in one stage did not fit in 3.0 ns.
      - major

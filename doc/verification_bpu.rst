@@ -170,9 +170,10 @@ Tests
        a not-taken branch ahead of the taken one
      - 301 iterations of each at one block per cycle, no override
    * - ``bpu_nlp_region``
-     - Six ``jal`` and ``bne`` blocks whose targets cross an 8 KiB boundary
-       into the next or previous region
-     - one block per cycle, every block from the NLP
+     - Six ``jal`` and ``bne`` blocks whose targets cross a boundary into the
+       next or previous region, first at an 8 KiB boundary (FTB slot 0) and
+       then at an 8 MiB boundary (NLP and FTB slot 1)
+     - one block per cycle, every block from the NLP, at each boundary
    * - ``bpu_ubtb_alias``
      - Two, then four, taken blocks on one NLP index
      - two aliases at one block per cycle with one from the uBTB, and two
@@ -254,20 +255,22 @@ iteration.
      - 0.0
    * - scattered over 64 KiB
      - ``make test-bpu_bench_scatter64k``
-     - 0.859
-     - 41.0
+     - 1.000
+     - 0.0
    * - scattered over 1 MiB
      - ``make test-bpu_bench_scatter1m``
-     - 0.783
-     - 69.1
+     - 0.965
+     - 9.2
 
-In the scattered placements most ``jal`` targets lie more than one 8 KiB
-region away, so the NLP cannot hold them and sends them to the uBTB. More
-than 32 such blocks run in a cycle, the uBTB never hits, and each block costs
-an s2 override. The two scattered tests fail their budget check (see Known
-issues). The scattered order is drawn from the simulator's random numbers, so
-an edit of the BPU testbench can change the placement that a seed gives and
-move these figures by a few cycles.
+In the scattered placements the NLP holds every ``jal`` target, because its
+entries use 8 MiB regions. Only the taken blocks that collide in its 128
+entries go to the uBTB (100 of 630 in the window over 64 KiB, 140 over
+1 MiB). The 1 MiB window also holds 29 s2 overrides and 9 IFU redirects. The
+redirects all come from the loop's closing ``bne``, whose target lies more
+than one 8 KiB region away, so FTB slot 0 stores it as far (see Limits of the
+testbench). The scattered order is drawn from the simulator's random numbers,
+so an edit of the BPU testbench can change the placement that a seed gives
+and move these figures by a few cycles.
 
 Where the specification is open
 -------------------------------
@@ -287,17 +290,13 @@ The testbench does not compare these values, or follows the stated reading:
 * A uBTB entry that takes an FTB entry written with ``valid`` 0 may also be
   dropped.
 
-Known issues
-------------
-
-* ``bpu_reset_transfer``: in the first reset cycle ``update.ready`` is high
-  while a packet is offered, so the BPU takes a transfer in reset.
-* ``bpu_bench_scatter64k`` and ``bpu_bench_scatter1m`` miss the 27-cycle
-  budget, as above.
-
 Limits of the testbench
 -----------------------
 
+* In the scattered placements the benchmark's closing ``bne`` can lie further
+  from the first segment than a conditional branch reaches (4 KiB), so those
+  programs could not be assembled. In ``bpu_bench_scatter1m`` it lies about
+  300 KiB away, and the IFU redirects it once per iteration.
 * The FTB pseudo-LRU is not modelled, so blocks in a set filled a fourth
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.

@@ -95,7 +95,7 @@
     prog.entry_pc = CODE_BASE;
   endfunction
 
-  // A cycle of jal blocks whose targets cross an 8 KiB boundary, each into
+  // A cycle of jal blocks whose targets cross a region boundary, each into
   // the next or previous region, with one bne that crosses too
   vaddr_t region_blocks[$];
 

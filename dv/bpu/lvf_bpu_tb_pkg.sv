@@ -564,7 +564,7 @@ package lvf_bpu_tb_pkg;
     logic        is_rvc;
     logic        br_before;
     logic        taken_is_br;
-    logic [11:0] target_low;
+    logic [21:0] target_low;
     logic [1:0]  region;
   } nlp_entry_t;
 
@@ -923,7 +923,7 @@ package lvf_bpu_tb_pkg;
         pred.taken = 1'b1;
         pred.taken_offset = entry.offset;
         pred.taken_is_rvc = entry.is_rvc;
-        pred.next_pc = region_target(pc, 13, vaddr_t'(entry.target_low), entry.region);
+        pred.next_pc = region_target(pc, 23, vaddr_t'(entry.target_low), entry.region);
         if (entry.br_before) begin
           shift.count = 2'd1;
           shift.first = 1'b0;
@@ -1110,13 +1110,13 @@ package lvf_bpu_tb_pkg;
       wanted.useful = 1'b1;
       wanted.tag = hash_nlp_tag(packet.start_pc);
       if (ended_taken) begin
-        if (region_of(packet.start_pc, packet.cfi_target, 13) != 2'd3) begin
+        if (region_of(packet.start_pc, packet.cfi_target, 23) != 2'd3) begin
           want = 1'b1;
           wanted.offset = packet.cfi_offset;
           wanted.br_before = |(packet.br_valid & ~packet.br_taken);
           wanted.taken_is_br = packet.cfi_kind == CFI_BRANCH;
-          wanted.target_low = packet.cfi_target[12:1];
-          wanted.region = region_of(packet.start_pc, packet.cfi_target, 13);
+          wanted.target_low = packet.cfi_target[22:1];
+          wanted.region = region_of(packet.start_pc, packet.cfi_target, 23);
         end
       end else if (has_entry) begin
         slots_br = 0;

@@ -178,20 +178,40 @@
   endtask
 
   // ---------------------------------------------------------------------------
-  // Jal targets across an 8 KiB boundary
+  // Jal targets across an 8 KiB and an 8 MiB boundary
   // ---------------------------------------------------------------------------
 
   task automatic test_nlp_region();
     int unsigned     blocks;
     longint unsigned cycles;
-    gen_region_crossing(CODE_BASE + vaddr_t'(20'h0_4000));
-    reset_and_boot();
-    measure_arm(region_blocks[0], 30, 130);
-    wait_measured(20000, blocks, cycles);
-    report_window("region crossing", blocks, cycles, 101);
-    if (cycles != blocks) fail($sformatf("the region-crossing loop lost %0d cycles", cycles - blocks));
-    if (measure_sources[S1_NLP] != blocks)
-      fail($sformatf("%0d of %0d blocks came from the NLP", measure_sources[S1_NLP], blocks));
+    vaddr_t          boundaries[2];
+    int unsigned     lsbs[2];
+    string           names[2];
+    int unsigned     crossings[4];
+    vaddr_t          target;
+    boundaries = '{CODE_BASE + vaddr_t'(20'h0_4000), CODE_BASE + vaddr_t'(24'h80_0000)};
+    lsbs = '{13, 23};
+    names = '{"8 KiB crossing", "8 MiB crossing"};
+    foreach (boundaries[b]) begin
+      gen_region_crossing(boundaries[b]);
+
+      // Check that the cycle enters both the next and the previous region
+      crossings = '{0, 0, 0, 0};
+      foreach (region_blocks[k]) begin
+        target = region_blocks[(k+1)%region_blocks.size()];
+        crossings[region_of(region_blocks[k], target, lsbs[b])]++;
+      end
+      if (crossings[1] == 0 || crossings[2] == 0 || crossings[3] != 0)
+        fail($sformatf("testbench: the %s cycle misses the next or the previous region", names[b]));
+
+      reset_and_boot();
+      measure_arm(region_blocks[0], 30, 130);
+      wait_measured(20000, blocks, cycles);
+      report_window(names[b], blocks, cycles, 101);
+      if (cycles != blocks) fail($sformatf("the %s loop lost %0d cycles", names[b], cycles - blocks));
+      if (measure_sources[S1_NLP] != blocks)
+        fail($sformatf("%s: %0d of %0d blocks came from the NLP", names[b], measure_sources[S1_NLP], blocks));
+    end
   endtask
 
   // ---------------------------------------------------------------------------

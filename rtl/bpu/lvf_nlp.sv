@@ -31,17 +31,21 @@ module lvf_nlp
   // targets are never stored as far.
   localparam region_e FALLS = REGION_FAR;
 
+  // Targets of branches and jumps alike use the jump slot's 8 MiB regions.
+  // A jal to code more than one 8 KiB region away then stays out of the uBTB.
   typedef struct packed {
     logic [NLP_TAG_W-1:0] tag;
     offset_t              offset;
     logic                 is_rvc;
     logic                 br_before;
     logic                 taken_is_br;
-    logic [BR_LOW_W-1:0]  target_low;
+    logic [JMP_LOW_W-1:0] target_low;
     region_e              region;
   } nlp_entry_t;
 
-  nlp_entry_t                   entries_q     [NLP_ENTRIES];
+  // Keep the entries packed so that synthesis builds them from flops. The
+  // table has two read ports, so it stays out of a RAM despite its size.
+  nlp_entry_t [NLP_ENTRIES-1:0] entries_q;
   logic       [NLP_ENTRIES-1:0] valid_q;
   logic       [NLP_ENTRIES-1:0] useful_q;
 
@@ -73,7 +77,7 @@ module lvf_nlp
       s1_pred.taken_offset = lookup.offset;
       s1_pred.taken_is_rvc = lookup.is_rvc;
       s1_pred.fall_through = block_end_t'(BLOCK_PARCELS);
-      s1_pred.next_pc = br_target(s1_pc, s1_bases, lookup.target_low, lookup.region);
+      s1_pred.next_pc = jmp_target(s1_pc, s1_bases, lookup.target_low, lookup.region);
     end
 
     s1_shift = '0;
@@ -95,8 +99,8 @@ module lvf_nlp
           is_rvc: train_is_rvc,
           br_before: train_br_before,
           taken_is_br: train_taken_is_br,
-          target_low: train_target[BR_REGION_LSB-1:1],
-          region: br_region(train_pc, train_target)
+          target_low: train_target[JMP_REGION_LSB-1:1],
+          region: jmp_region(train_pc, train_target)
       };
     end else begin
       wanted = '{
@@ -149,7 +153,11 @@ module lvf_nlp
   end
 
   always_ff @(posedge clk) begin
-    if (write_entry) entries_q[train_index] <= wanted;
+    for (int e = 0; e < NLP_ENTRIES; e++) begin
+      if (write_entry && train_index == NLP_INDEX_W'(e)) begin
+        entries_q[e] <= wanted;
+      end
+    end
   end
 
 endmodule
