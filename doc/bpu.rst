@@ -223,9 +223,10 @@ Tables
      - Tag
    * - NLP
      - 128 entries, direct mapped
-     - flops, 5,376 bits
+     - flops, 6,144 bits
      - ``pc[11:5] ^ pc[18:12]``
-     - ``{pc[4:1], pc[16:12]}``, 9 bits
+     - ``{pc[4:1], pc[22:12]}``, 15 bits. With the index it fixes
+       ``pc[22:1]``, so two blocks of one 8 MiB region never share an entry
    * - uBTB
      - 32 entries, fully associative, pseudo-LRU
      - flops

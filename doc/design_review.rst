@@ -103,9 +103,14 @@ First review
        it left far ``jal`` targets to the uBTB, which thrashed. With 8 KiB
        regions ``make test-bpu_bench_scatter64k`` lost 41.0 cycles per
        iteration and ``make test-bpu_bench_scatter1m`` lost 69.1. With the
-       jump format they lose 0.0 and 9.2.
+       jump format they lose 0.0 and 9.2. A review of that change found
+       that blocks 512 KiB apart then shared NLP entries, because the 9-bit
+       tag held only ``pc[16:12]``, and ``make test-bpu_bench_pairs512k``
+       lost 28.0 cycles per iteration. The tag is now 15 bits
+       (``pc[22:12]``) and that placement loses none.
      - ``bpu_bench_aligned``, ``bpu_bench_cross``,
        ``bpu_bench_scatter64k``, ``bpu_bench_scatter1m``,
+       ``bpu_bench_pairs512k``,
        ``bpu_nlp_region``, ``top_perf_cache_cross8k``
    * - R11
      - Boundaries, expansion and fusion in one stage did not fit in 3.0 ns.

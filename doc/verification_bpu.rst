@@ -261,6 +261,10 @@ iteration.
      - ``make test-bpu_bench_scatter1m``
      - 0.965
      - 9.2
+   * - two pieces 512 KiB apart, 14 segments of each jumping to the other
+     - ``make test-bpu_bench_pairs512k``
+     - 1.000
+     - 0.0
 
 In the scattered placements the NLP holds every ``jal`` target, because its
 entries use 8 MiB regions. Only the taken blocks that collide in its 128
@@ -271,6 +275,13 @@ than one 8 KiB region away, so FTB slot 0 stores it as far (see Limits of the
 testbench). The scattered order is drawn from the simulator's random numbers,
 so an edit of the BPU testbench can change the placement that a seed gives
 and move these figures by a few cycles.
+
+In the two-piece placement each crossing block of one piece has the same NLP
+index and the same ``pc[18:1]`` as a crossing block of the other. With a
+9-bit NLP tag (``{pc[4:1], pc[16:12]}``) the two looked like one block and
+overwrote each other's entry, and the placement lost 28.0 cycles per
+iteration. The 15-bit tag keeps them apart, so the second block of each pair
+goes to the uBTB.
 
 Where the specification is open
 -------------------------------
@@ -297,6 +308,10 @@ Limits of the testbench
   from the first segment than a conditional branch reaches (4 KiB), so those
   programs could not be assembled. In ``bpu_bench_scatter1m`` it lies about
   300 KiB away, and the IFU redirects it once per iteration.
+* The 8 MiB half of ``bpu_nlp_region`` uses short jumps, so each target also
+  lies within one 8 KiB region of its block. It passes with the older 8 KiB
+  NLP format too, and only the scattered and two-piece placements tell the
+  two formats apart.
 * The FTB pseudo-LRU is not modelled, so blocks in a set filled a fourth
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.

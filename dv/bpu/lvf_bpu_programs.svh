@@ -2,6 +2,25 @@
 
   localparam vaddr_t CODE_BASE = 50'h0_0000_8000_0000;
 
+  // Two-piece placement: pieces 512 KiB apart, the first 14 segments of each
+  // piece jumping to the other, so that each such block shares its NLP index
+  // and low PC bits with a block of the other piece. The visits of a pair lie
+  // half an iteration apart. Offsets from the base, in execution order.
+  localparam int unsigned SPREAD_PAIRS = 1;
+  localparam vaddr_t PAIR_ORDER[63] = '{
+      50'h780, 50'h0, 50'h81000, 50'h81080, 50'h80380, 50'h800,
+      50'h880, 50'h80, 50'h81100, 50'h81180, 50'h80400, 50'h900,
+      50'h980, 50'h100, 50'h81200, 50'h80480, 50'ha00, 50'h180,
+      50'h81280, 50'h80500, 50'ha80, 50'h200, 50'h81300, 50'h80580,
+      50'hb00, 50'h280, 50'h81380, 50'h80600, 50'hb80, 50'h300,
+      50'h81400, 50'h80680, 50'hc00, 50'h380, 50'h81480, 50'h80000,
+      50'hc80, 50'h400, 50'h81500, 50'h80080, 50'hd00, 50'h480,
+      50'h81580, 50'h80100, 50'hd80, 50'h500, 50'h81600, 50'h80180,
+      50'he00, 50'h580, 50'h81680, 50'h80200, 50'he80, 50'h600,
+      50'h81700, 50'h80280, 50'hf00, 50'h680, 50'h81780, 50'h80300,
+      50'hf80, 50'h81800, 50'h700
+  };
+
   // Benchmark loop segments, in the order they run
   vaddr_t bench_segments[$];
 
@@ -27,6 +46,11 @@
     // Placement
     if (spread == 0) begin
       for (int k = 0; k < 63; k++) address[k] = base + vaddr_t'(128 * k);
+    end else if (spread == SPREAD_PAIRS) begin
+      for (int k = 0; k < 63; k++) begin
+        address[k] = base + PAIR_ORDER[k];
+        bytes[k] = PAIR_ORDER[k] == 50'h81800 ? 64 : 128;
+      end
     end else begin
       for (int unsigned slot = 0; slot < spread / 256; slot++) slots.push_back(slot);
       rng.shuffle(slots);
@@ -36,7 +60,7 @@
 
     // Execution order
     for (int unsigned k = 0; k < 63; k++) order.push_back(k);
-    rng.shuffle(order);
+    if (spread != SPREAD_PAIRS) rng.shuffle(order);
     bench_segments.delete();
     pattern = prog.add_pattern(PAT_LOOP, 0, 0, iterations, 0);
     for (int j = 0; j < 63; j++) begin

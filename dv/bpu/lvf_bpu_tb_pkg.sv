@@ -559,7 +559,7 @@ package lvf_bpu_tb_pkg;
   typedef struct packed {
     logic        valid;
     logic        useful;
-    logic [8:0]  tag;
+    logic [14:0] tag;
     logic [3:0]  offset;
     logic        is_rvc;
     logic        br_before;
@@ -601,8 +601,8 @@ package lvf_bpu_tb_pkg;
     return int'(pc[11:5] ^ pc[18:12]);
   endfunction
 
-  function automatic logic [8:0] hash_nlp_tag(vaddr_t pc);
-    return {pc[4:1], pc[16:12]};
+  function automatic logic [14:0] hash_nlp_tag(vaddr_t pc);
+    return {pc[4:1], pc[22:12]};
   endfunction
 
   function automatic logic [19:0] hash_ubtb_tag(vaddr_t pc);

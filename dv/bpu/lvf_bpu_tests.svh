@@ -616,6 +616,7 @@
       "bpu_bench_offset":    test_benchmark(CODE_BASE + vaddr_t'(20'h3_a7e0), 0, "contiguous, across a 16 KiB boundary");
       "bpu_bench_scatter64k": test_benchmark(CODE_BASE, 32'h1_0000, "scattered over 64 KiB");
       "bpu_bench_scatter1m": test_benchmark(CODE_BASE, 32'h10_0000, "scattered over 1 MiB");
+      "bpu_bench_pairs512k": test_benchmark(CODE_BASE, SPREAD_PAIRS, "two pieces 512 KiB apart");
       "bpu_loop":            test_loops();
       "bpu_nlp_region":      test_nlp_region();
       "bpu_ubtb_alias":      test_ubtb_alias();

@@ -26,3 +26,4 @@ $(call lvf_sim_test,bpu_bench_cross,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_
 $(call lvf_sim_test,bpu_bench_offset,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_bench_offset)
 $(call lvf_sim_test,bpu_bench_scatter64k,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_bench_scatter64k)
 $(call lvf_sim_test,bpu_bench_scatter1m,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_bench_scatter1m)
+$(call lvf_sim_test,bpu_bench_pairs512k,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_bench_pairs512k)

@@ -34,7 +34,7 @@ package lvf_bpu_pkg;
   // Next-line predictor
   localparam int unsigned NLP_ENTRIES = 128;
   localparam int unsigned NLP_INDEX_W = 7;
-  localparam int unsigned NLP_TAG_W = 9;
+  localparam int unsigned NLP_TAG_W = 15;
 
   // Micro-BTB
   localparam int unsigned UBTB_ENTRIES = 32;
@@ -255,8 +255,10 @@ package lvf_bpu_pkg;
     return pc[11:5] ^ pc[18:12];
   endfunction
 
+  // The index and tag together pin down pc[22:1], so two blocks of one
+  // 8 MiB target region never share an entry
   function automatic logic [NLP_TAG_W-1:0] nlp_tag(vaddr_t pc);
-    return {pc[4:1], pc[16:12]};
+    return {pc[4:1], pc[22:12]};
   endfunction
 
   function automatic logic [UBTB_TAG_W-1:0] ubtb_tag(vaddr_t pc);
