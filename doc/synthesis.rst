@@ -54,8 +54,8 @@ ASAP7 platform holds the libraries. The settings that do not depend on the
 tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
 threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
-runs of the results below (``make synth-units synth``, one run of two threads
-at a time), a unit took up to 33 s and the whole block 137 s.
+runs of the results below (``make synth`` beside ``make -j3 synth-units``,
+two threads a run), a unit took up to 24 s and the whole block 114 s.
 
 Unit tops
 ~~~~~~~~~
@@ -116,8 +116,8 @@ run of the whole block.
 Results
 -------
 
-The table lists the results per top. All rows come from one call of ``make
-synth-units synth``, in which every run read the same RTL, and each row names
+The table lists the results per top. All rows come from ``make synth`` and
+``make synth-units``, started together on the same RTL, and each row names
 the target that produced it. ``make synth-table`` prints the same
 table, from which these rows were copied.
 
@@ -132,7 +132,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 between 15:36:38 and 15:38:21 UTC
+.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 at 15:51 UTC
    :header-rows: 1
 
    * - Top
@@ -148,23 +148,23 @@ table, from which these rows were copied.
    * - ``lvf_top``
      - ``make synth``
      - met
-     - 419,617
-     - 78,900
+     - 430,415
+     - 81,023
      - 68
-     - 91,860.0
-     - 99
-     - 20
-     - ``u_fetch_mem.f2_vaddr_q[9]`` to ``u_fetch_mem.u_mshr.older_q[8]``
+     - 93,322.7
+     - 70
+     - 4
+     - port ``rd_ftq_ptr[1]`` to ``u_fetch_mem.u_rq.line_wait_q[11]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
-     - 85,750
-     - 16,866
+     - 92,865
+     - 18,914
      - 24
-     - 20,384.7
-     - 312
-     - 1
-     - ``train_q[209]`` to ``u_ftb.g_bank[1].u_wbuf.entries[3][36]``
+     - 21,569.6
+     - 297
+     - 2
+     - ``train_q[210]`` to ``u_ftb.g_bank[0].u_wbuf.entries[2][35]``
    * - ``lvf_ftq``
      - ``make synth-lvf_ftq``
      - met
@@ -241,62 +241,62 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
+   * - 70
+     - ``lvf_top``
+     - port ``rd_ftq_ptr[1]``
+     - ``u_fetch_mem.u_rq.line_wait_q[11]``
+     - 24
    * - 78
      - ``lvf_ftq``
      - port ``be_redirect[1212]``
      - ``u_redirect.restart_data[47]``
      - 35
-   * - 99
+   * - 95
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_fetch_mem.u_mshr.older_q[8]``
-     - 11
-   * - 104
+     - port ``rd_ftq_ptr[1]``
+     - ``u_fetch_mem.u_rq.walk_wait_q[1]``
+     - 2
+   * - 95
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_fetch_mem.u_rq.retry_q[0]``
+     - port ``rd_ftq_ptr[1]``
+     - ``u_fetch_mem.u_rq.retry_q[1]``
      - 4
-   * - 104
+   * - 102
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_fetch_mem.u_rq.line_wait_q[2]``
-     - 24
-   * - 111
+     - port ``rd_ftq_ptr[1]``
+     - ``u_fetch_mem.u_rq.axi_error_q[2]``
+     - 8
+   * - 110
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_fetch_mem.u_mshr.key_q[88]``
-     - 176
-   * - 112
-     - ``lvf_top``
-     - ``u_bpu.train_q[209]``
-     - ``u_bpu.u_nlp.valid_q[1]``
-     - 36
-   * - 117
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_ifu.f3_data[50]``
-     - 252
-   * - 118
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_ifu.f3_exc_cause[4]``
-     - 3
+     - ``u_fetch_mem.f2_vaddr_q[10]``
+     - ``u_fetch_mem.u_mshr.state_q[7]``
+     - 9
    * - 124
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[9]``
-     - ``u_fetch_mem.u_mshr.user_q[2]``
-     - 4
-   * - 150
-     - ``lvf_fetch_mem``
-     - ``f2_vaddr_q[6]``
-     - ``u_mshr.state_q[11]``
-     - 8
+     - port ``rd_ftq_ptr[1]``
+     - ``u_fetch_mem.u_rq.walk_fault_q[0]``
+     - 17
+   * - 128
+     - ``lvf_top``
+     - port ``rd_ftq_ptr[1]``
+     - ``u_ifu.f3_data[237]``
+     - 159
+   * - 138
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[10]``
+     - ``u_fetch_mem.u_mshr.error_q[3]``
+     - 3
+   * - 143
+     - ``lvf_top``
+     - port ``rd_ftq_ptr[1]``
+     - ``u_fetch_mem.u_rq.ptr_q[2]``
+     - 28
 
 Start and end points are registers unless they are named as ports.
 
 The s1 loop ends at the address pins of the FTB macros. Those paths are not
 among the thousand worst endpoints of ``make synth`` above, the last of which
-has 242 ps of slack. When one gate drove the address pins of all four ways of
+has 292 ps of slack. When one gate drove the address pins of all four ways of
 a bank, the same target missed the clock by 177 ps on them.
 
 The uBTB update path is not among those endpoints either. When training
@@ -309,7 +309,7 @@ victim still taken after the s1 touch, the same target missed the clock by
 ``u_bpu.u_ubtb.plru_q``. The uBTB now prepares its replacement state for
 both outcomes of the touch, as the Timing section of the branch prediction
 unit's document describes, and its worst endpoint is the write register
-(``u_bpu.u_ubtb.write_q``, 190 ps from ``u_bpu.train_q``).
+(``u_bpu.u_ubtb.write_q``, 199 ps from ``u_bpu.train_q``).
 
 Known issues
 ------------
@@ -317,16 +317,17 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 99 ps, on the fetch
-   memory path from ``u_fetch_mem.f2_vaddr_q`` to
-   ``u_fetch_mem.u_mshr.older_q``. Paths that start at
-   ``u_fetch_mem.f2_vaddr_q`` hold 561 of the thousand worst endpoints. The
-   worst BPU path (112 ps) runs from the held training packet
-   ``u_bpu.train_q`` through the target region subtract of the NLP to
-   ``u_bpu.u_nlp.valid_q``. The worst paths that end in the FTQ are the s1
-   writes of the fetch targets from ``u_bpu.s1_pc_q`` (236 ps), and no path
-   that starts at the FTQ pointers or the redirect port is among the
-   thousand worst endpoints.
+1. In ``make synth`` the whole block meets the clock by 70 ps, from the
+   back-end redirect port (``rd_ftq_ptr``) through the FTQ's kill of younger
+   requests to the fetch memory request queue
+   (``u_fetch_mem.u_rq.line_wait_q``). The fetch memory holds 505 of the
+   thousand worst endpoints, from the redirect port and from
+   ``u_fetch_mem.f2_vaddr_q``. The worst BPU endpoint (199 ps) is the
+   training path from ``u_bpu.train_q`` to the uBTB write register and the
+   FTB write buffers. In earlier runs with the same fetch memory and FTQ RTL,
+   the redirect port path had 146 ps, and the worst path was
+   ``u_fetch_mem.f2_vaddr_q`` to ``u_fetch_mem.u_mshr.older_q`` at 99 ps
+   (see item 2).
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area

@@ -42,7 +42,7 @@ and commits real programs, with every port of its final interface.
 
 | Unit | Content |
 |---|---|
-| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
+| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block |
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
@@ -66,10 +66,10 @@ named beside it, on the RTL of this commit.
 | Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.75 | `make test-top_latency_cache` |
 | Back-end redirect to first op, micro-op hit | at most 5 cycles | not met: 6, from the cache path | `make test-top_latency_uop` |
 | Direction mispredictions after warm-up | under 2% | not met: 30.2% with the bimodal base alone | `make test-top_direction` |
-| BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 0.859 and 0.783 scattered over 64 KiB and 1 MiB | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
+| BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 27 ps before layout (`make synth`), and every unit meets it alone
+corner by 70 ps before layout (`make synth`), and every unit meets it alone
 (`make synth-UNIT`). The tables are in `doc/synthesis.rst`. Place and route
 has not been run.
 
@@ -145,14 +145,19 @@ Features not built yet:
 
 Misses and weaknesses:
 
-- With the benchmark's segments scattered over 64 KiB or 1 MiB, far `jal`
-  targets thrash the micro-BTB, and the BPU loses 41.0 and 69.1 cycles per
-  iteration against the plan's budget of 27 (`bpu_bench_scatter64k`,
-  `bpu_bench_scatter1m`, both failing and listed in `dv/known_issues.txt`).
-  Contiguous placements lose none.
-- The whole block's synthesis margin is 27 ps, on the micro-BTB update path
-  from the s2 PC, and synthesis slack moves by tens of picoseconds between
-  runs that differ only in unrelated RTL (`doc/synthesis.rst`).
+- The next-line predictor keeps its targets in 8 MiB regions, where the
+  plan has 8 KiB regions, so far `jal` targets stay out of the micro-BTB
+  (`doc/design_review.rst`, R10). A block whose target lies more than one
+  8 MiB region away is still allocated to the micro-BTB, which stores its
+  target in the same form and so can only mispredict it. This costs a
+  micro-BTB entry, never correctness.
+- The scattered benchmark placements close their loop with a `bne` farther
+  away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
+  an IFU redirect per iteration that a real program would not have.
+- The whole block's synthesis margin is 70 ps, on the path from the
+  back-end redirect port to the fetch memory's request queue, and synthesis
+  slack moves by tens of picoseconds between runs that differ only in
+  unrelated RTL (`doc/synthesis.rst`).
 - `PARITY_ERRORS` is checked against bounds, not an exact count, because a
   lookup that was already in flight when the first one found the error counts
   it again (`top_parity_*`, `doc/verification.rst`).
