@@ -172,8 +172,10 @@ Tests
    * - ``bpu_nlp_region``
      - Six ``jal`` and ``bne`` blocks whose targets cross a boundary into the
        next or previous region, first at an 8 KiB boundary (FTB slot 0) and
-       then at an 8 MiB boundary (NLP and FTB slot 1)
-     - one block per cycle, every block from the NLP, at each boundary
+       then at an 8 MiB boundary (NLP and FTB slot 1), then a cycle of
+       ``jal`` jumps of up to 960 KiB across the 8 MiB boundary and within
+       one 8 MiB region, each more than one 8 KiB region from its block
+     - one block per cycle, every block from the NLP, in each cycle
    * - ``bpu_ubtb_alias``
      - Two, then four, taken blocks on one NLP index
      - two aliases at one block per cycle with one from the uBTB, and two
@@ -308,10 +310,6 @@ Limits of the testbench
   from the first segment than a conditional branch reaches (4 KiB), so those
   programs could not be assembled. In ``bpu_bench_scatter1m`` it lies about
   300 KiB away, and the IFU redirects it once per iteration.
-* The 8 MiB half of ``bpu_nlp_region`` uses short jumps, so each target also
-  lies within one 8 KiB region of its block. It passes with the older 8 KiB
-  NLP format too, and only the scattered and two-piece placements tell the
-  two formats apart.
 * The FTB pseudo-LRU is not modelled, so blocks in a set filled a fourth
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.

@@ -124,10 +124,23 @@
   vaddr_t region_blocks[$];
 
   function automatic void gen_region_crossing(vaddr_t boundary);
-    vaddr_t blocks[6];
-    bit     seen[int unsigned];
-    blocks = '{boundary - vaddr_t'(32), boundary + vaddr_t'(64), boundary - vaddr_t'(512),
-               boundary + vaddr_t'(13'h1f00), boundary + vaddr_t'(14'h2100), boundary + vaddr_t'(128)};
+    gen_region_cycle('{boundary - vaddr_t'(32), boundary + vaddr_t'(64), boundary - vaddr_t'(512),
+                       boundary + vaddr_t'(13'h1f00), boundary + vaddr_t'(14'h2100),
+                       boundary + vaddr_t'(128)});
+  endfunction
+
+  // Far jal targets around an 8 MiB boundary: jumps of up to 960 KiB into the
+  // next and the previous region, and one of 508 KiB inside a region, so
+  // every target lies more than one 8 KiB region away from its block
+  function automatic void gen_far_region_crossing(vaddr_t boundary);
+    gen_region_cycle('{boundary - vaddr_t'(8'h40), boundary + vaddr_t'(20'h6_0000),
+                       boundary - vaddr_t'(20'h9_0000), boundary - vaddr_t'(20'h1_1000),
+                       boundary + vaddr_t'(16'h8000), boundary + vaddr_t'(8'h80)});
+  endfunction
+
+  // A cycle of six taken blocks: five jal and a closing branch
+  function automatic void gen_region_cycle(vaddr_t blocks[6]);
+    bit seen[int unsigned];
     new_program();
     region_blocks.delete();
     for (int k = 0; k < 6; k++) begin

@@ -184,16 +184,18 @@
   task automatic test_nlp_region();
     int unsigned     blocks;
     longint unsigned cycles;
-    vaddr_t          boundaries[2];
-    int unsigned     lsbs[2];
-    string           names[2];
+    vaddr_t          boundaries[3];
+    int unsigned     lsbs[3];
+    string           names[3];
     int unsigned     crossings[4];
     vaddr_t          target;
-    boundaries = '{CODE_BASE + vaddr_t'(20'h0_4000), CODE_BASE + vaddr_t'(24'h80_0000)};
-    lsbs = '{13, 23};
-    names = '{"8 KiB crossing", "8 MiB crossing"};
+    boundaries = '{CODE_BASE + vaddr_t'(20'h0_4000), CODE_BASE + vaddr_t'(24'h80_0000),
+                   CODE_BASE + vaddr_t'(24'h80_0000)};
+    lsbs = '{13, 23, 23};
+    names = '{"8 KiB crossing", "8 MiB crossing", "far jumps across 8 MiB"};
     foreach (boundaries[b]) begin
-      gen_region_crossing(boundaries[b]);
+      if (b < 2) gen_region_crossing(boundaries[b]);
+      else gen_far_region_crossing(boundaries[b]);
 
       // Check that the cycle enters both the next and the previous region
       crossings = '{0, 0, 0, 0};
