@@ -7,29 +7,10 @@
 // the jump or branch at parcel 4. A landing adds 1 to a3 (first) or a4
 // (second), which main checks after every run.
 
-.macro image_jal to
+.macro image cfi:vararg
   addi a1, a1, 1          // 0
   addi a1, a1, 1          // 2
-  jal zero, \to\()f       // 4
-  addi a2, a2, 1          // 6
-  addi a2, a2, 1          // 8
-  ret                     // 10
-1:
-  addi a3, a3, 1          // 12
-  ret                     // 14
-2:
-  addi a4, a4, 1          // 16
-  ret                     // 18
-  .rept 6
-  nop
-  .endr
-.endm
-
-// Branch taken on s2, which main keeps at 1
-.macro image_branch to
-  addi a1, a1, 1          // 0
-  addi a1, a1, 1          // 2
-  bnez s2, \to\()f        // 4
+  \cfi                    // 4
   addi a2, a2, 1          // 6
   addi a2, a2, 1          // 8
   ret                     // 10
@@ -154,13 +135,14 @@ early_block:
   .section .rodata
   .balign 64
 jal_first:
-  image_jal 1
+  image jal zero, 1f
 jal_second:
-  image_jal 2
+  image jal zero, 2f
+  // Branches taken on s2, which main keeps at 1
 branch_first:
-  image_branch 1
+  image bnez s2, 1f
 branch_second:
-  image_branch 2
+  image bnez s2, 2f
 jal_early:
   image_jal_early
 
