@@ -222,6 +222,23 @@ package lvf_pkg;
     logic fusion;
   } cfg_enable_t;
 
+  // Events counted by the registers, one field per event in this cycle
+  typedef struct packed {
+    logic       icache_lookup;
+    logic       icache_miss;
+    logic [1:0] itlb_lookup;
+    logic [1:0] itlb_miss;
+    logic       walk;
+    logic       prefetch;
+    logic       parity_error;
+  } mem_events_t;
+
+  typedef struct packed {
+    logic lookup;
+    logic hit;
+    logic parity_error;
+  } uop_events_t;
+
   // Pointer helpers
 
   function automatic ftq_ptr_t ftq_ptr_inc(ftq_ptr_t ptr);
