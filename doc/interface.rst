@@ -527,8 +527,21 @@ software.
      - ``PARITY_ERRORS``
      - RO
      - 0
-     - Parity errors found on instruction cache tag and data reads. The
-       count saturates at 0xFFFFFFFF.
+     - The instruction cache parity events of ``ICACHE_PARITY_ERRORS``,
+       counted in 32 bits. The count saturates at 0xFFFFFFFF, and
+       ``PERF_CTRL`` does not act on it.
+   * - 0x014
+     - ``PERF_CTRL``
+     - RW
+     - 0
+     - Bit 0 ``FREEZE``: the performance counters hold their values.
+       Bit 1 ``CLEAR``: writing 1 sets every performance counter to 0, and
+       the bit reads 0. Bits 31:2 read 0.
+   * - 0x100 to 0x1C4
+     - counters
+     - RO
+     - 0
+     - The 25 performance counters of the next section, two words each.
 
 A ``CTRL`` enable takes effect on predictions, lookups and fusions that start
 in the cycle after the write. Disabling a predictor or a cache changes timing
@@ -536,6 +549,319 @@ only, never the ops delivered or committed. Lines and entries are kept while a
 unit is disabled. Clearing ``FUSION`` stops the fusion of ops fetched after
 the write, and micro-op cache lines filled before it keep their fused pairs
 until they are invalidated or replaced.
+
+Performance counters
+~~~~~~~~~~~~~~~~~~~~
+
+Each performance counter is 64 bits wide. Counter ``k`` has its low word
+(``_LO``, bits 31:0) at offset 0x100 + 8k and its high word (``_HI``, bits
+63:32) at 0x104 + 8k. The counters are read-only, are 0 after reset, count
+only while ``rst_n`` is high and wrap from 2^64 - 1 to 0. Writes to them are
+ignored with ``apb_pslverr`` set, like writes to any read-only register, and
+offsets from 0x1C8 to 0xFFF are unmapped.
+
+An event in cycle t is added to its counter at the end of cycle t+1. A read
+whose access phase is in cycle m therefore returns the count of every event
+up to and including cycle m-2, and none of cycles m-1 and m. This also
+answers a read that meets an increment: the read returns the value before
+the increments that land at the end of its own cycle. The first cycle with
+``rst_n`` high is the first one counted.
+
+Reading 64 bits
+^^^^^^^^^^^^^^^
+
+Read the low word first, then the high word of the same counter. A read of a
+``_LO`` word returns bits 31:0 of the count and, in the same cycle, copies
+bits 63:32 of that same value into a high-word buffer that remembers the
+counter number. A read of a ``_HI`` word returns the buffer when the most
+recent ``_LO`` read was of the same counter, and bits 63:32 of the current
+count otherwise. Reset empties the buffer, so a ``_HI`` read before any
+``_LO`` read returns the current high half. Only a ``_LO`` read changes the
+buffer. Writes, other reads, ``FREEZE`` and ``CLEAR`` leave it as it is, so
+the two halves come from one cycle whatever happens between the two reads,
+unless a ``_LO`` read of another counter comes between them.
+
+Freeze and clear
+^^^^^^^^^^^^^^^^
+
+An event in cycle t is counted only when ``FREEZE`` is 0 in cycle t. A write
+of ``PERF_CTRL`` in cycle n changes ``FREEZE`` from cycle n+1, so the events
+of cycle n are counted under the old value. ``CYCLES`` counts the cycles in
+which ``FREEZE`` is 0.
+
+A write in cycle n with ``apb_pstrb[0]`` and ``CLEAR`` set makes every counter
+0 at the end of cycle n and drops the events of cycles n-1 and n, which have
+not been added yet. The counters then count the events from cycle n+1. A read
+in cycle n+1 or n+2 returns 0. One write that sets both ``FREEZE`` and
+``CLEAR`` leaves every counter at 0 until ``FREEZE`` is written 0 again.
+Neither bit acts on ``PARITY_ERRORS`` at 0x010 or on the high-word buffer.
+
+Counter map
+^^^^^^^^^^^
+
+The last column says whether a testbench can count the event exactly from
+the ports of ``lvf_top`` (delivery, redirect, page walker and AXI), or only
+bound it, and with which bound. Every bound below holds for a read in cycle
+m when the port events are also taken up to cycle m-2 and counted from the
+same reset or clear, with ``FREEZE`` at 0 throughout. A bound that relates
+a counter to AR transfers or walk requests counts those from reset. After a
+clear, up to four reads and one demand walk that were started before it can
+still be requested, so allow for them. The events of the memory side and the
+micro-op cache are given in Event bundles below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - k
+     - ``_LO`` offset
+     - Name
+     - Event in cycle t
+     - Increment
+     - From the ports
+   * - 0
+     - 0x100
+     - ``CYCLES``
+     - Every cycle.
+     - 1
+     - Exact.
+   * - 1
+     - 0x108
+     - ``OPS_DELIVERED``
+     - The number of lanes with ``dlv_valid`` high in a cycle in which
+       ``dlv_valid[0]`` and ``dlv_ready`` are high. A fused op is one lane
+       and counts 1. Ops that a redirect in the same cycle makes the back
+       end drop are counted.
+     - 0 to 8
+     - Exact.
+   * - 2
+     - 0x110
+     - ``BACKEND_STALL_CYCLES``
+     - ``dlv_valid[0]`` is high and ``dlv_ready`` is low.
+     - 1
+     - Exact.
+   * - 3
+     - 0x118
+     - ``EMPTY_CYCLES``
+     - ``dlv_ready`` is high and ``dlv_valid[0]`` is low, initialization
+       included.
+     - 1
+     - Exact.
+   * - 4
+     - 0x120
+     - ``BLOCKS_PREDICTED``
+     - s1 writes a block into the FTQ and ``bpu_ptr`` advances. Blocks that
+       a redirect later removes are counted. An enqueue dropped by a
+       redirect or override in its own cycle is not.
+     - 1
+     - Bound. At least the number of transferred ops whose FTQ pointer
+       differs from that of the op transferred before them (the first op
+       after reset or clear included), and at most ``CYCLES``. Blocks on a
+       wrong path or without ops never reach the port.
+   * - 5
+     - 0x128
+     - ``S2_OVERRIDES``
+     - The FTQ takes an s2 override: s2 flags one for a live entry, and no
+       back-end redirect, IFU redirect or s3 override is taken in the same
+       cycle.
+     - 1
+     - Bound, at most ``BLOCKS_PREDICTED``. Overrides are internal and only
+       change timing.
+   * - 6
+     - 0x130
+     - ``S3_OVERRIDES``
+     - The FTQ takes an s3 override: s3 flags one for a live entry, and no
+       back-end or IFU redirect is taken in the same cycle.
+     - 1
+     - Bound, at most ``BLOCKS_PREDICTED``. As for s2.
+   * - 7
+     - 0x138
+     - ``MISPREDICTS``
+     - ``rd_valid`` is high with ``rd_kind`` 0.
+     - 1
+     - Exact.
+   * - 8
+     - 0x140
+     - ``FLUSHES``
+     - ``rd_valid`` is high with ``rd_kind`` 1.
+     - 1
+     - Exact.
+   * - 9
+     - 0x148
+     - ``IFU_FALSE_HITS``
+     - The FTQ takes an IFU redirect with reason false hit. It takes an IFU
+       redirect in a cycle with ``rd_valid`` low, for an entry already sent
+       to fetch.
+     - 1
+     - Bound. The six IFU counters together are at most
+       ``BLOCKS_PREDICTED``, because each taken IFU redirect names a
+       distinct enqueued block.
+   * - 10
+     - 0x150
+     - ``IFU_MISSED_JALS``
+     - The same, reason missed jal.
+     - 1
+     - Bound, as above.
+   * - 11
+     - 0x158
+     - ``IFU_BAD_TARGETS``
+     - The same, reason bad target.
+     - 1
+     - Bound, as above.
+   * - 12
+     - 0x160
+     - ``IFU_MISSED_RETURNS``
+     - The same, reason missed return.
+     - 1
+     - Exact 0 on this design, because the IFU does not raise the reason.
+   * - 13
+     - 0x168
+     - ``IFU_CUT_ENDS``
+     - The same, reason cut end.
+     - 1
+     - Bound, as above.
+   * - 14
+     - 0x170
+     - ``IFU_SHORT_LINES``
+     - The same, reason short lines.
+     - 1
+     - Exact 0 on this design, as for missed return.
+   * - 15
+     - 0x178
+     - ``ICACHE_LOOKUPS``
+     - ``mem_events.icache_lookup``.
+     - 1
+     - Bound, at most ``CYCLES``. Replays and lookups of killed requests
+       are internal.
+   * - 16
+     - 0x180
+     - ``ICACHE_MISSES``
+     - ``mem_events.icache_miss``.
+     - 1
+     - Bound. At most ``ICACHE_LOOKUPS``, and at least half of the AR
+       transfers minus ``PREFETCHES``, because a demand lookup that misses
+       starts at most two reads and every demand read is started by one.
+   * - 17
+     - 0x188
+     - ``ITLB_LOOKUPS``
+     - ``mem_events.itlb_lookup``, the number of bits set.
+     - 0 to 2
+     - Bound, at most twice ``CYCLES``. Exact 0 while every fetch runs in
+       machine mode or with ``satp`` mode bare.
+   * - 18
+     - 0x190
+     - ``ITLB_MISSES``
+     - ``mem_events.itlb_miss``, the number of bits set.
+     - 0 to 2
+     - Bound. At least the walk requests with ID 0, and at most
+       ``ITLB_LOOKUPS``. A request that finds the demand walk busy misses
+       again after it. Exact 0 where ``ITLB_LOOKUPS`` is.
+   * - 19
+     - 0x198
+     - ``WALKS``
+     - ``mem_events.walk``, a walk request transfer.
+     - 1
+     - Exact, the cycles with ``ptw_req_valid`` and ``ptw_req_ready`` high.
+   * - 20
+     - 0x1A0
+     - ``UOP_LOOKUPS``
+     - ``uop_events.lookup``.
+     - 1
+     - Bound, at most ``CYCLES``. Exact 0 while ``CTRL.UOP_CACHE`` is 0.
+   * - 21
+     - 0x1A8
+     - ``UOP_HITS``
+     - ``uop_events.hit``.
+     - 1
+     - Bound, at most ``UOP_LOOKUPS``. Exact 0 where ``UOP_LOOKUPS`` is.
+   * - 22
+     - 0x1B0
+     - ``PREFETCHES``
+     - ``mem_events.prefetch``.
+     - 1
+     - Bound, at most the AR transfers plus 4, because at most four
+       MSHRs hold a read that is not yet requested. Exact 0 while
+       ``CTRL.PREFETCH`` is 0.
+   * - 23
+     - 0x1B8
+     - ``ICACHE_PARITY_ERRORS``
+     - ``mem_events.parity_error``.
+     - 1
+     - Exact for a testbench that corrupts one way at a time and knows
+       whether a lookup found it. Each corrupted way that a lookup finds
+       counts once.
+   * - 24
+     - 0x1C0
+     - ``UOP_PARITY_ERRORS``
+     - ``uop_events.parity_error``.
+     - 1
+     - As for ``ICACHE_PARITY_ERRORS``, for micro-op cache lines.
+
+Event bundles
+^^^^^^^^^^^^^
+
+The memory side and the micro-op cache report their events to the counters
+in the bundles ``lvf_pkg::mem_events_t`` and ``lvf_pkg::uop_events_t``. Each
+field is high for exactly one cycle per event, in the cycle given here, and
+its unit must not register it later. A lookup completes F2 when it leaves F2
+whether it is answered, waits in the request queue or is killed in that
+cycle. These are the lookups that touch the cache's replacement state in the
+memory-side description. A lookup that ``resp_ready`` holds in F2 completes
+once, when it leaves, and one that is killed while held does not complete.
+Every replay is a new lookup. Prefetch probes are not lookups.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Event
+   * - ``mem_events.icache_lookup``
+     - A demand lookup completes F2 with line 0 translated and allowed (no
+       ITLB miss, no translation or PMP exception and no AXI error recorded
+       for it), so the cache was consulted. One per lookup, whether the
+       window crosses into a second line or not.
+   * - ``mem_events.icache_miss``
+     - In the same cycle, the same lookup misses in at least one line it
+       uses: line 0, or line 1 of a crossing window when line 1 is also
+       translated and allowed. A line with a parity error misses. A miss
+       that joins an MSHR already in flight, or that waits for a free one,
+       counts.
+   * - ``mem_events.itlb_lookup[0]``
+     - A demand lookup completes F2 while fetches are translated
+       (supervisor or user mode with ``satp`` mode Sv39 or Sv48).
+   * - ``mem_events.itlb_lookup[1]``
+     - In the same cycle, the same lookup's window crosses into the next
+       page and line 0 was translated and allowed, so line 1 used the
+       second ITLB port.
+   * - ``mem_events.itlb_miss[l]``
+     - ``itlb_lookup[l]`` is high and the ITLB held no matching entry for
+       that page. A line resolved by a walker fault that the request kept is
+       a miss.
+   * - ``mem_events.walk``
+     - A walk request of either ID transfers on the walker port
+       (``ptw_req_valid`` and ``ptw_req_ready`` high).
+   * - ``mem_events.prefetch``
+     - A prefetch probe misses and allocates an MSHR, which starts one AXI
+       read. A probe that finds its line in the cache or in flight, or that
+       is skipped, is not counted.
+   * - ``mem_events.parity_error``
+     - In the cycle after a demand lookup completes F2: that lookup
+       invalidates, because of a tag or data parity error, at least one way
+       that no earlier lookup has invalidated since the way was last filled.
+       A lookup counts once however many ways and lines it drops. A second
+       lookup that reads the same way before the first one's invalidation
+       lands does not count.
+   * - ``uop_events.lookup``
+     - The micro-op cache decides hit or miss for a fetch block while
+       ``CTRL.UOP_CACHE`` is 1. A block looked up again after a kill counts
+       again, and so does a lookup killed in that cycle.
+   * - ``uop_events.hit``
+     - In the same cycle, that lookup hits, so the block's ops are taken
+       from the micro-op cache.
+   * - ``uop_events.parity_error``
+     - In the cycle after a micro-op cache lookup decides: that lookup
+       invalidates, because of a parity error, at least one line that no
+       earlier lookup has invalidated since the line was last filled. The
+       same rule as for the instruction cache.
 
 Where requests meet
 -------------------
@@ -579,9 +905,9 @@ Where requests meet
    * - Reset and any transfer
      - Reset wins. Transfers in flight are abandoned.
    * - An APB read and a counter increment
-     - The read returns the count before the increment of that cycle. The
-       performance counters other than ``PARITY_ERRORS`` are not yet
-       built.
+     - The read returns the count before the increment of that cycle.
+       For the performance counters that is the count of the events up to
+       two cycles before the read (Performance counters).
 
 Performance figures
 -------------------
