@@ -12,5 +12,18 @@ bind lvf_regs lvf_regs_checker u_regs_checker (
     .apb_prdata (apb_prdata),
     .apb_pready (apb_pready),
     .apb_pslverr(apb_pslverr),
-    .cfg        (cfg)
+    .cfg        (cfg),
+    .freeze     (freeze_q),
+    .count      (count)
+);
+
+bind lvf_regs_counters lvf_regs_counters_checker u_counters_checker (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .freeze    (freeze),
+    .clear     (clear),
+    .top_events(top_events),
+    .mem_events(mem_events),
+    .uop_events(uop_events),
+    .count     (count)
 );

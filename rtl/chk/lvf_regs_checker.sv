@@ -2,20 +2,27 @@
 
 module lvf_regs_checker
   import lvf_pkg::*;
+  import lvf_perf_pkg::*;
 (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         apb_psel,
-    input logic                         apb_penable,
-    input logic                         apb_pwrite,
-    input logic        [APB_ADDR_W-1:0] apb_paddr,
-    input logic        [          31:0] apb_pwdata,
-    input logic        [           3:0] apb_pstrb,
-    input logic        [          31:0] apb_prdata,
-    input logic                         apb_pready,
-    input logic                         apb_pslverr,
-    input cfg_enable_t                  cfg
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            apb_psel,
+    input logic                            apb_penable,
+    input logic                            apb_pwrite,
+    input logic        [   APB_ADDR_W-1:0] apb_paddr,
+    input logic        [             31:0] apb_pwdata,
+    input logic        [              3:0] apb_pstrb,
+    input logic        [             31:0] apb_prdata,
+    input logic                            apb_pready,
+    input logic                            apb_pslverr,
+    input cfg_enable_t                     cfg,
+    input logic                            freeze,
+    input perf_count_t [PERF_COUNTERS-1:0] count
 );
+
+  localparam logic [APB_ADDR_W-1:0] PERF_CTRL_ADDR = 12'h014;
+  localparam int unsigned COUNTER_BASE = 'h100;
+  localparam int unsigned COUNTER_END = COUNTER_BASE + 8 * PERF_COUNTERS;
 
   logic setup;
   logic access;
@@ -73,5 +80,83 @@ module lvf_regs_checker
   a_enables_after_reset :
   assert property (@(posedge clk) !rst_n |=> cfg == '1)
   else $error("enables not set by reset");
+
+  // Decode the counter window on its own
+  logic        counter_access;
+  logic        counter_high;
+  perf_index_t counter_index;
+  int unsigned address;
+
+  assign address = int'(apb_paddr);
+  assign counter_access = access && (address >= COUNTER_BASE) && (address < COUNTER_END) &&
+      (apb_paddr[1:0] == '0);
+  assign counter_high = apb_paddr[2];
+  assign counter_index = perf_index_t'((address - COUNTER_BASE) / 8);
+
+  // Model the high-word buffer
+  logic               model_valid;
+  perf_index_t        model_index;
+  logic        [31:0] model_high;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      model_valid <= 1'b0;
+      model_index <= '0;
+      model_high  <= '0;
+    end else if (counter_access && !apb_pwrite && !counter_high) begin
+      model_valid <= 1'b1;
+      model_index <= counter_index;
+      model_high  <= count[counter_index][63:32];
+    end
+  end
+
+  // Counter reads and writes
+  a_counter_low_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_access && !apb_pwrite && !counter_high |->
+      apb_prdata == count[counter_index][31:0] && !apb_pslverr)
+  else $error("counter low word read wrong");
+
+  a_counter_high_buffered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_access && !apb_pwrite && counter_high && model_valid &&
+      (model_index == counter_index) |-> apb_prdata == model_high && !apb_pslverr)
+  else $error("counter high word does not match the low word read before it");
+
+  a_counter_high_live :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_access && !apb_pwrite && counter_high &&
+      !(model_valid && (model_index == counter_index)) |->
+      apb_prdata == count[counter_index][63:32] && !apb_pslverr)
+  else $error("counter high word read without a buffered half is wrong");
+
+  a_counter_write_error :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_access && apb_pwrite |-> apb_pslverr)
+  else $error("counter write without PSLVERR");
+
+  // PERF_CTRL
+  logic perf_ctrl_write;
+
+  assign perf_ctrl_write = access && apb_pwrite && (apb_paddr == PERF_CTRL_ADDR) && apb_pstrb[0];
+
+  a_freeze_after_reset :
+  assert property (@(posedge clk) !rst_n |=> !freeze)
+  else $error("FREEZE set after reset");
+
+  a_freeze_written :
+  assert property (@(posedge clk) disable iff (!rst_n) perf_ctrl_write |=> freeze == $past(
+      apb_pwdata[0]
+  ))
+  else $error("FREEZE does not follow its write");
+
+  a_freeze_held :
+  assert property (@(posedge clk) disable iff (!rst_n) !perf_ctrl_write |=> $stable(freeze))
+  else $error("FREEZE changed without a write");
+
+  a_perf_ctrl_read :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      access && !apb_pwrite && (apb_paddr == PERF_CTRL_ADDR) |->
+      apb_prdata == {31'b0, freeze} && !apb_pslverr)
+  else $error("PERF_CTRL reads wrong");
 
 endmodule

@@ -1,23 +1,27 @@
 // APB register block
 
-module lvf_regs (
-    input  logic                        clk,
-    input  logic                        rst_n,
-    input  logic                        apb_psel,
-    input  logic                        apb_penable,
-    input  logic                        apb_pwrite,
-    input  logic                 [11:0] apb_paddr,
-    input  logic                 [31:0] apb_pwdata,
-    input  logic                 [ 3:0] apb_pstrb,
-    output logic                 [31:0] apb_prdata,
-    output logic                        apb_pready,
-    output logic                        apb_pslverr,
-    output lvf_pkg::cfg_enable_t        cfg,
-    input  logic                        init_done,
-    input  logic                        parity_error
-);
-
+module lvf_regs
   import lvf_pkg::*;
+  import lvf_perf_pkg::*;
+(
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         apb_psel,
+    input  logic                         apb_penable,
+    input  logic                         apb_pwrite,
+    input  logic        [APB_ADDR_W-1:0] apb_paddr,
+    input  logic        [          31:0] apb_pwdata,
+    input  logic        [           3:0] apb_pstrb,
+    output logic        [          31:0] apb_prdata,
+    output logic                         apb_pready,
+    output logic                         apb_pslverr,
+    output cfg_enable_t                  cfg,
+    input  logic                         init_done,
+    input  logic                         parity_error,
+    input  top_events_t                  top_events,
+    input  mem_events_t                  mem_events,
+    input  uop_events_t                  uop_events
+);
 
   localparam int unsigned DATA_W = 32;
 
@@ -27,6 +31,10 @@ module lvf_regs (
   localparam logic [APB_ADDR_W-1:0] ADDR_CTRL = 12'h008;
   localparam logic [APB_ADDR_W-1:0] ADDR_STATUS = 12'h00C;
   localparam logic [APB_ADDR_W-1:0] ADDR_PARITY_ERRORS = 12'h010;
+  localparam logic [APB_ADDR_W-1:0] ADDR_PERF_CTRL = 12'h014;
+
+  // Counter window: 0x100 + 8k for the low word, +4 for the high word
+  localparam logic [3:0] COUNTER_PAGE = 4'h1;
 
   // Fixed values
   localparam logic [DATA_W-1:0] ID_VALUE = 32'h4C56_4645;
@@ -45,8 +53,10 @@ module lvf_regs (
   localparam int unsigned CTRL_RAS = 7;
   localparam int unsigned CTRL_FUSION = 8;
 
-  // STATUS fields
+  // STATUS and PERF_CTRL fields
   localparam int unsigned STATUS_INIT_DONE = 0;
+  localparam int unsigned PERF_CTRL_FREEZE = 0;
+  localparam int unsigned PERF_CTRL_CLEAR = 1;
 
   typedef enum logic [2:0] {
     REG_NONE,
@@ -54,19 +64,38 @@ module lvf_regs (
     REG_VERSION,
     REG_CTRL,
     REG_STATUS,
-    REG_PARITY_ERRORS
+    REG_PARITY_ERRORS,
+    REG_PERF_CTRL,
+    REG_COUNTER
   } reg_sel_e;
 
-  reg_sel_e              sel;
-  logic                  access;
-  logic                  read_only;
-  logic                  ctrl_write;
-  logic     [CTRL_W-1:0] ctrl_q;
-  logic     [CTRL_W-1:0] ctrl_next;
-  logic     [DATA_W-1:0] read_value;
-  logic     [DATA_W-1:0] parity_errors_q;
+  reg_sel_e                        sel;
+  perf_index_t                     counter_index;
+  logic                            counter_high;
+  logic                            counter_mapped;
+  logic                            access;
+  logic                            read;
+  logic                            read_only;
+  logic                            ctrl_write;
+  logic                            perf_ctrl_write;
+  logic        [       CTRL_W-1:0] ctrl_q;
+  logic        [       CTRL_W-1:0] ctrl_next;
+  logic        [       DATA_W-1:0] read_value;
+  logic        [       DATA_W-1:0] parity_errors_q;
+  logic                            freeze_q;
+  logic                            clear;
+  perf_count_t [PERF_COUNTERS-1:0] count;
+  perf_count_t                     counter_value;
+  logic                            high_valid_q;
+  perf_index_t                     high_index_q;
+  logic        [       DATA_W-1:0] high_q;
 
   // Decode the address
+  assign counter_index = apb_paddr[3+:PERF_INDEX_W];
+  assign counter_high = apb_paddr[2];
+  assign counter_mapped = (apb_paddr[APB_ADDR_W-1:8] == COUNTER_PAGE) && (apb_paddr[1:0] == '0)
+      && (counter_index < PERF_INDEX_W'(PERF_COUNTERS));
+
   always_comb begin
     case (apb_paddr)
       ADDR_ID:            sel = REG_ID;
@@ -74,15 +103,17 @@ module lvf_regs (
       ADDR_CTRL:          sel = REG_CTRL;
       ADDR_STATUS:        sel = REG_STATUS;
       ADDR_PARITY_ERRORS: sel = REG_PARITY_ERRORS;
-      default:            sel = REG_NONE;
+      ADDR_PERF_CTRL:     sel = REG_PERF_CTRL;
+      default:            sel = counter_mapped ? REG_COUNTER : REG_NONE;
     endcase
   end
 
-  assign read_only   = (sel == REG_ID) || (sel == REG_VERSION) || (sel == REG_STATUS)
-      || (sel == REG_PARITY_ERRORS);
+  assign read_only = (sel == REG_ID) || (sel == REG_VERSION) || (sel == REG_STATUS)
+      || (sel == REG_PARITY_ERRORS) || (sel == REG_COUNTER);
 
   // Complete every access phase in one cycle, never in reset
   assign access = apb_psel && apb_penable && rst_n;
+  assign read = access && !apb_pwrite;
   assign apb_pready = rst_n;
   assign apb_pslverr = access && ((sel == REG_NONE) || (apb_pwrite && read_only));
 
@@ -106,12 +137,51 @@ module lvf_regs (
     end
   end
 
+  // Write PERF_CTRL: FREEZE holds, CLEAR acts in the write cycle only
+  assign perf_ctrl_write = access && apb_pwrite && (sel == REG_PERF_CTRL) && apb_pstrb[0];
+  assign clear = perf_ctrl_write && apb_pwdata[PERF_CTRL_CLEAR];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      freeze_q <= 1'b0;
+    end else if (perf_ctrl_write) begin
+      freeze_q <= apb_pwdata[PERF_CTRL_FREEZE];
+    end
+  end
+
   // Count parity errors, saturating
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_errors_q <= '0;
     end else if (parity_error && (parity_errors_q != '1)) begin
       parity_errors_q <= parity_errors_q + 1'b1;
+    end
+  end
+
+  // Performance counters
+  lvf_regs_counters u_counters (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .freeze    (freeze_q),
+      .clear     (clear),
+      .top_events(top_events),
+      .mem_events(mem_events),
+      .uop_events(uop_events),
+      .count     (count)
+  );
+
+  assign counter_value = count[counter_index];
+
+  // Keep the high half of each low-word read for the high-word read after it
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      high_valid_q <= 1'b0;
+      high_index_q <= '0;
+      high_q       <= '0;
+    end else if (read && (sel == REG_COUNTER) && !counter_high) begin
+      high_valid_q <= 1'b1;
+      high_index_q <= counter_index;
+      high_q       <= counter_value[PERF_COUNT_W-1:DATA_W];
     end
   end
 
@@ -124,11 +194,21 @@ module lvf_regs (
       REG_CTRL:          read_value[CTRL_W-1:0] = ctrl_q;
       REG_STATUS:        read_value[STATUS_INIT_DONE] = init_done;
       REG_PARITY_ERRORS: read_value = parity_errors_q;
+      REG_PERF_CTRL:     read_value[PERF_CTRL_FREEZE] = freeze_q;
+      REG_COUNTER: begin
+        if (!counter_high) begin
+          read_value = counter_value[DATA_W-1:0];
+        end else if (high_valid_q && (high_index_q == counter_index)) begin
+          read_value = high_q;
+        end else begin
+          read_value = counter_value[PERF_COUNT_W-1:DATA_W];
+        end
+      end
       default:           read_value = '0;
     endcase
   end
 
-  assign apb_prdata    = (access && !apb_pwrite) ? read_value : '0;
+  assign apb_prdata    = read ? read_value : '0;
 
   // Drive the enables
   assign cfg.uop_cache = ctrl_q[CTRL_UOP_CACHE];

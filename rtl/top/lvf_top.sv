@@ -148,6 +148,15 @@ module lvf_top (
 
   assign init_done = bpu_init_done & mem_init_done;
 
+  // Counter events, driven by the memory side and the micro-op cache
+  mem_events_t mem_events;
+  uop_events_t uop_events;
+
+  assign mem_events = '0;
+  assign uop_events = '0;
+
+  lvf_perf_pkg::top_events_t top_events;
+
   // Registers
   lvf_regs u_regs (
       .clk         (clk),
@@ -163,7 +172,10 @@ module lvf_top (
       .apb_pslverr (apb_pslverr),
       .cfg         (cfg),
       .init_done   (init_done),
-      .parity_error(parity_error)
+      .parity_error(parity_error),
+      .top_events  (top_events),
+      .mem_events  (mem_events),
+      .uop_events  (uop_events)
   );
 
   // Prediction
@@ -293,6 +305,44 @@ module lvf_top (
       .dlv_op         (dlv_op),
       .dlv_pc         (dlv_pc)
   );
+
+  // Tap the counter events
+  logic delivery_transfer;
+  logic override_taken;
+  logic s3_override_taken;
+  logic backend_taken;
+  logic ifu_redirect_taken;
+
+  assign delivery_transfer = dlv_valid[0] && dlv_ready;
+
+  // An override flush carries the winning stage's pointer. When s2 wins
+  // while s3 also flags an override, s3's entry is not live and so differs
+  // from s2's, which lets the pointer compare tell the stages apart.
+  assign override_taken = ftq_ifu.flush.valid && !ftq_ifu.flush.backend;
+  assign s3_override_taken = override_taken && bpu_ftq.s3_valid && bpu_ftq.s3_override &&
+      (ftq_ifu.flush.ptr == bpu_ftq.s3_ptr);
+
+  // The BPU kill marks every taken redirect, and the back-end flush the taken
+  // back-end ones
+  assign backend_taken = ftq_ifu.flush.valid && ftq_ifu.flush.backend;
+  assign ifu_redirect_taken = bpu_ftq.kill && !backend_taken;
+
+  always_comb begin
+    top_events = '0;
+    top_events.delivered = dlv_valid & {DELIVER_LANES{delivery_transfer}};
+    top_events.backend_stall = dlv_valid[0] && !dlv_ready;
+    top_events.empty = dlv_ready && !dlv_valid[0];
+    top_events.block = bpu_ftq.enq_valid && bpu_ftq.enq_ready && !bpu_ftq.kill &&
+        !ftq_ifu.flush.valid;
+    top_events.s2_override = override_taken && !s3_override_taken;
+    top_events.s3_override = s3_override_taken;
+    top_events.mispredict = rd_valid && (rd_kind == REDIRECT_MISPREDICT);
+    top_events.flush = rd_valid && (rd_kind == REDIRECT_FLUSH);
+    for (int reason = 0; reason < lvf_perf_pkg::IFU_REASONS; reason++) begin
+      top_events.ifu_redirect[reason] = ifu_redirect_taken &&
+          (ftq_ifu.wb_reason == ifu_redirect_e'(reason));
+    end
+  end
 
   for (genvar lane = 0; lane < DELIVER_LANES; lane++) begin : g_delivery_lane
     assign dlv_inst[lane]            = dlv_op[lane].inst;
