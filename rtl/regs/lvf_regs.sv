@@ -170,7 +170,15 @@ module lvf_regs
       .count     (count)
   );
 
-  assign counter_value = count[counter_index];
+  // Pad the read mux to a power of two, so no index passes the end
+  perf_count_t [2**PERF_INDEX_W-1:0] count_padded;
+
+  always_comb begin
+    count_padded = '0;
+    count_padded[PERF_COUNTERS-1:0] = count;
+  end
+
+  assign counter_value = count_padded[counter_index];
 
   // Keep the high half of each low-word read for the high-word read after it
   always_ff @(posedge clk) begin

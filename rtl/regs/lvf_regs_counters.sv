@@ -14,26 +14,7 @@ module lvf_regs_counters
     output perf_count_t [PERF_COUNTERS-1:0] count
 );
 
-  // Register the events of this cycle unless frozen. A clear drops them,
-  // together with the ones registered in the cycle before.
-  logic        tick_q;
-  top_events_t top_q;
-  mem_events_t mem_q;
-  uop_events_t uop_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || clear || freeze) begin
-      tick_q <= 1'b0;
-      top_q  <= '0;
-      mem_q  <= '0;
-      uop_q  <= '0;
-    end else begin
-      tick_q <= 1'b1;
-      top_q  <= top_events;
-      mem_q  <= mem_events;
-      uop_q  <= uop_events;
-    end
-  end
+  localparam int unsigned HIGH_W = PERF_COUNT_W - PERF_INCREMENT_W;
 
   // Count the delivered lanes
   perf_increment_t ops;
@@ -41,7 +22,7 @@ module lvf_regs_counters
   always_comb begin
     ops = '0;
     for (int lane = 0; lane < DELIVER_LANES; lane++) begin
-      ops = ops + perf_increment_t'(top_q.delivered[lane]);
+      ops = ops + perf_increment_t'(top_events.delivered[lane]);
     end
   end
 
@@ -50,31 +31,66 @@ module lvf_regs_counters
 
   always_comb begin
     increment = '0;
-    increment[PERF_CYCLES] = perf_increment_t'(tick_q);
+    increment[PERF_CYCLES] = perf_increment_t'(1);
     increment[PERF_OPS_DELIVERED] = ops;
-    increment[PERF_BACKEND_STALL_CYCLES] = perf_increment_t'(top_q.backend_stall);
-    increment[PERF_EMPTY_CYCLES] = perf_increment_t'(top_q.empty);
-    increment[PERF_BLOCKS_PREDICTED] = perf_increment_t'(top_q.block);
-    increment[PERF_S2_OVERRIDES] = perf_increment_t'(top_q.s2_override);
-    increment[PERF_S3_OVERRIDES] = perf_increment_t'(top_q.s3_override);
-    increment[PERF_MISPREDICTS] = perf_increment_t'(top_q.mispredict);
-    increment[PERF_FLUSHES] = perf_increment_t'(top_q.flush);
+    increment[PERF_BACKEND_STALL_CYCLES] = perf_increment_t'(top_events.backend_stall);
+    increment[PERF_EMPTY_CYCLES] = perf_increment_t'(top_events.empty);
+    increment[PERF_BLOCKS_PREDICTED] = perf_increment_t'(top_events.block);
+    increment[PERF_S2_OVERRIDES] = perf_increment_t'(top_events.s2_override);
+    increment[PERF_S3_OVERRIDES] = perf_increment_t'(top_events.s3_override);
+    increment[PERF_MISPREDICTS] = perf_increment_t'(top_events.mispredict);
+    increment[PERF_FLUSHES] = perf_increment_t'(top_events.flush);
     for (int reason = 0; reason < IFU_REASONS; reason++) begin
-      increment[PERF_IFU_REDIRECTS+reason] = perf_increment_t'(top_q.ifu_redirect[reason]);
+      increment[PERF_IFU_REDIRECTS+reason] = perf_increment_t'(top_events.ifu_redirect[reason]);
     end
-    increment[PERF_ICACHE_LOOKUPS] = perf_increment_t'(mem_q.icache_lookup);
-    increment[PERF_ICACHE_MISSES] = perf_increment_t'(mem_q.icache_miss);
-    increment[PERF_ITLB_LOOKUPS] = perf_increment_t'(mem_q.itlb_lookup[0]) +
-        perf_increment_t'(mem_q.itlb_lookup[1]);
-    increment[PERF_ITLB_MISSES] = perf_increment_t'(mem_q.itlb_miss[0]) +
-        perf_increment_t'(mem_q.itlb_miss[1]);
-    increment[PERF_WALKS] = perf_increment_t'(mem_q.walk);
-    increment[PERF_UOP_LOOKUPS] = perf_increment_t'(uop_q.lookup);
-    increment[PERF_UOP_HITS] = perf_increment_t'(uop_q.hit);
-    increment[PERF_PREFETCHES] = perf_increment_t'(mem_q.prefetch);
-    increment[PERF_ICACHE_PARITY_ERRORS] = perf_increment_t'(mem_q.parity_error);
-    increment[PERF_UOP_PARITY_ERRORS] = perf_increment_t'(uop_q.parity_error);
+    increment[PERF_ICACHE_LOOKUPS] = perf_increment_t'(mem_events.icache_lookup);
+    increment[PERF_ICACHE_MISSES] = perf_increment_t'(mem_events.icache_miss);
+    increment[PERF_ITLB_LOOKUPS] = perf_increment_t'(mem_events.itlb_lookup[0]) +
+        perf_increment_t'(mem_events.itlb_lookup[1]);
+    increment[PERF_ITLB_MISSES] = perf_increment_t'(mem_events.itlb_miss[0]) +
+        perf_increment_t'(mem_events.itlb_miss[1]);
+    increment[PERF_WALKS] = perf_increment_t'(mem_events.walk);
+    increment[PERF_UOP_LOOKUPS] = perf_increment_t'(uop_events.lookup);
+    increment[PERF_UOP_HITS] = perf_increment_t'(uop_events.hit);
+    increment[PERF_PREFETCHES] = perf_increment_t'(mem_events.prefetch);
+    increment[PERF_ICACHE_PARITY_ERRORS] = perf_increment_t'(mem_events.parity_error);
+    increment[PERF_UOP_PARITY_ERRORS] = perf_increment_t'(uop_events.parity_error);
   end
+
+  // Register the increments of this cycle unless frozen. A clear drops them,
+  // together with the ones registered in the cycle before.
+  perf_increment_t [PERF_COUNTERS-1:0] increment_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || clear || freeze) begin
+      increment_q <= '0;
+    end else begin
+      increment_q <= increment;
+    end
+  end
+
+  // Add a small step. The carry into the upper bits is spread by a log-depth
+  // prefix of their all-ones runs, because a ripple through 60 bits misses
+  // the clock.
+  function automatic perf_count_t add_step(perf_count_t value, perf_increment_t step);
+    logic [PERF_INCREMENT_W:0] low;
+    logic [HIGH_W-1:0] high;
+    logic [HIGH_W-1:0] ones;
+    logic [HIGH_W-1:0] ones_next;
+    logic [HIGH_W-1:0] carry;
+    low  = {1'b0, value[PERF_INCREMENT_W-1:0]} + {1'b0, step};
+    high = value[PERF_COUNT_W-1:PERF_INCREMENT_W];
+    ones = high;
+    for (int span = 1; span < HIGH_W; span = span * 2) begin
+      ones_next = ones;
+      for (int b = span; b < HIGH_W; b++) begin
+        ones_next[b] = ones[b] && ones[b-span];
+      end
+      ones = ones_next;
+    end
+    carry = {ones[HIGH_W-2:0], 1'b1} & {HIGH_W{low[PERF_INCREMENT_W]}};
+    return {high ^ carry, low[PERF_INCREMENT_W-1:0]};
+  endfunction
 
   // Add, wrapping at 64 bits
   for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
@@ -82,7 +98,7 @@ module lvf_regs_counters
       if (!rst_n || clear) begin
         count[k] <= '0;
       end else begin
-        count[k] <= count[k] + PERF_COUNT_W'(increment[k]);
+        count[k] <= add_step(count[k], increment_q[k]);
       end
     end
   end
