@@ -527,9 +527,11 @@ software.
      - ``PARITY_ERRORS``
      - RO
      - 0
-     - The instruction cache parity events of ``ICACHE_PARITY_ERRORS``,
-       counted in 32 bits. The count saturates at 0xFFFFFFFF, and
-       ``PERF_CTRL`` does not act on it.
+     - The parity events of both caches, those of
+       ``ICACHE_PARITY_ERRORS`` and ``UOP_PARITY_ERRORS`` together, so it
+       can add 2 in one cycle. An event is added at the end of its own
+       cycle. The count saturates at 0xFFFFFFFF, and ``PERF_CTRL`` does not
+       act on it.
    * - 0x014
      - ``PERF_CTRL``
      - RW

@@ -1,20 +1,22 @@
 // Register block checker binding
 
 bind lvf_regs lvf_regs_checker u_regs_checker (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .apb_psel   (apb_psel),
-    .apb_penable(apb_penable),
-    .apb_pwrite (apb_pwrite),
-    .apb_paddr  (apb_paddr),
-    .apb_pwdata (apb_pwdata),
-    .apb_pstrb  (apb_pstrb),
-    .apb_prdata (apb_prdata),
-    .apb_pready (apb_pready),
-    .apb_pslverr(apb_pslverr),
-    .cfg        (cfg),
-    .freeze     (freeze_q),
-    .count      (count)
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .apb_psel     (apb_psel),
+    .apb_penable  (apb_penable),
+    .apb_pwrite   (apb_pwrite),
+    .apb_paddr    (apb_paddr),
+    .apb_pwdata   (apb_pwdata),
+    .apb_pstrb    (apb_pstrb),
+    .apb_prdata   (apb_prdata),
+    .apb_pready   (apb_pready),
+    .apb_pslverr  (apb_pslverr),
+    .cfg          (cfg),
+    .freeze       (freeze_q),
+    .parity_errors(parity_errors_q),
+    .parity_events(parity_events),
+    .count        (count)
 );
 
 bind lvf_regs_counters lvf_regs_counters_checker u_counters_checker (

@@ -17,6 +17,8 @@ module lvf_regs_checker
     input logic                            apb_pslverr,
     input cfg_enable_t                     cfg,
     input logic                            freeze,
+    input logic        [             31:0] parity_errors,
+    input logic        [              1:0] parity_events,
     input perf_count_t [PERF_COUNTERS-1:0] count
 );
 
@@ -158,5 +160,20 @@ module lvf_regs_checker
       access && !apb_pwrite && (apb_paddr == PERF_CTRL_ADDR) |->
       apb_prdata == {31'b0, freeze} && !apb_pslverr)
   else $error("PERF_CTRL reads wrong");
+
+  // PARITY_ERRORS adds both caches' events and saturates
+  logic [32:0] parity_sum;
+  logic [31:0] parity_expected;
+
+  assign parity_sum = 33'(parity_errors) + 33'(parity_events);
+  assign parity_expected = parity_sum[32] ? '1 : parity_sum[31:0];
+
+  a_parity_count :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> parity_errors == $past(
+      parity_expected
+  ))
+  else $error("PARITY_ERRORS did not add the parity events");
 
 endmodule

@@ -17,7 +17,6 @@ module lvf_regs
     output logic                         apb_pslverr,
     output cfg_enable_t                  cfg,
     input  logic                         init_done,
-    input  logic                         parity_error,
     input  top_events_t                  top_events,
     input  mem_events_t                  mem_events,
     input  uop_events_t                  uop_events
@@ -149,12 +148,18 @@ module lvf_regs
     end
   end
 
-  // Count parity errors, saturating
+  // Count the parity events of both caches, saturating
+  logic [1:0] parity_events;
+
+  assign parity_events = 2'(mem_events.parity_error) + 2'(uop_events.parity_error);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_errors_q <= '0;
-    end else if (parity_error && (parity_errors_q != '1)) begin
-      parity_errors_q <= parity_errors_q + 1'b1;
+    end else if (parity_errors_q > ~DATA_W'(parity_events)) begin
+      parity_errors_q <= '1;
+    end else begin
+      parity_errors_q <= parity_errors_q + DATA_W'(parity_events);
     end
   end
 

@@ -148,34 +148,38 @@ module lvf_top (
 
   assign init_done = bpu_init_done & mem_init_done;
 
-  // Counter events, driven by the memory side and the micro-op cache
+  // Counter events, driven by the memory side and the micro-op cache. Of these only the parity
+  // event of the instruction cache is built yet.
   mem_events_t mem_events;
   uop_events_t uop_events;
 
-  assign mem_events = '0;
+  always_comb begin
+    mem_events              = '0;
+    mem_events.parity_error = parity_error;
+  end
+
   assign uop_events = '0;
 
   lvf_perf_pkg::top_events_t top_events;
 
   // Registers
   lvf_regs u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .apb_psel    (apb_psel),
-      .apb_penable (apb_penable),
-      .apb_pwrite  (apb_pwrite),
-      .apb_paddr   (apb_paddr),
-      .apb_pwdata  (apb_pwdata),
-      .apb_pstrb   (apb_pstrb),
-      .apb_prdata  (apb_prdata),
-      .apb_pready  (apb_pready),
-      .apb_pslverr (apb_pslverr),
-      .cfg         (cfg),
-      .init_done   (init_done),
-      .parity_error(parity_error),
-      .top_events  (top_events),
-      .mem_events  (mem_events),
-      .uop_events  (uop_events)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .apb_psel   (apb_psel),
+      .apb_penable(apb_penable),
+      .apb_pwrite (apb_pwrite),
+      .apb_paddr  (apb_paddr),
+      .apb_pwdata (apb_pwdata),
+      .apb_pstrb  (apb_pstrb),
+      .apb_prdata (apb_prdata),
+      .apb_pready (apb_pready),
+      .apb_pslverr(apb_pslverr),
+      .cfg        (cfg),
+      .init_done  (init_done),
+      .top_events (top_events),
+      .mem_events (mem_events),
+      .uop_events (uop_events)
   );
 
   // Prediction
