@@ -45,8 +45,8 @@ Units
      - ``lvf_ibuf``
      - 48 entries, 16 in, 8 out, delivery register
    * - Registers
-     - ``lvf_regs``
-     - APB slave, configuration, status
+     - ``lvf_regs``, ``lvf_regs_counters``
+     - APB slave, configuration, status, performance counters
 
 Units are connected through the interfaces in ``rtl/if``. Types and widths
 shared by more than one unit are in ``lvf_pkg``, and the predictor state that

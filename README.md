@@ -48,11 +48,10 @@ and commits real programs, with every port of its final interface.
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
 | IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, check stage with IFU redirects |
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
-| Registers | APB slave with ID, version, enables, status and a parity error counter; C header in `include/lvf_regs.h` |
+| Registers | APB slave with ID, version, enables, status, a parity error counter and 25 64-bit performance counters with freeze and clear; C header in `include/lvf_regs.h` |
 
-The micro-op cache, TAGE-SC, ITTAGE, the return stack, the prefetcher and the
-performance counters other than the parity error counter are not built yet.
-The known issues below list them.
+The micro-op cache, TAGE-SC, ITTAGE, the return stack and the prefetcher are
+not built yet. The known issues below list them.
 
 ## Measured results
 
@@ -136,7 +135,10 @@ Features not built yet:
   port, walk ID 1 and the MSHR reserve rule for prefetches are built but not
   exercised. The `sfence.vma` during a prefetch miss is tested only in its
   demand-miss form (`top_sfence_miss`).
-- The performance counters, other than the parity error counter.
+- The performance counters of the memory side and the micro-op cache. Their
+  events arrive in the bundles `mem_events` and `uop_events`, which the top
+  level ties to zero except for the instruction cache's parity event, so the
+  cache, ITLB, walk, prefetch and micro-op counters stay at 0.
 - The `coverage` target, and place and route (`make pnr`) with the
   equivalence check of the routed netlist. The top-level tests run under
   Verilator (`make vl-test`), which is the step that coverage needs.
@@ -158,9 +160,11 @@ Misses and weaknesses:
   back-end redirect port to the fetch memory's request queue, and synthesis
   slack moves by tens of picoseconds between runs that differ only in
   unrelated RTL (`doc/synthesis.rst`).
-- `PARITY_ERRORS` is checked against bounds, not an exact count, because a
-  lookup that was already in flight when the first one found the error counts
-  it again (`top_parity_*`, `doc/verification.rst`).
+- `PARITY_ERRORS` and `ICACHE_PARITY_ERRORS` are checked against bounds, not
+  an exact count, because the memory side's parity event still counts a
+  lookup that was already in flight when the first one found the error. The
+  interface specification counts that lookup once, which the memory side
+  does not meet yet (`top_parity_*`, `doc/verification.rst`).
 - An FTB fill is dropped when more than 16 writes of its bank happen between
   the block's lookup and its training, so cold code with a stalled back end
   can take more than one pass to reach the FTB, and an update can still
