@@ -605,10 +605,12 @@ The last column says whether a testbench can count the event exactly from
 the ports of ``lvf_top`` (delivery, redirect, page walker and AXI), or only
 bound it, and with which bound. Every bound below holds for a read in cycle
 m when the port events are also taken up to cycle m-2 and counted from the
-same reset or clear, with ``FREEZE`` at 0 throughout. A bound that relates
-a counter to AR transfers or walk requests counts those from reset. After a
-clear, up to four reads and one demand walk that were started before it can
-still be requested, so allow for them. The events of the memory side and the
+same reset, with ``FREEZE`` at 0 throughout. After a clear, work started
+before it can still produce counted events, so each bound widens: by 64
+blocks for ``BLOCKS_PREDICTED`` against the port and for the IFU counters
+against ``BLOCKS_PREDICTED`` (the live FTQ entries), by 2 for the overrides
+against ``BLOCKS_PREDICTED``, and by four AR transfers and one walk request
+for the bounds against those ports. The events of the memory side and the
 micro-op cache are given in Event bundles below.
 
 .. list-table::
