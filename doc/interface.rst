@@ -587,8 +587,8 @@ Freeze and clear
 ^^^^^^^^^^^^^^^^
 
 An event in cycle t is counted only when ``FREEZE`` is 0 in cycle t. A write
-of ``PERF_CTRL`` in cycle n changes ``FREEZE`` from cycle n+1, so the events
-of cycle n are counted under the old value. ``CYCLES`` counts the cycles in
+of ``PERF_CTRL`` with ``apb_pstrb[0]`` set in cycle n changes ``FREEZE`` from
+cycle n+1, so the events of cycle n are counted under the old value. ``CYCLES`` counts the cycles in
 which ``FREEZE`` is 0.
 
 A write in cycle n with ``apb_pstrb[0]`` and ``CLEAR`` set makes every counter
