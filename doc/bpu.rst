@@ -7,8 +7,8 @@ overriding pipeline. s1 predicts from two small tables in flops, the
 next-line predictor (NLP) and the micro-BTB (uBTB), so that a taken branch
 costs no cycle. s2 checks that guess against the fetch target buffer (FTB)
 and the bimodal direction table, and restarts the pipeline when it disagrees.
-s3 carries the final prediction and the meta data used for training, and is
-where the tagged predictors will sit. Global, path and folded histories are
+s3 takes the final directions from TAGE-SC and restarts the pipeline when
+they change the block. Global, path and folded histories are
 updated speculatively at every stage, and each FTQ entry keeps a snapshot of
 them, so that a redirect restores them in one cycle.
 
@@ -39,8 +39,9 @@ Ports
      - The BPU's own array walk is done.
    * - ``cfg``
      - in
-     - ``cfg.nlp`` and ``cfg.ubtb`` turn the NLP and uBTB predictions off.
-       The other enables are not used yet.
+     - ``cfg.nlp``, ``cfg.ubtb``, ``cfg.tage`` and ``cfg.sc`` turn the NLP,
+       uBTB, TAGE and SC predictions off. The other enables are not used
+       yet.
    * - ``ftq``
      - ``lvf_bpu_ftq_if.bpu``
      - s1 enqueue, s2 and s3 results, kill and restart.
@@ -62,13 +63,13 @@ Pipeline
        s1 registers.
    * - s1
      - NLP and uBTB lookup, s1 prediction, FTQ enqueue with the snapshot.
-       FTB tag match on the read data and bimodal counter read.
+       FTB and TAGE tag match on the read data, bimodal counter read.
    * - s2
      - FTB entry and bimodal prediction. Writes ``s2_*`` and overrides when
-       it differs from s1.
+       it differs from s1. TAGE provider and SC sum.
    * - s3
-     - Writes ``s3_*`` with the final prediction, FTB entry and meta.
-       Overrides when it differs from s2.
+     - Writes ``s3_*`` with the final prediction from the TAGE-SC
+       directions, FTB entry and meta. Overrides when it differs from s2.
 
 s0 takes the first valid source in this order:
 
@@ -108,9 +109,11 @@ flags ``s2_override`` when any of these differ:
 The last rule keeps every younger block's history exact at the price of one
 cycle. An s2 override drops the s1 block, and s0 restarts at the s2
 ``next_pc`` with the history after the s2 block. s3 applies the same rule to
-s2's result and drops both younger blocks. s3 holds no predictor of its own
-yet, so ``s3_override`` stays low. An s3 override drops the s2 result of the
-same cycle (``s2_valid`` low).
+s2's result and drops both younger blocks, so the FTQ rewrites the entry and
+s0 restarts with the history of the s3 block, corrected in the same cycle.
+s3 differs from s2 only where a TAGE-SC direction differs from the bimodal
+one for a branch slot of the FTB entry. An s3 override drops the s2 result
+of the same cycle (``s2_valid`` low).
 
 ``s2_valid`` and ``s3_valid`` are not gated by ``kill``. In a redirect cycle
 the FTQ keeps the results for the redirected entry and older ones, as its
@@ -167,15 +170,19 @@ start, and a not-taken block has ``next_pc = start_pc + 2 * fall_through``.
      - not taken
      - 16
      - 0, none
-   * - s3
+   * - s3, FTB hit
+     - as for s2, with the TAGE-SC directions
+     - entry
+     - 1, the entry's slots
+   * - s3, FTB miss
      - s2's prediction
      - s2's
      - s2's
 
 A slot is taken when it is valid and is a jump, or is a branch with
 ``always_taken`` set or a counter of 2 or more. The counter comes from the
-uBTB entry at s1 and from the bimodal table at s2. Slot 0 is tested before
-slot 1. ``s2_ftb_entry`` and ``s3_ftb_entry`` are the decoded FTB entry on a
+uBTB entry at s1 and from the bimodal table at s2, and s3 takes the
+direction from TAGE-SC (see `TAGE-SC`_). Slot 0 is tested before slot 1. ``s2_ftb_entry`` and ``s3_ftb_entry`` are the decoded FTB entry on a
 hit (invalid slots read as zero) and all zero on a miss.
 
 Every prediction covers at least the first parcel of its block. A block that
@@ -207,8 +214,10 @@ the rule costs nothing in normal operation.
        read it (see `Repeated misses`_)
    * - ``bim_ctr``
      - the two bimodal counters read for the block
-   * - ``tage_meta``, ``sc_meta``, ``ittage_meta``
-     - zero, kept for the tagged predictors
+   * - ``tage_meta``, ``sc_meta``
+     - the TAGE and SC meta of the block (see `TAGE-SC meta`_)
+   * - ``ittage_meta``
+     - zero, kept for the indirect predictor
 
 Tables
 ------
@@ -491,6 +500,8 @@ packet held has an FTB write for a bank whose write buffer is full.
        same cycle, so back-to-back packets for one entry both count.
    * - NLP
      - See below.
+   * - TAGE-SC
+     - Every packet, see `TAGE-SC training`_.
    * - uBTB
      - On a tag hit the counters of the ``br_valid`` slots step as for the
        bimodal table, and the entry takes the block's FTB entry when there is
@@ -607,6 +618,404 @@ that cycle. A buffer never takes an entry while it is full, and no packet is
 dropped. The bimodal table and the NLP are flops and write in the cycle the
 packet is applied. The uBTB is also flops and writes one cycle later.
 
+TAGE-SC
+-------
+
+The tagged geometric predictor (TAGE) and the statistical corrector (SC)
+give the final direction of both branch slots at s3. They sit in
+``lvf_tage_sc``, which holds ``lvf_tage`` (four tagged tables, useful bits,
+the alternate-prediction counter and the allocation LFSR) and ``lvf_sc``
+(four corrector tables and the adaptive threshold). The bimodal table is the
+base predictor. The unit looks up every block that s0 sends, returns the
+directions and meta at s3, and trains from the commit unit's packets using
+the meta that the lookup produced. Training never stalls a lookup and is
+never dropped.
+
+In this section a counter written as signed is two's complement. "Steps
+toward o" means plus one when o is taken and minus one otherwise,
+saturating at the counter's limits. ``pc`` is the block start, ``path`` is
+``path_hist`` and ``t0`` to ``t3`` are the fields of ``folded_hist``, all
+from the history state before the block (the block's snapshot). ``t0[i]`` is
+``h[i]``, the i-th youngest history bit.
+
+Unit ports
+~~~~~~~~~~
+
+All inputs and outputs are flat ports, timed against ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous active-low reset.
+   * - ``init_valid``, ``init_row``
+     - in
+     - 1, 8
+     - Array clear walk, one row per cycle (see `TAGE-SC initialization`_).
+   * - ``cfg_tage``, ``cfg_sc``
+     - in
+     - 1, 1
+     - Enables, read in the block's s2 cycle.
+   * - ``s0_valid``
+     - in
+     - 1
+     - A block enters s1 at the end of this cycle. The tables are read.
+   * - ``s0_pc``, ``s0_hist``
+     - in
+     - 50, ``hist_state_t``
+     - Its start and history state before it.
+   * - ``s1_advance``
+     - in
+     - 1
+     - The block in s1 moves to s2 at the end of this cycle.
+   * - ``s1_base_taken``
+     - in
+     - 2
+     - Base direction of each slot for the block in s1 (bit 1 of its bimodal
+       counter), taken with ``s1_advance``.
+   * - ``s3_taken``
+     - out
+     - 2
+     - Final direction of each slot.
+   * - ``s3_tage_meta``, ``s3_sc_meta``
+     - out
+     - 16, 48
+     - Meta of the block, kept for its training packet.
+   * - ``train_valid``
+     - in
+     - 1
+     - Train with the packet on the ``train_*`` ports in this cycle.
+   * - ``train_pc``, ``train_hist``
+     - in
+     - 50, ``hist_state_t``
+     - Block start and the snapshot's history state.
+   * - ``train_br_valid``, ``train_br_taken``
+     - in
+     - 2, 2
+     - Slots trained and their resolved directions, as in the update packet.
+   * - ``train_tage_meta``, ``train_sc_meta``
+     - in
+     - 16, 48
+     - The block's meta, as ``s3_tage_meta`` and ``s3_sc_meta`` gave it.
+
+``hist_state_t`` is the BPU's history state. The unit reads its
+``path_hist`` and ``folded_hist`` fields and ignores ``ghist_ptr``.
+
+A block is looked up in the cycle c in which ``s0_valid`` is high. It sits in
+s1 until the cycle d (d > c) in which ``s1_advance`` is high. A cycle with
+``s0_valid`` replaces the s1 block, also when ``s1_advance`` moves the older
+one to s2 in the same cycle. The block is in s2 in cycle d + 1, and
+``s3_taken`` and the s3 meta describe it in cycle d + 2. In the BPU
+``s0_valid`` is ``s0_fire``, ``s1_advance`` is the FTQ enqueue, and
+``train_valid`` is the cycle in which a training packet is applied.
+
+``s0_valid`` and ``train_valid`` must be low while ``init_valid`` is high,
+and the unit ignores them while ``rst_n`` is low.
+
+Tagged tables
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - History length
+     - Index fold ``H``
+     - Path term ``P``
+     - Tag fold ``G``
+   * - T0
+     - 8
+     - ``{2'b0, t0}``
+     - 0
+     - ``t0`` reversed: ``G[i] = t0[7 - i]`` for i below 8, ``G[8] = 0``
+   * - T1
+     - 21
+     - ``t1.index``
+     - ``path[9:0]``
+     - ``t1.tag ^ {t1.alt_tag, 1'b0}``
+   * - T2
+     - 55
+     - ``t2.index``
+     - ``path[15:6]``
+     - ``t2.tag ^ {t2.alt_tag, 1'b0}``
+   * - T3
+     - 144
+     - ``t3.index``
+     - ``{path[4:0], path[15:11]}``
+     - ``t3.tag ^ {t3.alt_tag, 1'b0}``
+
+For table j:
+
+* ``index = pc[10:1] ^ pc[20:11] ^ H ^ P``, 10 bits,
+* ``tag = pc[9:1] ^ pc[29:21] ^ G``, 9 bits.
+
+Each table has 1,024 rows. A row holds one entry per slot, and both slots of
+a block use the same row and tag. Slot k of the row predicts slot k of the
+block.
+
+.. list-table:: Tagged entry, per slot
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``
+     - 1
+     - Entry allocated.
+   * - ``tag``
+     - 9
+     - As above.
+   * - ``ctr``
+     - 3
+     - Signed prediction counter, -4 to 3. Taken when 0 or more, weak when
+       -1 or 0.
+   * - ``u``
+     - 2
+     - Useful counter, 0 to 3. Kept in flops apart from the SRAM.
+
+A table is four banks of 256 rows (bank ``index[9:8]``, row
+``index[7:0]``), each a two-port RAM (``lvf_sram_1r1w``) of 256 words of 26
+bits with slot 0 in bits 12:0 and slot 1 in bits 25:13, each as ``{valid,
+tag, ctr}``. A lookup reads one bank of each table. A training write uses
+the write port and its bit mask, so it changes only the slots it trains. The
+useful counters are 4 x 1,024 x 2 counters of 2 bits in flops, which
+training reads and writes in its own cycle.
+
+Lookup
+~~~~~~
+
+For each slot k, a table hits when the entry in its row is valid and its tag
+matches. The provider is the hitting table of the longest history. The
+alternate prediction ``alt_taken`` is the direction of the next hitting table
+below the provider, or the base direction when there is none (also when no
+table hits). With provider counter p:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - TAGE direction ``tage_taken``
+   * - no table hits
+     - base direction
+   * - p weak (-1 or 0) and ``use_alt`` 0 or more
+     - ``alt_taken``
+   * - otherwise
+     - p is 0 or more
+
+``use_alt`` is one 4-bit signed counter (-8 to 7) shared by both slots,
+reset to 0 and read in the block's s2 cycle. It decides whether newly
+allocated entries, which start weak, give way to the alternate prediction.
+
+Statistical corrector
+~~~~~~~~~~~~~~~~~~~~~
+
+The SC has four tables of 128 rows. A row holds a signed 6-bit counter (-32
+to 31) for each slot k and each TAGE direction d, counter (k, d) in bits
+``(2k + d) * 6`` and up of a 24-bit word. Each table is a two-port RAM
+(``lvf_sram_1r1w``, 3,072 bits, so flops). With ``s = pc[7:1] ^ pc[14:8]``
+the indexes are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - History
+     - Index, 7 bits
+   * - SC0
+     - none
+     - ``s``
+   * - SC1
+     - 4
+     - ``s ^ {3'b0, t0[3:0]}``
+   * - SC2
+     - 8
+     - ``s ^ t0[6:0] ^ {6'b0, t0[7]}``
+   * - SC3
+     - 21
+     - ``s ^ t1.index[6:0] ^ {4'b0, t1.index[9:7]}``
+
+For slot k, c_i is the counter (k, ``tage_taken``) of table i, and p is the
+provider counter. The sum is
+
+``total = (2 c_0 + 1) + (2 c_1 + 1) + (2 c_2 + 1) + (2 c_3 + 1) + 8 (2 p + 1)``
+
+which lies between -308 and 308. The SC direction is ``total >= 0``, and the
+SC is confident when a table hit and ``|total| >= theta``. ``theta`` is an
+8-bit unsigned threshold, reset to 24, read in the block's s2 cycle.
+
+Final direction
+~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``cfg_tage``, ``cfg_sc``
+     - ``s3_taken[k]``
+   * - 0, either
+     - base direction
+   * - 1, 0
+     - ``tage_taken``
+   * - 1, 1
+     - the SC direction when confident, else ``tage_taken``
+
+The enables are read in the block's s2 cycle, so changing them in mid-run
+only changes the directions of blocks from then on. The lookups, meta and
+training do not depend on them, and a disabled predictor keeps training.
+
+TAGE-SC meta
+~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - ``s3_tage_meta``
+     - 16
+     - Slot 0 in bits 7:0, slot 1 in bits 15:8. The rows below give the
+       bits within a slot's byte.
+   * - ``hit``
+     - bit 7
+     - A table hit.
+   * - ``provider``
+     - bits 6:5
+     - The provider's table number, 0 when no table hit.
+   * - ``ctr``
+     - bits 4:2
+     - p, 0 when no table hit.
+   * - ``alt_taken``
+     - bit 1
+     - As above.
+   * - ``tage_taken``
+     - bit 0
+     - As above.
+   * - ``s3_sc_meta``
+     - 48
+     - Slot 0 in bits 23:0, slot 1 in bits 47:24, each the four counters
+       c_0 to c_3, c_i in bits ``6 i + 5`` to ``6 i``, read whether or not a
+       table hit.
+
+The BPU writes them into ``s3_meta.tage_meta`` and ``s3_meta.sc_meta``
+(``TAGE_META_W`` 16, ``SC_META_W`` 48), the FTQ keeps them in its
+predictor-meta sub-queue, and the commit unit returns them unchanged in the
+block's training packet.
+
+TAGE-SC training
+~~~~~~~~~~~~~~~~
+
+A packet with ``train_valid`` trains each slot k with ``train_br_valid[k]``
+set, with outcome o = ``train_br_taken[k]`` and that slot's meta. The
+indexes and tags are computed from ``train_pc`` and ``train_hist`` as for the
+lookup, so they name the rows that the lookup read. Counters come from the
+meta, not from the tables, so a second packet for an entry that was looked up
+before the first one was written writes over it. Useful counters, ``use_alt``,
+``theta`` and its counter, the LFSR and the reset count are read as they are
+at the start of the cycle.
+
+For each trained slot, in the tagged tables:
+
+#. Provider. When ``hit``, the entry (``provider``, slot k) is written with
+   ``valid`` 1, the training tag and ``ctr`` stepped toward o from the meta
+   ``ctr`` (-4 to 3).
+#. Useful. When ``hit`` and the provider's direction (``ctr`` 0 or more)
+   differs from ``alt_taken``, its u steps toward 3 when the provider's
+   direction equals o and toward 0 otherwise.
+#. Alternate counter. When ``hit``, ``ctr`` is weak and the provider's
+   direction differs from ``alt_taken``, ``use_alt`` steps up when
+   ``alt_taken`` equals o and down otherwise. Slot 0 steps first, and slot 1
+   steps from its result.
+#. Allocation. When ``tage_taken`` differs from o and the provider is not T3
+   (or no table hit), the candidates are the tables above the provider (all
+   four when no table hit). A candidate is free when its u at the training
+   row and slot is 0. When none is free, every candidate's u there steps
+   down by one. Otherwise the lowest free table is taken, or the second
+   lowest free table when there is one and the slot's LFSR bit is 1. The
+   taken entry is written with ``valid`` 1, the training tag and ``ctr`` 0
+   when o is taken or -1 otherwise, and its u is set to 0.
+
+Slot k uses bit k of the LFSR. The LFSR is 16 bits, reset to ``16'h0001``,
+and steps in every cycle with ``train_valid`` and any ``train_br_valid`` bit
+set: ``lfsr = (lfsr >> 1) ^ (lfsr[0] ? 16'hB400 : 16'h0)``.
+
+In the SC, only for a slot whose meta has ``hit``: the sum is formed again
+from the meta (its c_i and p), with the direction and magnitude as above.
+When the SC direction differs from o, or ``|total| < theta``, each c_i steps
+toward o and is written to counter (k, ``tage_taken``) of its table and row.
+
+The threshold has a 7-bit signed counter ``tc``, reset to 0. Each SC-trained
+slot adds 1 to it when the SC direction differed from o, and subtracts 1 when
+it equalled o (so ``|total| < theta``). With ``n`` the sum of the packet's
+steps and ``tc + n`` the result:
+
+* 32 or more: ``theta`` steps up (saturating at 255) and ``tc`` becomes 0,
+* -32 or less: ``theta`` steps down (saturating at 0) and ``tc`` becomes 0,
+* otherwise ``tc`` takes the result.
+
+Both slots of a packet decide with the ``theta`` of the start of the cycle.
+
+Useful reset
+~~~~~~~~~~~~
+
+A 14-bit count, reset to 0, counts the packets with ``train_valid`` and any
+``train_br_valid`` bit set. When such a packet finds the count at 16,383, the
+count wraps to 0 and, after the packet's own u changes, one bit of every
+useful counter of every table is cleared: bit 1 on the first reset after
+reset, bit 0 on the second, and so on alternately. So every 16,384 trained
+packets the counters age gracefully, and an entry that stops being useful
+becomes free within two periods.
+
+Writes and their timing
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A packet writes each tagged table and each SC table at most once, because
+both slots share one row and the bit mask keeps their fields apart. The
+writes of the packet of cycle t are registered and reach the RAMs in cycle t
++ 1 through their own write ports, which no lookup uses. A read and a write
+of one word in the same cycle return the old word. Hence:
+
+* a lookup of cycle c sees the table writes of every packet of cycle c - 2
+  or earlier, and none of later ones,
+* ``use_alt`` and ``theta`` in a block's s2 cycle e include every packet of
+  cycle e - 1 or earlier,
+* useful counters, ``tc``, the LFSR and the reset count change at the end
+  of the packet's own cycle.
+
+There is no write buffer. The write register of a table is free again in
+every cycle, so training takes one packet per cycle and never stalls or
+loses a write, and a lookup never waits for training.
+
+TAGE-SC initialization
+~~~~~~~~~~~~~~~~~~~~~~
+
+Reset sets ``use_alt``, ``tc``, the reset count and the reset phase to 0,
+``theta`` to 24, the LFSR to ``16'h0001``, and empties the write registers.
+The RAMs and useful counters are cleared by the BPU's array walk: in each
+cycle with ``init_valid``, row ``init_row`` of every bank of every tagged
+table is written with zero (``valid`` 0) and the useful counters of those
+rows are cleared, and while ``init_row`` is below 128 row ``init_row`` of
+every SC table is written with zero. The walk of 256 rows clears them all.
+A reset leaves the tables unknown until the walk ends, which the BPU's
+``init_done`` covers.
+
+Timing of the unit
+~~~~~~~~~~~~~~~~~~
+
+The indexes are hashed in s0 from the s0 start and history and sent to the
+RAMs. In s1 the tags are hashed from the registered start and history while
+the RAMs are read, and each bank output goes through the bank select and the
+tag compare before the hit bits and counters are registered into s2. s2
+selects the provider and alternate, forms both SC sums for each direction
+and then picks one, compares with ``theta`` and registers the final
+directions and meta into s3. The BPU compares them with s2's prediction at
+s3.
+
 Initialization
 --------------
 
@@ -615,7 +1024,8 @@ every way of both banks with ``valid`` 0. In the same cycles it sets the
 bimodal counters to 2, four entries per cycle, and clears the FTB
 replacement state. The NLP and uBTB valid bits, the NLP useful bits, the
 uBTB replacement state, the pending uBTB write and the 512 history bits are
-reset. ``init_done`` rises after the last row. In the first cycle in which
+reset. The same walk clears the TAGE-SC tables (see `TAGE-SC
+initialization`_). ``init_done`` rises after the last row. In the first cycle in which
 ``init_done`` is high and ``start`` is or has been high, s0 takes
 ``boot_pc`` with all history zero, and the block is offered to the FTQ from
 the next cycle.
@@ -628,6 +1038,9 @@ Configuration
 ``cfg.nlp`` and ``cfg.ubtb`` act on the s1 lookups of the cycle in which they
 are seen. A disabled table still trains and keeps its entries. With both off,
 s1 predicts every block not taken and s2 overrides every taken block.
+``cfg.tage`` and ``cfg.sc`` act on the block in s2 in the cycle in which they
+are seen (see `Final direction`_). With ``cfg.tage`` off, s3 takes the
+bimodal directions, which are s2's, so s3 never overrides.
 
 Timing
 ------
