@@ -138,7 +138,7 @@
     override_now = (s2_valid && s2_override) || (s3_valid && s3_override);
     if (s2_override && !s2_valid) fail("s2_override without s2_valid");
     if (s3_override && !s3_valid) fail("s3_override without s3_valid");
-    if (s3_override) fail("s3_override, but s3 holds no predictor of its own yet");
+    if (s3_override) fail("s3_override with TAGE and SC off");
     if (enq_valid && kill_now) fail("enq_valid in a kill cycle");
     if (enq_valid && override_now) fail("enq_valid in an override cycle");
     if (enq_valid && !s1_valid) fail("enq_valid, but no block can be in s1");
@@ -422,8 +422,7 @@
       fail($sformatf("entry %s at %h meta bim_ctr %0d %0d, expected %0d %0d (read in cycle %0d)", ptr_text(entry.ptr),
                      entry.enq_pred.start_pc, meta.bim_ctr[0], meta.bim_ctr[1], entry.bim[0], entry.bim[1],
                      entry.enq_cycle));
-    if (meta.tage_meta != '0 || meta.sc_meta != '0 || meta.ittage_meta != '0)
-      fail($sformatf("entry %s meta of the tagged predictors is not zero", ptr_text(entry.ptr)));
+    if (meta.ittage_meta != '0) fail($sformatf("entry %s meta of the indirect predictor is not zero", ptr_text(entry.ptr)));
     if (meta.ftb_hit) begin
       message = model.check_way(entry.enq_pred.start_pc, meta.ftb_way);
       if (message != "") fail(message);

@@ -597,7 +597,10 @@
     cycle = 0;
     next_id = 0;
     in_reset = 1'b0;
+    // The reference predicts with the bimodal base, so TAGE and SC stay off
     cfg = '1;
+    cfg.tage = 1'b0;
+    cfg.sc = 1'b0;
     start = 1'b0;
     rst_n = 1'b0;
     boot_pc = CODE_BASE;

@@ -3,6 +3,7 @@
 module lvf_bpu
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_tage_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -103,6 +104,18 @@ module lvf_bpu
   path_info_t                    s2_path;
   path_info_t                    s3_path;
   hist_state_t                   restart_state;
+  hist_state_t                   s0_hist;
+
+  // TAGE-SC
+  logic         [  BR_SLOTS-1:0] tage_s3_taken;
+  tage_meta_t                    tage_s3_meta;
+  sc_meta_t                      sc_s3_meta;
+  hist_state_t                   tage_train_hist_q;
+  tage_meta_t                    tage_train_meta_q;
+  sc_meta_t                      sc_train_meta_q;
+  vaddr_t                        s3_pc_q;
+  line_next_t                    s3_line_next_q;
+  bpu_meta_t                     s3_meta;
 
   // Training
   logic                          train_valid_q;
@@ -378,10 +391,28 @@ module lvf_bpu
     s3_meta_q       <= s2_meta;
   end
 
-  // s3 owns no predictor yet, so its final prediction is the one from s2 and
-  // the comparison below never fires until one is added here
-  assign s3_pred = s3_prev_pred_q;
-  assign s3_shift = s3_prev_shift_q;
+  // s3 direction: the FTB entry again, with the TAGE-SC directions
+  always_ff @(posedge clk) begin
+    s3_pc_q        <= s2_pc_q;
+    s3_line_next_q <= s2_line_next_q;
+  end
+
+  always_comb begin
+    if (s3_ftb_entry_q.valid) begin
+      s3_pred  = entry_pred(s3_pc_q, s3_line_next_q, s3_ftb_entry_q, tage_s3_taken);
+      s3_shift = entry_shift(s3_ftb_entry_q, tage_s3_taken);
+    end else begin
+      s3_pred  = s3_prev_pred_q;
+      s3_shift = s3_prev_shift_q;
+    end
+  end
+
+  always_comb begin
+    s3_meta = s3_meta_q;
+    s3_meta.tage_meta = tage_s3_meta;
+    s3_meta.sc_meta = sc_s3_meta;
+  end
+
   assign s3_override = s3_valid_q && pred_differs(
       s3_pred, s3_shift, s3_prev_pred_q, s3_prev_shift_q
   );
@@ -391,7 +422,7 @@ module lvf_bpu
   assign ftq.s3_ptr = s3_ptr_q;
   assign ftq.s3_pred = s3_pred;
   assign ftq.s3_ftb_entry = s3_ftb_entry_q;
-  assign ftq.s3_meta = s3_meta_q;
+  assign ftq.s3_meta = s3_meta;
 
   // History
   always_comb begin
@@ -438,7 +469,8 @@ module lvf_bpu
       .restart_cfi_valid  (ftq.restart.cfi_valid),
       .restart_cfi_taken  (ftq.restart.cfi_taken),
       .restart_cfi_kind   (ftq.restart.cfi_kind),
-      .s1_snapshot        (ftq.enq_snapshot)
+      .s1_snapshot        (ftq.enq_snapshot),
+      .s0_hist            (s0_hist)
   );
 
   // Training: one request at a time, applied to every table in one cycle
@@ -478,6 +510,49 @@ module lvf_bpu
     end
   end
 
+  // TAGE-SC training inputs, held with the packet
+  always_ff @(posedge clk) begin
+    if (train_accept) begin
+      tage_train_hist_q <= '{
+          ghist_ptr: update.snapshot.ghist_ptr,
+          path_hist: update.snapshot.path_hist,
+          folded_hist: update.snapshot.folded_hist
+      };
+      tage_train_meta_q <= update.meta.tage_meta;
+      sc_train_meta_q   <= update.meta.sc_meta;
+    end
+  end
+
+  // TAGE-SC: looked up from s0, directions at s3, trained with every packet
+  lvf_tage_sc u_tage_sc (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .init_valid     (init_active_q),
+      .init_row       (init_row_q),
+      .cfg_tage       (cfg.tage),
+      .cfg_sc         (cfg.sc),
+      .s0_valid       (s0_fire),
+      .s0_pc          (s0_pc),
+      .s0_hist        (s0_hist),
+      .s1_advance     (s1_enq_fire),
+      .s1_base_taken  ({s1_bim_ctr[1][1], s1_bim_ctr[0][1]}),
+      .s3_taken       (tage_s3_taken),
+      .s3_tage_meta   (tage_s3_meta),
+      .s3_sc_meta     (sc_s3_meta),
+      .train_valid    (train_done),
+      .train_pc       (train_q.start_pc),
+      .train_hist     (tage_train_hist_q),
+      .train_br_valid (train_q.br_valid),
+      .train_br_taken (train_q.br_taken),
+      .train_tage_meta(tage_train_meta_q),
+      .train_sc_meta  (sc_train_meta_q)
+  );
+
+  // The FTQ keeps the meta at the widths of the predictor package
+  if ($bits(tage_meta_t) != TAGE_META_W || $bits(sc_meta_t) != SC_META_W) begin : g_meta_check
+    $error("lvf_bpu: TAGE or SC meta width does not match lvf_bpu_pkg");
+  end
+
   // Derive what the tables need from the held packet
   always_comb begin
     train_payload = ftb_pack(train_q.start_pc, train_q.entry);
@@ -507,8 +582,6 @@ module lvf_bpu
   assign unused_inputs = ^{
       cfg.uop_cache,
       cfg.prefetch,
-      cfg.tage,
-      cfg.sc,
       cfg.ittage,
       cfg.ras,
       cfg.fusion,
@@ -528,8 +601,6 @@ module lvf_bpu
       update.meta.ubtb_hit,
       update.meta.ftb_hit,
       update.meta.bim_ctr,
-      update.meta.tage_meta,
-      update.meta.sc_meta,
       update.meta.ittage_meta,
       update.cfi_is_call,
       update.cfi_is_ret,

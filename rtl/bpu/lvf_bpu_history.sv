@@ -24,7 +24,8 @@ module lvf_bpu_history
     input  logic                            restart_cfi_valid,
     input  logic                            restart_cfi_taken,
     input  cfi_kind_e                       restart_cfi_kind,
-    output bpu_snapshot_t                   s1_snapshot
+    output bpu_snapshot_t                   s1_snapshot,
+    output hist_state_t                     s0_hist
 );
 
   logic         [    GHIST_W-1:0] ghist_q;
@@ -132,6 +133,8 @@ module lvf_bpu_history
       default: ;
     endcase
   end
+
+  assign s0_hist = s0_state;
 
   // Write the buffer one cycle late, which no window can see because none
   // reads a bit that young

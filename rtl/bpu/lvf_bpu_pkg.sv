@@ -63,9 +63,9 @@ package lvf_bpu_pkg;
   localparam int unsigned INIT_ROWS = FTB_BANK_SETS;
   localparam int unsigned INIT_ROW_W = FTB_INDEX_W;
 
-  // Meta space kept for the predictors of the next stage
-  localparam int unsigned TAGE_META_W = 56;
-  localparam int unsigned SC_META_W = 32;
+  // Meta of the predictors of s3, TAGE and SC as lvf_tage_pkg packs them
+  localparam int unsigned TAGE_META_W = 16;
+  localparam int unsigned SC_META_W = 48;
   localparam int unsigned ITTAGE_META_W = 32;
 
   typedef logic [1:0] ctr2_t;

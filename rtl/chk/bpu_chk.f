@@ -1,2 +1,3 @@
 rtl/chk/lvf_bpu_checker.sv
 rtl/chk/lvf_bpu_bind.sv
+-f rtl/chk/tage_chk.f

@@ -1,0 +1,188 @@
+// Statistical corrector
+
+module lvf_sc
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+  import lvf_tage_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           init_valid,
+    input  logic          [INIT_ROW_W-1:0] init_row,
+    input  logic                           s0_valid,
+    input  vaddr_t                         s0_pc,
+    input  hist_state_t                    s0_hist,
+    input  logic                           s1_advance,
+    input  tage_meta_t                     s2_tage_meta,
+    output logic          [  BR_SLOTS-1:0] s2_confident,
+    output logic          [  BR_SLOTS-1:0] s2_sc_taken,
+    output sc_meta_t                       s2_meta,
+    input  logic                           train_valid,
+    input  vaddr_t                         train_pc,
+    input  hist_state_t                    train_hist,
+    input  logic          [  BR_SLOTS-1:0] train_br_valid,
+    input  logic          [  BR_SLOTS-1:0] train_br_taken,
+    input  tage_meta_t                     train_tage_meta,
+    input  sc_meta_t                       train_meta
+);
+
+  localparam logic signed [SC_TC_W-1:0] TC_HIGH = SC_TC_W'(SC_TC_LIMIT);
+  localparam logic signed [SC_TC_W-1:0] TC_LOW = -SC_TC_W'(SC_TC_LIMIT);
+  localparam logic signed [SC_TC_W-1:0] TC_ONE = SC_TC_W'(1);
+
+  // Write of one table, made in the cycle after training
+  typedef struct packed {
+    logic                   valid;
+    sc_index_t              index;
+    logic [SC_ROW_BITS-1:0] data;
+    logic [SC_ROW_BITS-1:0] mask;
+  } table_write_t;
+
+  logic         [ SC_ROW_BITS-1:0] rdata        [SC_TABLES];
+  logic         [ SC_ROW_BITS-1:0] s2_row_q     [SC_TABLES];
+  logic         [  SC_THETA_W-1:0] theta_q;
+  logic signed  [     SC_TC_W-1:0] tc_q;
+  sc_index_t                       train_index  [SC_TABLES];
+  logic         [    BR_SLOTS-1:0] train_slot;
+  logic signed  [     SC_TC_W-1:0] tc_sum;
+  logic signed  [     SC_TC_W-1:0] tc_next;
+  table_write_t                    train_write  [SC_TABLES];
+  table_write_t                    write_q      [SC_TABLES];
+
+  // s0: read every table, s1: keep the rows for s2
+  for (genvar t = 0; t < SC_TABLES; t++) begin : g_table
+    logic                   wen;
+    logic [ SC_INDEX_W-1:0] waddr;
+    logic [SC_ROW_BITS-1:0] wdata;
+    logic [SC_ROW_BITS-1:0] wmask;
+
+    // Give the write port to the walk, else to the training write
+    always_comb begin
+      if (init_valid) begin
+        wen   = init_row < INIT_ROW_W'(SC_ROWS);
+        waddr = init_row[SC_INDEX_W-1:0];
+        wdata = '0;
+        wmask = '1;
+      end else begin
+        wen   = write_q[t].valid;
+        waddr = write_q[t].index;
+        wdata = write_q[t].data;
+        wmask = write_q[t].mask;
+      end
+    end
+
+    lvf_sram_1r1w #(
+        .DEPTH(SC_ROWS),
+        .WIDTH(SC_ROW_BITS)
+    ) u_sram (
+        .clk  (clk),
+        .ren  (s0_valid),
+        .raddr(sc_index(s0_pc, s0_hist, t)),
+        .rdata(rdata[t]),
+        .wen  (wen),
+        .waddr(waddr),
+        .wdata(wdata),
+        .wmask(wmask)
+    );
+
+    always_ff @(posedge clk) begin
+      if (s1_advance) s2_row_q[t] <= rdata[t];
+    end
+  end
+
+  // s2: both sums of each slot are formed before the TAGE direction picks one
+  always_comb begin
+    for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+      sc_slot_meta_t ctrs[2];
+      sc_sum_t total[2];
+      sc_sum_t chosen;
+      for (int unsigned dir = 0; dir < 2; dir++) begin
+        for (int unsigned t = 0; t < SC_TABLES; t++) begin
+          ctrs[dir].ctr[t] = s2_row_q[t][(2*slot+dir)*SC_CTR_W+:SC_CTR_W];
+        end
+        total[dir] = sc_total(ctrs[dir], s2_tage_meta[slot].ctr);
+      end
+      s2_meta[slot] = ctrs[s2_tage_meta[slot].tage_taken];
+      chosen = total[s2_tage_meta[slot].tage_taken];
+      s2_sc_taken[slot] = !chosen[SC_SUM_W-1];
+      s2_confident[slot] = s2_tage_meta[slot].hit &&
+          sc_magnitude(chosen) >= SC_SUM_W'(theta_q);
+    end
+  end
+
+  // Training: step the counters of a slot that was wrong or not confident
+  always_comb begin
+    tc_sum = '0;
+    for (int unsigned t = 0; t < SC_TABLES; t++) begin
+      train_index[t] = sc_index(train_pc, train_hist, t);
+      train_write[t].valid = 1'b0;
+      train_write[t].index = train_index[t];
+      train_write[t].data = '0;
+      train_write[t].mask = '0;
+    end
+    for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+      sc_sum_t total;
+      logic sc_taken;
+      logic wrong;
+      logic low;
+      logic [$clog2(SC_ROW_BITS)-1:0] position;
+      total = sc_total(train_meta[slot], train_tage_meta[slot].ctr);
+      sc_taken = !total[SC_SUM_W-1];
+      wrong = sc_taken != train_br_taken[slot];
+      low = sc_magnitude(total) < SC_SUM_W'(theta_q);
+      train_slot[slot] = train_valid && train_br_valid[slot] && train_tage_meta[slot].hit &&
+          (wrong || low);
+      position = $clog2(SC_ROW_BITS)'((2 * slot + 32'(train_tage_meta[slot].tage_taken)) * SC_CTR_W);
+      if (train_slot[slot]) begin
+        tc_sum = wrong ? tc_sum + TC_ONE : tc_sum - TC_ONE;
+        for (int unsigned t = 0; t < SC_TABLES; t++) begin
+          train_write[t].valid = 1'b1;
+          train_write[t].data[position+:SC_CTR_W] =
+              sc_ctr_step(train_meta[slot].ctr[t], train_br_taken[slot]);
+          train_write[t].mask[position+:SC_CTR_W] = '1;
+        end
+      end
+    end
+  end
+
+  // Writes waiting for the next cycle, one per table
+  logic [SC_TABLES-1:0] write_valid;
+
+  for (genvar t = 0; t < SC_TABLES; t++) begin : g_write_valid
+    assign write_valid[t] = write_q[t].valid;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < SC_TABLES; t++) begin
+      if (!rst_n) begin
+        write_q[t].valid <= 1'b0;
+      end else begin
+        write_q[t].valid <= train_write[t].valid;
+      end
+      if (train_write[t].valid) begin
+        write_q[t].index <= train_write[t].index;
+        write_q[t].data  <= train_write[t].data;
+        write_q[t].mask  <= train_write[t].mask;
+      end
+    end
+  end
+
+  // Adapt the threshold
+  assign tc_next = tc_q + tc_sum;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      theta_q <= SC_THETA_W'(SC_THETA_INIT);
+      tc_q    <= '0;
+    end else if (tc_next >= TC_HIGH) begin
+      if (theta_q != '1) theta_q <= theta_q + 1'b1;
+      tc_q <= '0;
+    end else if (tc_next <= TC_LOW) begin
+      if (theta_q != '0) theta_q <= theta_q - 1'b1;
+      tc_q <= '0;
+    end else begin
+      tc_q <= tc_next;
+    end
+  end
+
+endmodule

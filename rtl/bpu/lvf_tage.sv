@@ -1,0 +1,363 @@
+// Tagged geometric history predictor
+
+module lvf_tage
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+  import lvf_tage_pkg::*;
+(
+    input  logic                           clk,
+    input  logic                           rst_n,
+    input  logic                           init_valid,
+    input  logic          [INIT_ROW_W-1:0] init_row,
+    input  logic                           s0_valid,
+    input  vaddr_t                         s0_pc,
+    input  hist_state_t                    s0_hist,
+    input  logic                           s1_advance,
+    input  logic          [  BR_SLOTS-1:0] s1_base_taken,
+    output logic          [  BR_SLOTS-1:0] s2_base_taken,
+    output tage_meta_t                     s2_meta,
+    input  logic                           train_valid,
+    input  vaddr_t                         train_pc,
+    input  hist_state_t                    train_hist,
+    input  logic          [  BR_SLOTS-1:0] train_br_valid,
+    input  logic          [  BR_SLOTS-1:0] train_br_taken,
+    input  tage_meta_t                     train_meta
+);
+
+  // Write of one table, made in the cycle after training
+  typedef struct packed {
+    logic                     valid;
+    tage_index_t              index;
+    logic [TAGE_ROW_BITS-1:0] data;
+    logic [TAGE_ROW_BITS-1:0] mask;
+  } table_write_t;
+
+  // s1
+  vaddr_t                         s1_pc_q;
+  hist_state_t                    s1_hist_q;
+  logic        [ TAGE_BANK_W-1:0] s1_bank_q      [TAGE_TABLES];
+  logic        [TAGE_ROW_BITS-1:0] rdata          [TAGE_TABLES] [TAGE_BANKS];
+  logic        [ TAGE_TABLES-1:0] s1_hit         [   BR_SLOTS];
+  tage_ctr_t   [ TAGE_TABLES-1:0] s1_ctr         [   BR_SLOTS];
+
+  // s2
+  logic        [ TAGE_TABLES-1:0] s2_hit_q       [   BR_SLOTS];
+  tage_ctr_t   [ TAGE_TABLES-1:0] s2_ctr_q       [   BR_SLOTS];
+  logic        [    BR_SLOTS-1:0] s2_base_q;
+
+  // Training state
+  tage_u_t                        u_q            [TAGE_TABLES] [TAGE_ROWS] [BR_SLOTS];
+  use_alt_t                       use_alt_q;
+  logic        [      LFSR_W-1:0] lfsr_q;
+  logic        [   U_RESET_W-1:0] u_count_q;
+  logic                           u_phase_q;
+  table_write_t                   write_q        [TAGE_TABLES];
+
+  // Training decisions
+  tage_index_t                    train_index    [TAGE_TABLES];
+  tage_tag_t                      train_tag      [TAGE_TABLES];
+  tage_u_t                        train_u        [TAGE_TABLES] [BR_SLOTS];
+  logic                           u_write        [TAGE_TABLES] [BR_SLOTS];
+  tage_u_t                        u_wdata        [TAGE_TABLES] [BR_SLOTS];
+  logic                           entry_write    [TAGE_TABLES] [BR_SLOTS];
+  tage_entry_t                    entry_wdata    [TAGE_TABLES] [BR_SLOTS];
+  table_write_t                   train_write    [TAGE_TABLES];
+  use_alt_t                       use_alt_next;
+  logic                           trained;
+  logic                           u_age;
+
+  // s0: read one bank of every table
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_table
+    tage_index_t s0_index;
+    assign s0_index = tage_index(s0_pc, s0_hist, t);
+
+    always_ff @(posedge clk) begin
+      if (s0_valid) s1_bank_q[t] <= s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W];
+    end
+
+    for (genvar b = 0; b < TAGE_BANKS; b++) begin : g_bank
+      logic                     ren;
+      logic                     wen;
+      logic [   TAGE_ROW_W-1:0] waddr;
+      logic [TAGE_ROW_BITS-1:0] wdata;
+      logic [TAGE_ROW_BITS-1:0] wmask;
+
+      assign ren = s0_valid && s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
+
+      // Give the write port to the walk, else to the training write
+      always_comb begin
+        if (init_valid) begin
+          wen   = 1'b1;
+          waddr = init_row;
+          wdata = '0;
+          wmask = '1;
+        end else begin
+          wen   = write_q[t].valid && write_q[t].index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
+          waddr = write_q[t].index[TAGE_ROW_W-1:0];
+          wdata = write_q[t].data;
+          wmask = write_q[t].mask;
+        end
+      end
+
+      lvf_sram_1r1w #(
+          .DEPTH(TAGE_BANK_ROWS),
+          .WIDTH(TAGE_ROW_BITS)
+      ) u_sram (
+          .clk  (clk),
+          .ren  (ren),
+          .raddr(s0_index[TAGE_ROW_W-1:0]),
+          .rdata(rdata[t][b]),
+          .wen  (wen),
+          .waddr(waddr),
+          .wdata(wdata),
+          .wmask(wmask)
+      );
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      s1_pc_q   <= s0_pc;
+      s1_hist_q <= s0_hist;
+    end
+  end
+
+  // s1: select the bank read and compare the tags
+  always_comb begin
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      logic [TAGE_ROW_BITS-1:0] row;
+      tage_tag_t tag;
+      row = rdata[t][s1_bank_q[t]];
+      tag = tage_tag(s1_pc_q, s1_hist_q, t);
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        tage_entry_t entry;
+        entry = row[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W];
+        s1_hit[slot][t] = entry.valid && entry.tag == tag;
+        s1_ctr[slot][t] = entry.ctr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s1_advance) begin
+      s2_hit_q  <= s1_hit;
+      s2_ctr_q  <= s1_ctr;
+      s2_base_q <= s1_base_taken;
+    end
+  end
+
+  // s2: provider, alternate and the direction
+  always_comb begin
+    for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+      logic provider_taken;
+      logic alt_found;
+      s2_meta[slot] = '0;
+      s2_meta[slot].alt_taken = s2_base_q[slot];
+      alt_found = 1'b0;
+      for (int t = TAGE_TABLES - 1; t >= 0; t--) begin
+        if (s2_hit_q[slot][t]) begin
+          if (!s2_meta[slot].hit) begin
+            s2_meta[slot].hit = 1'b1;
+            s2_meta[slot].provider = TAGE_TABLE_W'(t);
+            s2_meta[slot].ctr = s2_ctr_q[slot][t];
+          end else if (!alt_found) begin
+            alt_found = 1'b1;
+            s2_meta[slot].alt_taken = !s2_ctr_q[slot][t][TAGE_CTR_W-1];
+          end
+        end
+      end
+      provider_taken = !s2_meta[slot].ctr[TAGE_CTR_W-1];
+      if (!s2_meta[slot].hit) begin
+        s2_meta[slot].tage_taken = s2_base_q[slot];
+      end else if (tage_weak(s2_meta[slot].ctr) && !use_alt_q[USE_ALT_W-1]) begin
+        s2_meta[slot].tage_taken = s2_meta[slot].alt_taken;
+      end else begin
+        s2_meta[slot].tage_taken = provider_taken;
+      end
+    end
+  end
+
+  assign s2_base_taken = s2_base_q;
+
+  // Training: rows and tags of the block, and the useful counters there
+  always_comb begin
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      train_index[t] = tage_index(train_pc, train_hist, t);
+      train_tag[t]   = tage_tag(train_pc, train_hist, t);
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        train_u[t][slot] = u_q[t][train_index[t]][slot];
+      end
+    end
+  end
+
+  // Decide the provider update, the useful steps and the allocation per slot
+  always_comb begin
+    use_alt_next = use_alt_q;
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        u_write[t][slot]     = 1'b0;
+        u_wdata[t][slot]     = train_u[t][slot];
+        entry_write[t][slot] = 1'b0;
+        entry_wdata[t][slot] = '0;
+      end
+    end
+
+    for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+      tage_slot_meta_t meta;
+      logic outcome;
+      logic provider_taken;
+      logic allocate;
+      logic [TAGE_TABLES-1:0] candidate;
+      logic [TAGE_TABLES-1:0] free;
+      logic [TAGE_TABLES-1:0] first;
+      logic [TAGE_TABLES-1:0] second;
+      logic [TAGE_TABLES-1:0] pick;
+
+      meta = train_meta[slot];
+      outcome = train_br_taken[slot];
+      provider_taken = !meta.ctr[TAGE_CTR_W-1];
+
+      // Step the provider and its useful counter
+      if (train_valid && train_br_valid[slot] && meta.hit) begin
+        entry_write[meta.provider][slot] = 1'b1;
+        entry_wdata[meta.provider][slot] = '{
+            valid: 1'b1,
+            tag: train_tag[meta.provider],
+            ctr: tage_ctr_step(meta.ctr, outcome)
+        };
+        if (provider_taken != meta.alt_taken) begin
+          u_write[meta.provider][slot] = 1'b1;
+          if (provider_taken == outcome) begin
+            u_wdata[meta.provider][slot] = (train_u[meta.provider][slot] == '1) ?
+                train_u[meta.provider][slot] : train_u[meta.provider][slot] + 1'b1;
+          end else begin
+            u_wdata[meta.provider][slot] = (train_u[meta.provider][slot] == '0) ?
+                train_u[meta.provider][slot] : train_u[meta.provider][slot] - 1'b1;
+          end
+          if (tage_weak(meta.ctr)) begin
+            use_alt_next = use_alt_step(use_alt_next, meta.alt_taken == outcome);
+          end
+        end
+      end
+
+      // Allocate above the provider on a wrong TAGE direction
+      allocate = train_valid && train_br_valid[slot] && meta.tage_taken != outcome &&
+          !(meta.hit && meta.provider == TAGE_TABLE_W'(TAGE_TABLES - 1));
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        candidate[t] = !meta.hit || TAGE_TABLE_W'(t) > meta.provider;
+        free[t] = candidate[t] && train_u[t][slot] == '0;
+      end
+      first  = free & ~(free - 1'b1);
+      second = (free & ~first) & ~((free & ~first) - 1'b1);
+      pick   = (second != '0 && lfsr_q[slot]) ? second : first;
+
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        if (allocate && free != '0 && pick[t]) begin
+          entry_write[t][slot] = 1'b1;
+          entry_wdata[t][slot] = '{valid: 1'b1, tag: train_tag[t], ctr: outcome ? 3'sd0 : -3'sd1};
+          u_write[t][slot] = 1'b1;
+          u_wdata[t][slot] = '0;
+        end
+        if (allocate && free == '0 && candidate[t]) begin
+          u_write[t][slot] = 1'b1;
+          u_wdata[t][slot] = train_u[t][slot] - 1'b1;
+        end
+      end
+    end
+  end
+
+  // Gather each table's writes into one masked row write
+  always_comb begin
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      train_write[t].valid = 1'b0;
+      train_write[t].index = train_index[t];
+      train_write[t].data  = '0;
+      train_write[t].mask  = '0;
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        if (entry_write[t][slot]) begin
+          train_write[t].valid = 1'b1;
+          train_write[t].data[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W] = entry_wdata[t][slot];
+          train_write[t].mask[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W] = '1;
+        end
+      end
+    end
+  end
+
+  // Writes waiting for the next cycle, one per table
+  logic [TAGE_TABLES-1:0] write_valid;
+
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_write_valid
+    assign write_valid[t] = write_q[t].valid;
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      if (!rst_n) begin
+        write_q[t].valid <= 1'b0;
+      end else begin
+        write_q[t].valid <= train_write[t].valid;
+      end
+      if (train_write[t].valid) begin
+        write_q[t].index <= train_write[t].index;
+        write_q[t].data  <= train_write[t].data;
+        write_q[t].mask  <= train_write[t].mask;
+      end
+    end
+  end
+
+  // Age the useful counters once a period, the MSB and the LSB in turn
+  assign trained = train_valid && train_br_valid != '0;
+  assign u_age = trained && u_count_q == '1;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      use_alt_q <= '0;
+      lfsr_q    <= LFSR_SEED;
+      u_count_q <= '0;
+      u_phase_q <= 1'b0;
+    end else begin
+      use_alt_q <= use_alt_next;
+      if (trained) begin
+        lfsr_q    <= (lfsr_q >> 1) ^ (lfsr_q[0] ? LFSR_TAPS : '0);
+        u_count_q <= u_count_q + 1'b1;
+      end
+      if (u_age) u_phase_q <= !u_phase_q;
+    end
+  end
+
+  // Useful counters: cleared by the walk, written by training, then aged.
+  // The whole array is visited only in the rare cycle that ages it.
+  always_ff @(posedge clk) begin
+    if (init_valid) begin
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        for (int unsigned bank = 0; bank < TAGE_BANKS; bank++) begin
+          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+            u_q[t][{TAGE_BANK_W'(bank), init_row}][slot] <= '0;
+          end
+        end
+      end
+    end else if (u_age) begin
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        for (int unsigned index = 0; index < TAGE_ROWS; index++) begin
+          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+            tage_u_t next;
+            next = u_q[t][index][slot];
+            if (u_write[t][slot] && train_index[t] == TAGE_INDEX_W'(index)) begin
+              next = u_wdata[t][slot];
+            end
+            if (u_phase_q) next[0] = 1'b0;
+            else next[1] = 1'b0;
+            u_q[t][index][slot] <= next;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+          if (u_write[t][slot]) u_q[t][train_index[t]][slot] <= u_wdata[t][slot];
+        end
+      end
+    end
+  end
+
+endmodule
