@@ -507,7 +507,9 @@ packet held has an FTB write for a bank whose write buffer is full.
        bimodal table, and the entry takes the block's FTB entry when there is
        one. Otherwise,
        when the NLP asks for it (or ``cfg.nlp`` is off and the block ended
-       taken), the pseudo-LRU victim is filled with the block's FTB entry
+       taken) and the taken target lies within one 8 MiB region of the
+       block start (its slot 1 region is not far), the pseudo-LRU victim is
+       filled with the block's FTB entry
        and counters of 2, or 1 for a branch that was not taken. A hit or a
        fill is touched, after the s1 touch of the same cycle. The entry is
        written in the next cycle.

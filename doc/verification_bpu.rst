@@ -130,9 +130,12 @@ Checks
        when the prediction or the history bits differ from s1's.
    * - s3 result
      - Repeats s2's prediction and entry one cycle later, with the meta
-       counters of s2 and zero tagged-predictor fields. A block keeps its FTB
-       way while its set is exact. ``s3_override`` is never set, because s3
-       holds no predictor until the tagged predictors are built.
+       counters of s2 and a zero indirect-predictor field. A block keeps its
+       FTB way while its set is exact. ``s3_override`` is never set, because
+       every test keeps ``cfg.tage`` and ``cfg.sc`` off, so s3 takes the
+       bimodal directions. The TAGE and SC meta are not checked here. The
+       TAGE-SC testbench checks them, and the top-level tests run with
+       TAGE-SC on.
    * - Pipeline
      - ``enq_valid`` only with a block in s1, never with ``kill`` or an
        override, and low otherwise only for a full write buffer, never two
@@ -180,6 +183,12 @@ Tests
      - Two, then four, taken blocks on one NLP index
      - two aliases at one block per cycle with one from the uBTB, and two
        uBTB blocks per iteration with four
+   * - ``bpu_ubtb_far``
+     - A ``jalr`` to a block 32 MiB away, a ``jalr`` on to a block 31.75 MiB
+       back, and a ``jal`` that closes the cycle, with the NLP on and then
+       off
+     - the uBTB never holds either far block, and at least 50 fills are
+       refused in each round
    * - ``bpu_override``
      - Six taken ``jal`` blocks with the NLP and uBTB off, then on
      - one override and exactly one lost cycle per block, then none

@@ -804,6 +804,7 @@ package lvf_bpu_tb_pkg;
 
     int unsigned     ubtb_fills;
     int unsigned     ubtb_maybe_fills;
+    int unsigned     far_fills_refused;
     int unsigned     ftb_writes;
     int unsigned     relaxed_sets;
 
@@ -1150,6 +1151,10 @@ package lvf_bpu_tb_pkg;
         to_ubtb = ended_taken;
       end
       if (!cfg.nlp && ended_taken) to_ubtb = 1'b1;
+      if (ended_taken && region_of(packet.start_pc, packet.cfi_target, 23) == 2'd3) begin
+        if (to_ubtb) far_fills_refused++;
+        to_ubtb = 1'b0;
+      end
 
       // The uBTB array takes the write one cycle later (see ubtb_land)
       if (ubtb_due) $fatal(1, "bpu_ref: a uBTB write was still due when the next packet trained");

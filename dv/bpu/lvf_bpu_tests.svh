@@ -241,6 +241,58 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Blocks whose target lies more than one 8 MiB region away stay out of the
+  // uBTB, with the NLP on and off
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned ubtb_holding(vaddr_t pc);
+    int unsigned found;
+    found = 0;
+    for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
+      if (dut.u_ubtb.valid_q[way] === 1'b1 && dut.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
+    end
+    return found;
+  endfunction
+
+  task automatic test_ubtb_far();
+    vaddr_t      blocks[3];
+    vaddr_t      targets[$];
+    int unsigned trained;
+    blocks = '{CODE_BASE + vaddr_t'(20'h1_0000), CODE_BASE + vaddr_t'(28'h200_0040),
+               CODE_BASE + vaddr_t'(20'h4_0080)};
+    new_program();
+
+    // A far jalr out, a far jalr back, and a near jal that closes the cycle
+    prog.fill_ops(blocks[0], 28);
+    targets = '{blocks[1]};
+    prog.add_jalr(blocks[0] + vaddr_t'(28), targets, 1'b0, 1'b0);
+    prog.fill_ops(blocks[1], 28);
+    targets = '{blocks[2]};
+    prog.add_jalr(blocks[1] + vaddr_t'(28), targets, 1'b0, 1'b0);
+    block_with_jal(blocks[2], blocks[0]);
+    prog.entry_pc = blocks[0];
+    if (region_of(blocks[0], blocks[1], 23) != 2'd3 || region_of(blocks[1], blocks[2], 23) != 2'd3)
+      fail("testbench: the jalr targets are not far");
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      cfg.nlp = round == 0;
+      reset_and_boot();
+      trained = 0;
+      for (int unsigned step = 0; step < 60; step++) begin
+        run_cycles(100);
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (ubtb_holding(blocks[b]) != 0)
+            fail($sformatf("NLP %s: the uBTB holds the far block at %h", cfg.nlp ? "on" : "off", blocks[b]));
+        end
+      end
+      trained = model.far_fills_refused;
+      require($sformatf("far block refused by the uBTB with the NLP %s", cfg.nlp ? "on" : "off"), trained, 50);
+      model.far_fills_refused = 0;
+    end
+    cfg.nlp = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // s2 override cost, with the s1 tables off and then on
   // ---------------------------------------------------------------------------
 
@@ -625,6 +677,7 @@
       "bpu_loop":            test_loops();
       "bpu_nlp_region":      test_nlp_region();
       "bpu_ubtb_alias":      test_ubtb_alias();
+      "bpu_ubtb_far":        test_ubtb_far();
       "bpu_override":        test_override();
       "bpu_history":         test_history();
       "bpu_full_restore":    test_full_restore();

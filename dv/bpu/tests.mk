@@ -6,6 +6,7 @@ LVF_BPU_TB_LISTS := rtl/common/common.f rtl/bpu/bpu.f rtl/chk/bpu_chk.f dv/bpu/b
 $(call lvf_sim_test,bpu_loop,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_loop)
 $(call lvf_sim_test,bpu_nlp_region,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_nlp_region)
 $(call lvf_sim_test,bpu_ubtb_alias,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ubtb_alias)
+$(call lvf_sim_test,bpu_ubtb_far,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ubtb_far)
 $(call lvf_sim_test,bpu_override,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_override)
 $(call lvf_sim_test,bpu_full_restore,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_full_restore)
 $(call lvf_sim_test,bpu_wbuf_one_bank,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_wbuf_one_bank)

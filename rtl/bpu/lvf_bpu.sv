@@ -133,6 +133,7 @@ module lvf_bpu
   logic                          train_ubtb_hit;
   logic                          train_ubtb_alloc;
   logic                          train_nlp_alloc;
+  logic                          train_far;
 
   // Capture the boot PC while reset is held
   always_ff @(posedge clk) begin
@@ -230,8 +231,10 @@ module lvf_bpu
       .train_alloc       (train_nlp_alloc)
   );
 
-  // With its predictions off, the NLP gets every taken block wrong
-  assign train_ubtb_alloc = train_nlp_alloc || (!cfg.nlp && train_taken);
+  // With its predictions off, the NLP gets every taken block wrong. A target
+  // more than one 8 MiB region away cannot be stored, so it is never filled.
+  assign train_far = train_taken && jmp_region(train_q.start_pc, train_q.cfi_target) == REGION_FAR;
+  assign train_ubtb_alloc = (train_nlp_alloc || (!cfg.nlp && train_taken)) && !train_far;
 
   assign ubtb_use = cfg.ubtb && ubtb_hit;
   assign nlp_use = cfg.nlp && nlp_hit && !ubtb_use;

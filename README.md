@@ -147,10 +147,7 @@ Misses and weaknesses:
 
 - The next-line predictor keeps its targets in 8 MiB regions, where the
   plan has 8 KiB regions, so far `jal` targets stay out of the micro-BTB
-  (`doc/design_review.rst`, R10). A block whose target lies more than one
-  8 MiB region away is still allocated to the micro-BTB, which stores its
-  target in the same form and so can only mispredict it. This costs a
-  micro-BTB entry, never correctness.
+  (`doc/design_review.rst`, R10).
 - The scattered benchmark placements close their loop with a `bne` farther
   away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
   an IFU redirect per iteration that a real program would not have.
