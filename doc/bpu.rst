@@ -993,6 +993,18 @@ There is no write buffer. The write register of a table is free again in
 every cycle, so training takes one packet per cycle and never stalls or
 loses a write, and a lookup never waits for training.
 
+Observation of training
+~~~~~~~~~~~~~~~~~~~~~~~
+
+The BPU instantiates the unit as ``u_tage_sc``. A testbench that checks
+training from outside can sample, at the rising edge of ``clk``,
+``u_tage_sc.train_valid``, which is high in exactly one cycle for each
+training packet the BPU applies (the cycle it leaves the BPU), with
+``u_tage_sc.train_pc`` its block start and ``u_tage_sc.train_br_valid`` and
+``u_tage_sc.train_br_taken`` its slots. ``train_valid`` is formed from
+registers and the write-buffer full flags, with no path from an input port of
+the BPU.
+
 TAGE-SC initialization
 ~~~~~~~~~~~~~~~~~~~~~~
 
