@@ -246,7 +246,9 @@ Tables
      - 2,048 entries, 2 banks of 256 sets of 4 ways, pseudo-LRU per set
      - 8 single-port SRAMs of 256 x 102 (one per bank and way), each three
        256 x 34 macros. Replacement state in flops
-     - bank ``pc[5]``, set ``pc[13:6] ^ pc[21:14]``
+     - bank ``pc[5]``, set ``pc[13:6] ^ pc[21:14] ^ pc[4:1]`` (the last term
+       zero-extended), so the blocks that start in one 32-byte half line
+       spread over up to 16 sets
      - ``{pc[49:14], pc[4:1]}``, 40 bits, so a hit is exact
    * - bimodal
      - 1,024 entries of two 2-bit counters, one per FTB slot

@@ -610,7 +610,7 @@ package lvf_bpu_tb_pkg;
   endfunction
 
   function automatic int unsigned hash_ftb_set(vaddr_t pc);
-    return int'({pc[5], pc[13:6] ^ pc[21:14]});
+    return int'({pc[5], pc[13:6] ^ pc[21:14] ^ {4'b0, pc[4:1]}});
   endfunction
 
   function automatic int unsigned hash_bim_index(vaddr_t pc);

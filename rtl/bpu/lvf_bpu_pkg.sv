@@ -235,8 +235,9 @@ package lvf_bpu_pkg;
     return pc[5];
   endfunction
 
+  // The low start bits spread the blocks of one line over several sets
   function automatic logic [FTB_INDEX_W-1:0] ftb_index(vaddr_t pc);
-    return pc[13:6] ^ pc[21:14];
+    return pc[13:6] ^ pc[21:14] ^ {4'b0, pc[4:1]};
   endfunction
 
   function automatic logic [FTB_SET_W-1:0] ftb_set(vaddr_t pc);
