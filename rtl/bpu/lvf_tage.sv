@@ -46,7 +46,6 @@ module lvf_tage
   logic        [    BR_SLOTS-1:0] s2_base_q;
 
   // Training state
-  tage_u_t                        u_q            [TAGE_TABLES] [TAGE_ROWS] [BR_SLOTS];
   use_alt_t                       use_alt_q;
   logic        [      LFSR_W-1:0] lfsr_q;
   logic        [   U_RESET_W-1:0] u_count_q;
@@ -184,9 +183,6 @@ module lvf_tage
     for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
       train_index[t] = tage_index(train_pc, train_hist, t);
       train_tag[t]   = tage_tag(train_pc, train_hist, t);
-      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
-        train_u[t][slot] = u_q[t][train_index[t]][slot];
-      end
     end
   end
 
@@ -325,36 +321,33 @@ module lvf_tage
     end
   end
 
-  // Useful counters: cleared by the walk, written by training, then aged.
-  // The whole array is visited only in the rare cycle that ages it.
-  always_ff @(posedge clk) begin
-    if (init_valid) begin
-      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
-        for (int unsigned bank = 0; bank < TAGE_BANKS; bank++) begin
-          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
-            u_q[t][{TAGE_BANK_W'(bank), init_row}][slot] <= '0;
+  // Useful counters, one array per table and slot: cleared by the walk,
+  // written by training, then aged. The whole array is visited only in the
+  // rare cycle that ages it.
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_useful
+    for (genvar slot = 0; slot < BR_SLOTS; slot++) begin : g_slot
+      tage_u_t u_q[TAGE_ROWS];
+
+      assign train_u[t][slot] = u_q[train_index[t]];
+
+      always_ff @(posedge clk) begin
+        if (init_valid) begin
+          for (int unsigned bank = 0; bank < TAGE_BANKS; bank++) begin
+            u_q[{TAGE_BANK_W'(bank), init_row}] <= '0;
           end
-        end
-      end
-    end else if (u_age) begin
-      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
-        for (int unsigned index = 0; index < TAGE_ROWS; index++) begin
-          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        end else if (u_age) begin
+          for (int unsigned index = 0; index < TAGE_ROWS; index++) begin
             tage_u_t next;
-            next = u_q[t][index][slot];
+            next = u_q[index];
             if (u_write[t][slot] && train_index[t] == TAGE_INDEX_W'(index)) begin
               next = u_wdata[t][slot];
             end
             if (u_phase_q) next[0] = 1'b0;
             else next[1] = 1'b0;
-            u_q[t][index][slot] <= next;
+            u_q[index] <= next;
           end
-        end
-      end
-    end else begin
-      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
-        for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
-          if (u_write[t][slot]) u_q[t][train_index[t]][slot] <= u_wdata[t][slot];
+        end else if (u_write[t][slot]) begin
+          u_q[train_index[t]] <= u_wdata[t][slot];
         end
       end
     end
