@@ -232,17 +232,20 @@ Prediction pipeline
      - Work
    * - s0
      - Next-PC select by priority: restart after a redirect, s3 override, s2
-       override, s1 prediction. SRAM read address for the FTB.
+       override, s1 prediction. SRAM read addresses for the FTB and the
+       TAGE-SC tables.
    * - s1
      - NLP and uBTB lookup in flops, s1 prediction, FTQ enqueue with the
-       snapshot. FTB tag match at the end of the stage, bimodal counters
-       read from flops.
+       snapshot. FTB and TAGE tag match at the end of the stage, bimodal
+       counters read from flops.
    * - s2
      - FTB entry decode and the bimodal direction. Override when the
-       prediction or the history bits it shifts in differ from s1.
+       prediction or the history bits it shifts in differ from s1. TAGE
+       provider, alternate and SC sum.
    * - s3
-     - TAGE, SC, ITTAGE and the return stack when they are built. Final meta.
-       Override when the prediction differs from s2.
+     - Final directions from TAGE-SC, and ITTAGE and the return stack when
+       they are built. Final meta. Override when the prediction differs from
+       s2.
 
 The BPU predicts one block per cycle. An s2 override costs one cycle and an s3
 override two. The BPU stalls s1 while the FTQ has no room, and ``enq_valid``

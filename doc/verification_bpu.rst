@@ -322,8 +322,9 @@ Limits of the testbench
 * The FTB pseudo-LRU is not modelled, so blocks in a set filled a fourth
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.
-* No RAS, TAGE, SC or ITTAGE exists yet, so their snapshot and meta fields
-  are only checked to be zero.
+* TAGE and SC stay off in every test and their meta is not checked, because
+  the reference predicts with the bimodal base. No RAS or ITTAGE exists
+  yet, so their snapshot and meta fields are only checked to be zero.
 * Fused pairs are not generated, because the BPU sees them only as the
   mapped offset of a restart.
 * Code changes are made without a ``fence.i`` model. The fetch side and the
