@@ -784,9 +784,10 @@ block.
      - Useful counter, 0 to 3. Kept in flops apart from the SRAM.
 
 A table is four banks of 256 rows (bank ``index[9:8]``, row
-``index[7:0]``), each a two-port RAM (``lvf_sram_1r1w``) of 256 words of 26
-bits with slot 0 in bits 12:0 and slot 1 in bits 25:13, each as ``{valid,
-tag, ctr}``. A lookup reads one bank of each table. A training write uses
+``index[7:0]``). A bank is a two-port RAM (``lvf_sram_1r1w``, one 128 x 64
+macro) of 128 words of 52 bits, and word w holds row 2w in bits 25:0 and row
+2w + 1 in bits 51:26. A row holds slot 0 in its bits 12:0 and slot 1 in bits
+25:13, each as ``{valid, tag, ctr}``. A lookup reads one bank of each table. A training write uses
 the write port and its bit mask, so it changes only the slots it trains. The
 useful counters are 4 x 1,024 x 2 counters of 2 bits in flops, which
 training reads and writes in its own cycle.
@@ -1013,10 +1014,10 @@ TAGE-SC initialization
 Reset sets ``use_alt``, ``tc``, the reset count and the reset phase to 0,
 ``theta`` to 24, the LFSR to ``16'h0001``, and empties the write registers.
 The RAMs and useful counters are cleared by the BPU's array walk: in each
-cycle with ``init_valid``, row ``init_row`` of every bank of every tagged
-table is written with zero (``valid`` 0) and the useful counters of those
-rows are cleared, and while ``init_row`` is below 128 row ``init_row`` of
-every SC table is written with zero. The walk of 256 rows clears them all.
+cycle with ``init_valid``, the useful counters of row ``init_row`` of every
+bank of every tagged table are cleared, and while ``init_row`` is below 128
+word ``init_row`` of every bank of every tagged table (two rows, ``valid``
+0) and row ``init_row`` of every SC table are written with zero. The walk of 256 rows clears them all.
 A reset leaves the tables unknown until the walk ends, which the BPU's
 ``init_done`` covers.
 

@@ -36,7 +36,8 @@ module lvf_tage
   vaddr_t                         s1_pc_q;
   hist_state_t                    s1_hist_q;
   logic        [ TAGE_BANK_W-1:0] s1_bank_q      [TAGE_TABLES];
-  logic        [TAGE_ROW_BITS-1:0] rdata          [TAGE_TABLES] [TAGE_BANKS];
+  logic                           s1_half_q      [TAGE_TABLES];
+  logic        [TAGE_WORD_BITS-1:0] rdata         [TAGE_TABLES] [TAGE_BANKS];
   logic        [ TAGE_TABLES-1:0] s1_hit         [   BR_SLOTS];
   tage_ctr_t   [ TAGE_TABLES-1:0] s1_ctr         [   BR_SLOTS];
 
@@ -71,40 +72,48 @@ module lvf_tage
     assign s0_index = tage_index(s0_pc, s0_hist, t);
 
     always_ff @(posedge clk) begin
-      if (s0_valid) s1_bank_q[t] <= s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W];
+      if (s0_valid) begin
+        s1_bank_q[t] <= s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W];
+        s1_half_q[t] <= s0_index[0];
+      end
     end
 
     for (genvar b = 0; b < TAGE_BANKS; b++) begin : g_bank
-      logic                     ren;
-      logic                     wen;
-      logic [   TAGE_ROW_W-1:0] waddr;
-      logic [TAGE_ROW_BITS-1:0] wdata;
-      logic [TAGE_ROW_BITS-1:0] wmask;
+      logic                      ren;
+      logic                      wen;
+      logic                      write_half;
+      logic [   TAGE_WORD_W-1:0] waddr;
+      logic [TAGE_WORD_BITS-1:0] wdata;
+      logic [TAGE_WORD_BITS-1:0] wmask;
 
       assign ren = s0_valid && s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
 
-      // Give the write port to the walk, else to the training write
+      // Give the write port to the walk, else to the training write, which
+      // the mask keeps to its own row of the word
+      assign write_half = write_q[t].index[0];
+
       always_comb begin
         if (init_valid) begin
-          wen   = 1'b1;
-          waddr = init_row;
+          wen   = init_row < INIT_ROW_W'(TAGE_BANK_WORDS);
+          waddr = init_row[TAGE_WORD_W-1:0];
           wdata = '0;
           wmask = '1;
         end else begin
           wen   = write_q[t].valid && write_q[t].index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
-          waddr = write_q[t].index[TAGE_ROW_W-1:0];
-          wdata = write_q[t].data;
-          wmask = write_q[t].mask;
+          waddr = write_q[t].index[TAGE_ROW_W-1:1];
+          wdata = {write_q[t].data, write_q[t].data};
+          wmask = write_half ? {write_q[t].mask, TAGE_ROW_BITS'(0)} :
+              {TAGE_ROW_BITS'(0), write_q[t].mask};
         end
       end
 
       lvf_sram_1r1w #(
-          .DEPTH(TAGE_BANK_ROWS),
-          .WIDTH(TAGE_ROW_BITS)
+          .DEPTH(TAGE_BANK_WORDS),
+          .WIDTH(TAGE_WORD_BITS)
       ) u_sram (
           .clk  (clk),
           .ren  (ren),
-          .raddr(s0_index[TAGE_ROW_W-1:0]),
+          .raddr(s0_index[TAGE_ROW_W-1:1]),
           .rdata(rdata[t][b]),
           .wen  (wen),
           .waddr(waddr),
@@ -124,9 +133,11 @@ module lvf_tage
   // s1: select the bank read and compare the tags
   always_comb begin
     for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      logic [TAGE_WORD_BITS-1:0] word;
       logic [TAGE_ROW_BITS-1:0] row;
       tage_tag_t tag;
-      row = rdata[t][s1_bank_q[t]];
+      word = rdata[t][s1_bank_q[t]];
+      row = word[s1_half_q[t]*TAGE_ROW_BITS+:TAGE_ROW_BITS];
       tag = tage_tag(s1_pc_q, s1_hist_q, t);
       for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
         tage_entry_t entry;

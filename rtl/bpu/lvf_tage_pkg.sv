@@ -14,6 +14,11 @@ package lvf_tage_pkg;
   localparam int unsigned TAGE_BANK_W = 2;
   localparam int unsigned TAGE_BANK_ROWS = TAGE_ROWS / TAGE_BANKS;
   localparam int unsigned TAGE_ROW_W = TAGE_INDEX_W - TAGE_BANK_W;
+
+  // Two rows per RAM word, so each bank is one 128 x 64 macro
+  localparam int unsigned TAGE_WORD_ROWS = 2;
+  localparam int unsigned TAGE_BANK_WORDS = TAGE_BANK_ROWS / TAGE_WORD_ROWS;
+  localparam int unsigned TAGE_WORD_W = TAGE_ROW_W - 1;
   localparam int unsigned TAGE_TAG_W = 9;
   localparam int unsigned TAGE_CTR_W = 3;
   localparam int unsigned TAGE_U_W = 2;
@@ -60,6 +65,7 @@ package lvf_tage_pkg;
 
   localparam int unsigned TAGE_ENTRY_W = $bits(tage_entry_t);
   localparam int unsigned TAGE_ROW_BITS = BR_SLOTS * TAGE_ENTRY_W;
+  localparam int unsigned TAGE_WORD_BITS = TAGE_WORD_ROWS * TAGE_ROW_BITS;
 
   // Meta of one slot, kept for training
   typedef struct packed {
