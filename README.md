@@ -42,7 +42,7 @@ and commits real programs, with every port of its final interface.
 
 | Unit | Content |
 |---|---|
-| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
+| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, TAGE-SC at s3 (four tagged tables of 1,024 two-slot rows with histories of 8 to 144 bits, a four-table statistical corrector with an adaptive threshold), 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block |
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
@@ -50,7 +50,7 @@ and commits real programs, with every port of its final interface.
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
 | Registers | APB slave with ID, version, enables, status and a parity error counter; C header in `include/lvf_regs.h` |
 
-The micro-op cache, TAGE-SC, ITTAGE, the return stack, the prefetcher and the
+The micro-op cache, ITTAGE, the return stack, the prefetcher and the
 performance counters other than the parity error counter are not built yet.
 The known issues below list them.
 
@@ -65,7 +65,7 @@ named beside it, on the RTL of this commit.
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 8.00, but served by the cache path, because the micro-op cache is not built | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.75 | `make test-top_latency_cache` |
 | Back-end redirect to first op, micro-op hit | at most 5 cycles | not met: 6, from the cache path | `make test-top_latency_uop` |
-| Direction mispredictions after warm-up | under 2% | not met: 30.4% with the bimodal base alone | `make test-top_direction` |
+| Direction mispredictions after warm-up | under 2% | not met: 11.08% with TAGE-SC | `make test-top_direction` |
 | BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
@@ -126,9 +126,8 @@ Features not built yet:
 
 - The micro-op cache. `top_latency_uop` fails (6 cycles against 5), and the
   `top_perf_uop_*` tests measure the cache path.
-- TAGE-SC and ITTAGE. `top_direction` fails (30.4% against under 2%), and an
-  indirect jump whose target lies outside the FTB's 8 MiB target region
-  mispredicts every time.
+- ITTAGE. An indirect jump whose target lies outside the FTB's 8 MiB target
+  region mispredicts every time.
 - The return stack. Returns are predicted from the FTB's last target, an
   unpredicted return ends its block without an IFU redirect, and the committed
   return stack is not checked against the call stack.
@@ -144,6 +143,14 @@ Features not built yet:
   written (`doc/formal.rst`, What is not proved).
 
 Misses and weaknesses:
+
+- `top_direction` fails with 11.08% direction mispredictions against under
+  2%. Its loop holds seven periodic branches (periods 2 to 16) and a branch
+  on the parity of two loop counters, so the global history before a branch
+  repeats only when every period is back in the same phase. The tagged
+  tables learn the short periods and the correlated branches, but not most
+  exits of the longer periods. Meeting the figure needs per-branch state,
+  such as a loop predictor or local histories, which TAGE-SC does not have.
 
 - The next-line predictor keeps its targets in 8 MiB regions, where the
   plan has 8 KiB regions, so far `jal` targets stay out of the micro-BTB
