@@ -1158,6 +1158,26 @@ asserts:
      - ``enq_valid``, ``s2_valid``, ``s2_override``, ``s3_valid``,
        ``s3_override`` and ``update.ready`` are never unknown out of reset.
 
+``lvf_tage_sc_checker`` is bound to ``lvf_tage_sc`` by ``lvf_tage_sc_bind``
+(list ``rtl/chk/tage_chk.f``, which the BPU checker list includes) and
+asserts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - walk
+     - No lookup and no training while ``init_valid`` is high.
+   * - writes
+     - A tagged or SC table write only in the cycle after a packet.
+   * - meta without a hit
+     - ``provider`` and ``ctr`` are 0 in a slot's meta when no table hit.
+   * - threshold counter
+     - ``tc`` stays between -31 and 31 between packets.
+   * - known directions
+     - ``s3_taken`` is known two cycles after ``s1_advance``.
+
 Limitations
 -----------
 
