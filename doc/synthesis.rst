@@ -53,9 +53,10 @@ The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts, whose
 ASAP7 platform holds the libraries. The settings that do not depend on the
 tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
-threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
-runs of the results below (``make synth`` beside ``make -j3 synth-units``,
-two threads a run), a unit took up to 24 s and the whole block 114 s.
+threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. With TAGE-SC
+in the BPU (two threads a run, with simulations beside it), ``make
+synth-lvf_bpu`` took 273 s and ``make synth`` 943 s. Before it, the other
+units took up to 24 s.
 
 Unit tops
 ~~~~~~~~~
@@ -116,10 +117,13 @@ run of the whole block.
 Results
 -------
 
-The table lists the results per top. All rows come from ``make synth`` and
-``make synth-units``, started together on the same RTL, and each row names
-the target that produced it. ``make synth-table`` prints the same
-table, from which these rows were copied.
+The table lists the results per top, and each row names the target that
+produced it. The rows of ``lvf_top``, ``lvf_bpu``, ``lvf_ftq`` and
+``lvf_commit`` come from runs started between 16:54 and 17:18 UTC on the RTL
+with TAGE-SC, whose predictor package all four read. The other rows come
+from ``make synth-units`` started at 15:51 UTC on earlier RTL, whose logic
+in those units has not changed since. ``make synth-table`` prints such a table, from
+which these rows were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
   in square micrometres.
@@ -132,7 +136,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 at 15:51 UTC
+.. list-table:: Synthesis at the slow corner, runs of 2026-12-20
    :header-rows: 1
 
    * - Top
@@ -148,42 +152,42 @@ table, from which these rows were copied.
    * - ``lvf_top``
      - ``make synth``
      - met
-     - 430,415
-     - 81,023
-     - 68
-     - 93,322.7
-     - 70
-     - 4
-     - port ``rd_ftq_ptr[1]`` to ``u_fetch_mem.u_rq.line_wait_q[11]``
+     - 663,056
+     - 120,612
+     - 84
+     - 131,018.5
+     - 185
+     - 112
+     - ``u_bpu.sc_train_meta_q[30]`` to ``u_bpu.u_tage_sc.u_sc.theta_q[7]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
-     - 92,865
-     - 18,914
-     - 24
-     - 21,569.6
-     - 297
-     - 2
-     - ``train_q[210]`` to ``u_ftb.g_bank[0].u_wbuf.entries[2][35]``
+     - 280,428
+     - 48,617
+     - 40
+     - 50,037.0
+     - 59
+     - 19
+     - ``train_q[23]`` to ``u_nlp.useful_q[31]``
    * - ``lvf_ftq``
      - ``make synth-lvf_ftq``
      - met
-     - 191,772
-     - 38,367
-     - 8
-     - 28,812.4
-     - 78
-     - 85
-     - port ``be_redirect[1212]`` to ``u_redirect.restart_data[47]``
+     - 191,571
+     - 38,366
+     - 4
+     - 28,720.0
+     - 151
+     - 10
+     - port ``be_redirect[1212]`` to ``u_redirect.restart_data[48]``
    * - ``lvf_commit``
      - ``make synth-lvf_commit``
      - met
-     - 8,604
-     - 2,380
+     - 8,352
+     - 2,308
      - 0
-     - 1,237.8
-     - 772
-     - 793
+     - 1,203.1
+     - 753
+     - 822
      - ``head_q[55]`` to ``decoded_q[3]``
    * - ``lvf_regs``
      - ``make synth-lvf_regs``
@@ -229,11 +233,12 @@ table, from which these rows were copied.
 Worst paths
 ~~~~~~~~~~~
 
-The table gives the worst setup paths of the runs above, one line for each
-group of bits that share the start and end registers or ports. Endpoints
-counts the bits of the group among the thousand worst endpoints of that run.
+The table gives the worst setup paths of ``make synth`` in the table above,
+one line for each group of bits that share the start and end registers or
+ports. Endpoints counts the bits of the group among the thousand worst
+endpoints of that run.
 
-.. list-table:: Worst setup paths, from the runs of the table above
+.. list-table:: Worst setup paths of ``make synth``, started 2026-12-20 at 17:00 UTC
    :header-rows: 1
 
    * - Slack (ps)
@@ -241,63 +246,69 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 70
+   * - 185
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.line_wait_q[11]``
-     - 24
-   * - 78
-     - ``lvf_ftq``
-     - port ``be_redirect[1212]``
-     - ``u_redirect.restart_data[47]``
-     - 35
-   * - 95
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_wait_q[1]``
-     - 2
-   * - 95
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.retry_q[1]``
-     - 4
-   * - 102
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.axi_error_q[2]``
-     - 8
-   * - 110
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.state_q[7]``
-     - 9
-   * - 124
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_fault_q[0]``
-     - 17
-   * - 128
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_ifu.f3_data[237]``
-     - 159
-   * - 138
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.error_q[3]``
+     - ``u_bpu.sc_train_meta_q[30]``
+     - ``u_bpu.u_tage_sc.u_sc.theta_q[7]``
      - 3
-   * - 143
+   * - 204
+     - ``lvf_top``
+     - ``u_bpu.u_history.s1_state_q[105]``
+     - address pins of the T3 bank macros
+     - 4
+   * - 265
+     - ``lvf_top``
+     - ``u_bpu.s1_pc_q[8]``
+     - address pins of the T1 bank macros
+     - 4
+   * - 306
      - ``lvf_top``
      - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.ptr_q[2]``
-     - 28
+     - address pins of the T1 bank macros
+     - 8
+   * - 326
+     - ``lvf_top``
+     - port ``ptw_resp_id``
+     - ``u_fetch_mem.u_itlb.entry_q[1141]``
+     - 904
+   * - 329
+     - ``lvf_top``
+     - port ``ptw_resp_id``
+     - ``u_fetch_mem.u_itlb.valid_q[15]``
+     - 7
+   * - 343
+     - ``lvf_top``
+     - ``u_bpu.train_q[208]``
+     - ``u_bpu.u_ftb.g_bank[1].u_wbuf.entries[2][35]``
+     - 15
+   * - 346
+     - ``lvf_top``
+     - ``u_bpu.train_q[208]``
+     - ``u_bpu.u_ubtb.write_q[39]``
+     - 2
+   * - 349
+     - ``lvf_top``
+     - port ``rd_ftq_ptr[0]``
+     - ``u_ifu.f3_data[144]``
+     - 42
+   * - 361
+     - ``lvf_top``
+     - ``u_ifu.f5_pred[17]``
+     - ``u_ftq.u_redirect.restart_data[56]``
+     - 1
 
 Start and end points are registers unless they are named as ports.
 
-The s1 loop ends at the address pins of the FTB macros. Those paths are not
-among the thousand worst endpoints of ``make synth`` above, the last of which
-has 292 ps of slack. When one gate drove the address pins of all four ways of
-a bank, the same target missed the clock by 177 ps on them.
+The s1 loop ends at the address pins of the FTB and TAGE macros. The TAGE
+ones are the second worst paths of ``make synth`` above, from the history
+and start PC of s1 through the s0 select and the index hash. The FTB ones
+are not among its thousand worst endpoints, the last of which has 377 ps of
+slack. When one gate drove the address pins of all four ways of an FTB bank,
+the same target missed the clock by 177 ps on them. When each TAGE bank was
+eight 32 x 46 macros, whose address pins one gate drove for all four banks
+of a table, ``make synth-lvf_bpu`` missed the clock by 4,493 ps there. Each
+bank is now one 128 x 64 macro holding two rows per word, as the TAGE-SC
+section of the branch prediction unit's document gives it.
 
 The uBTB update path is not among those endpoints either. When training
 wrote the uBTB entries in the cycle of the packet, ``make synth`` met the
@@ -309,7 +320,7 @@ victim still taken after the s1 touch, the same target missed the clock by
 ``u_bpu.u_ubtb.plru_q``. The uBTB now prepares its replacement state for
 both outcomes of the touch, as the Timing section of the branch prediction
 unit's document describes, and its worst endpoint is the write register
-(``u_bpu.u_ubtb.write_q``, 199 ps from ``u_bpu.train_q``).
+(``u_bpu.u_ubtb.write_q``, 346 ps from ``u_bpu.train_q``).
 
 Known issues
 ------------
@@ -317,17 +328,17 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 70 ps, from the
-   back-end redirect port (``rd_ftq_ptr``) through the FTQ's kill of younger
-   requests to the fetch memory request queue
-   (``u_fetch_mem.u_rq.line_wait_q``). The fetch memory holds 505 of the
-   thousand worst endpoints, from the redirect port and from
-   ``u_fetch_mem.f2_vaddr_q``. The worst BPU endpoint (199 ps) is the
-   training path from ``u_bpu.train_q`` to the uBTB write register and the
-   FTB write buffers. In earlier runs with the same fetch memory and FTQ RTL,
-   the redirect port path had 146 ps, and the worst path was
-   ``u_fetch_mem.f2_vaddr_q`` to ``u_fetch_mem.u_mshr.older_q`` at 99 ps
-   (see item 2).
+1. In ``make synth`` the whole block meets the clock by 185 ps, on the SC
+   threshold update from the held training meta
+   (``u_bpu.sc_train_meta_q`` to ``u_bpu.u_tage_sc.u_sc.theta_q``),
+   followed by the s1 loop to the TAGE bank addresses at 204 ps. The fetch
+   memory holds 911 of the thousand worst endpoints, from the walker
+   response port ``ptw_resp_id`` to the ITLB entries at 326 ps. In the
+   earlier runs without TAGE-SC the worst path was the back-end redirect
+   port to ``u_fetch_mem.u_rq.line_wait_q`` at 70 ps, which is not among
+   the thousand worst endpoints now (see item 2). ``make synth-lvf_bpu``
+   meets the clock by 59 ps, from ``train_q`` to the NLP useful bits, a
+   path that the whole block times at more than 377 ps.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area
@@ -337,7 +348,7 @@ issue names another run.
    ``u_mshr`` ranged from -24 ps to 168 ps in runs of ``make synth`` whose
    RTL differed only in the FTQ and the BPU.
 
-3. ``make synth-lvf_ftq`` meets the clock by 78 ps, from the back-end
+3. ``make synth-lvf_ftq`` meets the clock by 151 ps, from the back-end
    redirect port through the start PC read and the PC adder to the
    registered restart (``u_redirect.restart_data``). In the whole block the
    same path is not among the thousand worst endpoints.
@@ -347,7 +358,7 @@ issue names another run.
    synthesis does not copy. That input is not on the s1 loop, and each way's
    final mux stays its own, so the warning is expected.
 
-5. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
-   removed, because nothing reads those columns of the meta yet. The unit run
-   of ``lvf_ftq`` keeps all 6, so the block has 68 macros where the units
-   have 72.
+5. In the whole block every macro of the units is kept (84). Earlier runs
+   removed 4 of the 6 macros of the FTQ predictor meta RAM, because nothing
+   read those columns of the meta before TAGE-SC. The meta is now 24 bits
+   narrower, and ``make synth-lvf_ftq`` places 4 macros where it placed 8.

@@ -69,7 +69,7 @@ named beside it, on the RTL of this commit.
 | BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 70 ps before layout (`make synth`), and every unit meets it alone
+corner by 185 ps before layout (`make synth`), and every unit meets it alone
 (`make synth-UNIT`). The tables are in `doc/synthesis.rst`. Place and route
 has not been run.
 
@@ -158,10 +158,10 @@ Misses and weaknesses:
 - The scattered benchmark placements close their loop with a `bne` farther
   away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
   an IFU redirect per iteration that a real program would not have.
-- The whole block's synthesis margin is 70 ps, on the path from the
-  back-end redirect port to the fetch memory's request queue, and synthesis
-  slack moves by tens of picoseconds between runs that differ only in
-  unrelated RTL (`doc/synthesis.rst`).
+- The whole block's synthesis margin is 185 ps, on the SC threshold update
+  of training, and the BPU alone meets the clock by 59 ps, on the training
+  path to the NLP. Synthesis slack moves by tens to hundreds of picoseconds
+  between runs that differ only in unrelated RTL (`doc/synthesis.rst`).
 - `PARITY_ERRORS` is checked against bounds, not an exact count, because a
   lookup that was already in flight when the first one found the error counts
   it again (`top_parity_*`, `doc/verification.rst`).
