@@ -1026,8 +1026,9 @@ Timing of the unit
 
 The indexes are hashed in s0 from the s0 start and history and sent to the
 RAMs. In s1 the tags are hashed from the registered start and history while
-the RAMs are read, and each bank output goes through the bank select and the
-tag compare before the hit bits and counters are registered into s2. s2
+the RAMs are read, and each RAM output goes through the bank and row select
+and the tag compare before the hit bits and counters are registered into
+s2. s2
 selects the provider and alternate, forms both SC sums for each direction
 and then picks one, compares with ``theta`` and registers the final
 directions and meta into s3. The BPU compares them with s2's prediction at
@@ -1083,6 +1084,14 @@ design:
      - ``ftq.restart`` fields, offset compares, fold update, s0 mux.
    * - FTB read
      - SRAM output, 8 tag compares, one select, region mux, s2 registers.
+   * - TAGE address
+     - The s1 loop up to the s0 start and history, then the index hash (one
+       XOR of four terms) to the address pins of one macro per bank.
+   * - TAGE read
+     - RAM output, bank and row select, tag compare, s2 registers.
+   * - TAGE-SC s2
+     - Provider and alternate select, both SC sums, the pick by the TAGE
+       direction, threshold compare, final select, s3 registers.
    * - training
      - Held packet, target region subtract and compare for the stored
        entry, and in parallel the recent-write compares (16 x 48 bits) and
