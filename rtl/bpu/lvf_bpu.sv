@@ -522,7 +522,7 @@ module lvf_bpu
           folded_hist: update.snapshot.folded_hist
       };
       tage_train_meta_q <= update.meta.tage_meta;
-      sc_train_meta_q   <= update.meta.sc_meta;
+      sc_train_meta_q <= update.meta.sc_meta;
     end
   end
 

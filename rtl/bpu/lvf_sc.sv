@@ -5,25 +5,25 @@ module lvf_sc
   import lvf_bpu_pkg::*;
   import lvf_tage_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           init_valid,
-    input  logic          [INIT_ROW_W-1:0] init_row,
-    input  logic                           s0_valid,
-    input  vaddr_t                         s0_pc,
-    input  hist_state_t                    s0_hist,
-    input  logic                           s1_advance,
-    input  tage_meta_t                     s2_tage_meta,
-    output logic          [  BR_SLOTS-1:0] s2_confident,
-    output logic          [  BR_SLOTS-1:0] s2_sc_taken,
-    output sc_meta_t                       s2_meta,
-    input  logic                           train_valid,
-    input  vaddr_t                         train_pc,
-    input  hist_state_t                    train_hist,
-    input  logic          [  BR_SLOTS-1:0] train_br_valid,
-    input  logic          [  BR_SLOTS-1:0] train_br_taken,
-    input  tage_meta_t                     train_tage_meta,
-    input  sc_meta_t                       train_meta
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         init_valid,
+    input  logic        [INIT_ROW_W-1:0] init_row,
+    input  logic                         s0_valid,
+    input  vaddr_t                       s0_pc,
+    input  hist_state_t                  s0_hist,
+    input  logic                         s1_advance,
+    input  tage_meta_t                   s2_tage_meta,
+    output logic        [  BR_SLOTS-1:0] s2_confident,
+    output logic        [  BR_SLOTS-1:0] s2_sc_taken,
+    output sc_meta_t                     s2_meta,
+    input  logic                         train_valid,
+    input  vaddr_t                       train_pc,
+    input  hist_state_t                  train_hist,
+    input  logic        [  BR_SLOTS-1:0] train_br_valid,
+    input  logic        [  BR_SLOTS-1:0] train_br_taken,
+    input  tage_meta_t                   train_tage_meta,
+    input  sc_meta_t                     train_meta
 );
 
   localparam logic signed [SC_TC_W-1:0] TC_HIGH = SC_TC_W'(SC_TC_LIMIT);
@@ -38,16 +38,16 @@ module lvf_sc
     logic [SC_ROW_BITS-1:0] mask;
   } table_write_t;
 
-  logic         [ SC_ROW_BITS-1:0] rdata        [SC_TABLES];
-  logic         [ SC_ROW_BITS-1:0] s2_row_q     [SC_TABLES];
-  logic         [  SC_THETA_W-1:0] theta_q;
-  logic signed  [     SC_TC_W-1:0] tc_q;
-  sc_index_t                       train_index  [SC_TABLES];
-  logic         [    BR_SLOTS-1:0] train_slot;
-  logic signed  [     SC_TC_W-1:0] tc_sum;
-  logic signed  [     SC_TC_W-1:0] tc_next;
-  table_write_t                    train_write  [SC_TABLES];
-  table_write_t                    write_q      [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] rdata      [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] s2_row_q   [SC_TABLES];
+  logic         [ SC_THETA_W-1:0] theta_q;
+  logic signed  [    SC_TC_W-1:0] tc_q;
+  sc_index_t                      train_index[SC_TABLES];
+  logic         [   BR_SLOTS-1:0] train_slot;
+  logic signed  [    SC_TC_W-1:0] tc_sum;
+  logic signed  [    SC_TC_W-1:0] tc_next;
+  table_write_t                   train_write[SC_TABLES];
+  table_write_t                   write_q    [SC_TABLES];
 
   // s0: read every table, s1: keep the rows for s2
   for (genvar t = 0; t < SC_TABLES; t++) begin : g_table
@@ -105,8 +105,7 @@ module lvf_sc
       s2_meta[slot] = ctrs[s2_tage_meta[slot].tage_taken];
       chosen = total[s2_tage_meta[slot].tage_taken];
       s2_sc_taken[slot] = !chosen[SC_SUM_W-1];
-      s2_confident[slot] = s2_tage_meta[slot].hit &&
-          sc_magnitude(chosen) >= SC_SUM_W'(theta_q);
+      s2_confident[slot] = s2_tage_meta[slot].hit && sc_magnitude(chosen) >= SC_SUM_W'(theta_q);
     end
   end
 
@@ -132,7 +131,8 @@ module lvf_sc
       low = sc_magnitude(total) < SC_SUM_W'(theta_q);
       train_slot[slot] = train_valid && train_br_valid[slot] && train_tage_meta[slot].hit &&
           (wrong || low);
-      position = $clog2(SC_ROW_BITS)'((2 * slot + 32'(train_tage_meta[slot].tage_taken)) * SC_CTR_W);
+      position =
+          $clog2(SC_ROW_BITS)'((2 * slot + 32'(train_tage_meta[slot].tage_taken)) * SC_CTR_W);
       if (train_slot[slot]) begin
         tc_sum = wrong ? tc_sum + TC_ONE : tc_sum - TC_ONE;
         for (int unsigned t = 0; t < SC_TABLES; t++) begin

@@ -5,23 +5,23 @@ module lvf_tage
   import lvf_bpu_pkg::*;
   import lvf_tage_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           init_valid,
-    input  logic          [INIT_ROW_W-1:0] init_row,
-    input  logic                           s0_valid,
-    input  vaddr_t                         s0_pc,
-    input  hist_state_t                    s0_hist,
-    input  logic                           s1_advance,
-    input  logic          [  BR_SLOTS-1:0] s1_base_taken,
-    output logic          [  BR_SLOTS-1:0] s2_base_taken,
-    output tage_meta_t                     s2_meta,
-    input  logic                           train_valid,
-    input  vaddr_t                         train_pc,
-    input  hist_state_t                    train_hist,
-    input  logic          [  BR_SLOTS-1:0] train_br_valid,
-    input  logic          [  BR_SLOTS-1:0] train_br_taken,
-    input  tage_meta_t                     train_meta
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         init_valid,
+    input  logic        [INIT_ROW_W-1:0] init_row,
+    input  logic                         s0_valid,
+    input  vaddr_t                       s0_pc,
+    input  hist_state_t                  s0_hist,
+    input  logic                         s1_advance,
+    input  logic        [  BR_SLOTS-1:0] s1_base_taken,
+    output logic        [  BR_SLOTS-1:0] s2_base_taken,
+    output tage_meta_t                   s2_meta,
+    input  logic                         train_valid,
+    input  vaddr_t                       train_pc,
+    input  hist_state_t                  train_hist,
+    input  logic        [  BR_SLOTS-1:0] train_br_valid,
+    input  logic        [  BR_SLOTS-1:0] train_br_taken,
+    input  tage_meta_t                   train_meta
 );
 
   // Write of one table, made in the cycle after training
@@ -33,38 +33,38 @@ module lvf_tage
   } table_write_t;
 
   // s1
-  vaddr_t                         s1_pc_q;
-  hist_state_t                    s1_hist_q;
-  logic        [ TAGE_BANK_W-1:0] s1_bank_q      [TAGE_TABLES];
-  logic                           s1_half_q      [TAGE_TABLES];
-  logic        [TAGE_WORD_BITS-1:0] rdata         [TAGE_TABLES] [TAGE_BANKS];
-  logic        [ TAGE_TABLES-1:0] s1_hit         [   BR_SLOTS];
-  tage_ctr_t   [ TAGE_TABLES-1:0] s1_ctr         [   BR_SLOTS];
+  vaddr_t                            s1_pc_q;
+  hist_state_t                       s1_hist_q;
+  logic         [   TAGE_BANK_W-1:0] s1_bank_q    [TAGE_TABLES];
+  logic                              s1_half_q    [TAGE_TABLES];
+  logic         [TAGE_WORD_BITS-1:0] rdata        [TAGE_TABLES] [TAGE_BANKS];
+  logic         [   TAGE_TABLES-1:0] s1_hit       [   BR_SLOTS];
+  tage_ctr_t    [   TAGE_TABLES-1:0] s1_ctr       [   BR_SLOTS];
 
   // s2
-  logic        [ TAGE_TABLES-1:0] s2_hit_q       [   BR_SLOTS];
-  tage_ctr_t   [ TAGE_TABLES-1:0] s2_ctr_q       [   BR_SLOTS];
-  logic        [    BR_SLOTS-1:0] s2_base_q;
+  logic         [   TAGE_TABLES-1:0] s2_hit_q     [   BR_SLOTS];
+  tage_ctr_t    [   TAGE_TABLES-1:0] s2_ctr_q     [   BR_SLOTS];
+  logic         [      BR_SLOTS-1:0] s2_base_q;
 
   // Training state
-  use_alt_t                       use_alt_q;
-  logic        [      LFSR_W-1:0] lfsr_q;
-  logic        [   U_RESET_W-1:0] u_count_q;
-  logic                           u_phase_q;
-  table_write_t                   write_q        [TAGE_TABLES];
+  use_alt_t                          use_alt_q;
+  logic         [        LFSR_W-1:0] lfsr_q;
+  logic         [     U_RESET_W-1:0] u_count_q;
+  logic                              u_phase_q;
+  table_write_t                      write_q      [TAGE_TABLES];
 
   // Training decisions
-  tage_index_t                    train_index    [TAGE_TABLES];
-  tage_tag_t                      train_tag      [TAGE_TABLES];
-  tage_u_t                        train_u        [TAGE_TABLES] [BR_SLOTS];
-  logic                           u_write        [TAGE_TABLES] [BR_SLOTS];
-  tage_u_t                        u_wdata        [TAGE_TABLES] [BR_SLOTS];
-  logic                           entry_write    [TAGE_TABLES] [BR_SLOTS];
-  tage_entry_t                    entry_wdata    [TAGE_TABLES] [BR_SLOTS];
-  table_write_t                   train_write    [TAGE_TABLES];
-  use_alt_t                       use_alt_next;
-  logic                           trained;
-  logic                           u_age;
+  tage_index_t                       train_index  [TAGE_TABLES];
+  tage_tag_t                         train_tag    [TAGE_TABLES];
+  tage_u_t                           train_u      [TAGE_TABLES] [  BR_SLOTS];
+  logic                              u_write      [TAGE_TABLES] [  BR_SLOTS];
+  tage_u_t                           u_wdata      [TAGE_TABLES] [  BR_SLOTS];
+  logic                              entry_write  [TAGE_TABLES] [  BR_SLOTS];
+  tage_entry_t                       entry_wdata  [TAGE_TABLES] [  BR_SLOTS];
+  table_write_t                      train_write  [TAGE_TABLES];
+  use_alt_t                          use_alt_next;
+  logic                              trained;
+  logic                              u_age;
 
   // s0: read one bank of every table
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_table
@@ -137,8 +137,8 @@ module lvf_tage
       logic [TAGE_ROW_BITS-1:0] row;
       tage_tag_t tag;
       word = rdata[t][s1_bank_q[t]];
-      row = word[s1_half_q[t]*TAGE_ROW_BITS+:TAGE_ROW_BITS];
-      tag = tage_tag(s1_pc_q, s1_hist_q, t);
+      row  = word[s1_half_q[t]*TAGE_ROW_BITS+:TAGE_ROW_BITS];
+      tag  = tage_tag(s1_pc_q, s1_hist_q, t);
       for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
         tage_entry_t entry;
         entry = row[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W];
@@ -261,7 +261,11 @@ module lvf_tage
       for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
         if (allocate && free != '0 && pick[t]) begin
           entry_write[t][slot] = 1'b1;
-          entry_wdata[t][slot] = '{valid: 1'b1, tag: train_tag[t], ctr: outcome ? 3'sd0 : -3'sd1};
+          entry_wdata[t][slot] = '{
+              valid: 1'b1,
+              tag: train_tag[t],
+              ctr: outcome ? 3'sd0 : -3'sd1
+          };
           u_write[t][slot] = 1'b1;
           u_wdata[t][slot] = '0;
         end
@@ -314,7 +318,7 @@ module lvf_tage
 
   // Age the useful counters once a period, the MSB and the LSB in turn
   assign trained = train_valid && train_br_valid != '0;
-  assign u_age = trained && u_count_q == '1;
+  assign u_age   = trained && u_count_q == '1;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

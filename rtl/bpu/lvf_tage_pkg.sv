@@ -106,7 +106,7 @@ package lvf_tage_pkg;
   endfunction
 
   function automatic tage_tag_t tage_tag(vaddr_t pc, hist_state_t hist, int unsigned table_id);
-    tage_tag_t fold;
+    tage_tag_t  fold;
     tage_fold_t table_fold;
     case (table_id)
       1: table_fold = hist.folded_hist.t1;

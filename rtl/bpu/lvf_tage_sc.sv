@@ -5,37 +5,37 @@ module lvf_tage_sc
   import lvf_bpu_pkg::*;
   import lvf_tage_pkg::*;
 (
-    input  logic                           clk,
-    input  logic                           rst_n,
-    input  logic                           init_valid,
-    input  logic          [INIT_ROW_W-1:0] init_row,
-    input  logic                           cfg_tage,
-    input  logic                           cfg_sc,
-    input  logic                           s0_valid,
-    input  vaddr_t                         s0_pc,
-    input  hist_state_t                    s0_hist,
-    input  logic                           s1_advance,
-    input  logic          [  BR_SLOTS-1:0] s1_base_taken,
-    output logic          [  BR_SLOTS-1:0] s3_taken,
-    output tage_meta_t                     s3_tage_meta,
-    output sc_meta_t                       s3_sc_meta,
-    input  logic                           train_valid,
-    input  vaddr_t                         train_pc,
-    input  hist_state_t                    train_hist,
-    input  logic          [  BR_SLOTS-1:0] train_br_valid,
-    input  logic          [  BR_SLOTS-1:0] train_br_taken,
-    input  tage_meta_t                     train_tage_meta,
-    input  sc_meta_t                       train_sc_meta
+    input  logic                         clk,
+    input  logic                         rst_n,
+    input  logic                         init_valid,
+    input  logic        [INIT_ROW_W-1:0] init_row,
+    input  logic                         cfg_tage,
+    input  logic                         cfg_sc,
+    input  logic                         s0_valid,
+    input  vaddr_t                       s0_pc,
+    input  hist_state_t                  s0_hist,
+    input  logic                         s1_advance,
+    input  logic        [  BR_SLOTS-1:0] s1_base_taken,
+    output logic        [  BR_SLOTS-1:0] s3_taken,
+    output tage_meta_t                   s3_tage_meta,
+    output sc_meta_t                     s3_sc_meta,
+    input  logic                         train_valid,
+    input  vaddr_t                       train_pc,
+    input  hist_state_t                  train_hist,
+    input  logic        [  BR_SLOTS-1:0] train_br_valid,
+    input  logic        [  BR_SLOTS-1:0] train_br_taken,
+    input  tage_meta_t                   train_tage_meta,
+    input  sc_meta_t                     train_sc_meta
 );
 
-  logic                       s0_go;
-  logic                       s1_go;
-  logic                       train_go;
+  logic                      s0_go;
+  logic                      s1_go;
+  logic                      train_go;
   logic       [BR_SLOTS-1:0] s2_base_taken;
-  tage_meta_t                 s2_tage_meta;
+  tage_meta_t                s2_tage_meta;
   logic       [BR_SLOTS-1:0] s2_confident;
   logic       [BR_SLOTS-1:0] s2_sc_taken;
-  sc_meta_t                   s2_sc_meta;
+  sc_meta_t                  s2_sc_meta;
   logic       [BR_SLOTS-1:0] s2_taken;
 
   // Take nothing in while reset or the walk is on

@@ -5,17 +5,17 @@ module lvf_tage_sc_checker
   import lvf_bpu_pkg::*;
   import lvf_tage_pkg::*;
 (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic                                   init_valid,
-    input logic                                   s0_valid,
-    input logic                                   s1_advance,
-    input logic                                   train_valid,
-    input logic               [   BR_SLOTS-1:0]   s3_taken,
-    input tage_meta_t                             s2_tage_meta,
-    input logic               [TAGE_TABLES-1:0]   tage_write_valid,
-    input logic               [  SC_TABLES-1:0]   sc_write_valid,
-    input logic signed        [    SC_TC_W-1:0]   tc
+    input logic                          clk,
+    input logic                          rst_n,
+    input logic                          init_valid,
+    input logic                          s0_valid,
+    input logic                          s1_advance,
+    input logic                          train_valid,
+    input logic        [   BR_SLOTS-1:0] s3_taken,
+    input tage_meta_t                    s2_tage_meta,
+    input logic        [TAGE_TABLES-1:0] tage_write_valid,
+    input logic        [  SC_TABLES-1:0] sc_write_valid,
+    input logic signed [    SC_TC_W-1:0] tc
 );
 
   // The reset is synchronous, so each property takes the reset as sampled at
@@ -32,13 +32,17 @@ module lvf_tage_sc_checker
 
   // Check that every table write comes from the packet of the previous cycle
   a_tage_write_trained :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && tage_write_valid != '0 |-> $past(
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) && tage_write_valid != '0 |-> $past(
       train_valid
   ))
   else $error("lvf_tage_sc: tagged table write without a packet in the previous cycle");
 
   a_sc_write_trained :
-  assert property (@(posedge clk) rst_n && $past(rst_n) && sc_write_valid != '0 |-> $past(
+  assert property (@(posedge clk) rst_n && $past(
+      rst_n
+  ) && sc_write_valid != '0 |-> $past(
       train_valid
   ))
   else $error("lvf_tage_sc: SC table write without a packet in the previous cycle");
