@@ -66,7 +66,7 @@ named beside it, on the RTL of this commit.
 | Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.37 | `make test-top_latency_cache` |
 | Back-end redirect to first op, micro-op hit | at most 5 cycles | not met: 6, from the cache path | `make test-top_latency_uop` |
 | Direction mispredictions after warm-up | under 2% | not met: 11.08% with TAGE-SC | `make test-top_direction` |
-| BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
+| BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
 corner by 185 ps before layout (`make synth`), and every unit meets it alone
