@@ -129,13 +129,15 @@ Checks
        prediction follows from both, and ``s2_override`` is set exactly
        when the prediction or the history bits differ from s1's.
    * - s3 result
-     - Repeats s2's prediction and entry one cycle later, with the meta
-       counters of s2 and a zero indirect-predictor field. A block keeps its
-       FTB way while its set is exact. ``s3_override`` is never set, because
-       every test keeps ``cfg.tage`` and ``cfg.sc`` off, so s3 takes the
-       bimodal directions. The TAGE and SC meta are not checked here. The
-       TAGE-SC testbench checks them, and the top-level tests run with
-       TAGE-SC on.
+     - Repeats s2's entry one cycle later, with the meta counters of s2 and
+       a zero indirect-predictor field. A block keeps its FTB way while its
+       set is exact. With ``cfg.tage`` off in the block's s2 cycle, the
+       prediction is s2's. With it on, TAGE-SC is not modelled, so the
+       prediction must follow from the entry for some direction of each
+       slot, and ``s3_override`` is set exactly when that prediction or its
+       history bits differ from s2's. The next block then starts at the s3
+       target with the history after the s3 bits. The TAGE and SC meta are
+       not checked here. The TAGE-SC testbench checks them.
    * - Pipeline
      - ``enq_valid`` only with a block in s1, never with ``kill`` or an
        override, and low otherwise only for a full write buffer, never two
@@ -229,6 +231,10 @@ Tests
      - Random programs and knobs, commits held one stretch in four, then the
        FTB probe. ``bpu_random_init`` starts ``lvf_bpu`` from random state
      - mispredicts, IFU redirects, 1,000 compared snapshots
+   * - ``bpu_tage_on``
+     - As ``bpu_random`` without the probe, with TAGE and SC on and both
+       enables changed at random (2 per mille of cycles)
+     - 100 s3 overrides, each checked with the history it restarts with
    * - ``bpu_bench_*``
      - The benchmark loop of the interface specification at five placements
      - at most 27 lost cycles per iteration
@@ -322,9 +328,11 @@ Limits of the testbench
 * The FTB pseudo-LRU is not modelled, so blocks in a set filled a fourth
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.
-* TAGE and SC stay off in every test and their meta is not checked, because
-  the reference predicts with the bimodal base. No RAS or ITTAGE exists
-  yet, so their snapshot and meta fields are only checked to be zero.
+* The reference predicts with the bimodal base, so TAGE and SC are off in
+  every test but ``bpu_tage_on``, which checks only that each s3 result
+  follows from the FTB entry. The TAGE and SC meta are not checked. No RAS
+  or ITTAGE exists yet, so their snapshot and meta fields are only checked
+  to be zero.
 * Fused pairs are not generated, because the BPU sees them only as the
   mapped offset of a restart.
 * Code changes are made without a ``fence.i`` model. The fetch side and the

@@ -138,13 +138,13 @@
     override_now = (s2_valid && s2_override) || (s3_valid && s3_override);
     if (s2_override && !s2_valid) fail("s2_override without s2_valid");
     if (s3_override && !s3_valid) fail("s3_override without s3_valid");
-    if (s3_override) fail("s3_override with TAGE and SC off");
     if (enq_valid && kill_now) fail("enq_valid in a kill cycle");
     if (enq_valid && override_now) fail("enq_valid in an override cycle");
     if (enq_valid && !s1_valid) fail("enq_valid, but no block can be in s1");
-    if (s2_valid != (s2_expect != null))
-      fail($sformatf("s2_valid is %b, the previous cycle %s", s2_valid,
-                     s2_expect != null ? "enqueued a block" : "enqueued nothing"));
+    if (s2_valid != (s2_expect != null && !(s3_valid && s3_override)))
+      fail($sformatf("s2_valid is %b, the previous cycle %s%s", s2_valid,
+                     s2_expect != null ? "enqueued a block" : "enqueued nothing",
+                     (s3_valid && s3_override) ? " and s3 overrides" : ""));
     if (s3_valid != (s3_expect != null))
       fail($sformatf("s3_valid is %b, s2 %s in the previous cycle", s3_valid,
                      s3_expect != null ? "held a block" : "held nothing or was killed"));
@@ -164,7 +164,7 @@
 
     // s2 and s3
     if (s2_valid && s2_expect != null) check_s2(s2_expect, s2_override);
-    if (s3_valid && s3_expect != null) check_s3(s3_expect);
+    if (s3_valid && s3_expect != null) check_s3(s3_expect, s3_override);
     override_entry = apply_results(kill_now, s2_valid, s2_override, s3_valid, s3_override);
 
     // Write buffers: a stall or a low update.ready needs a full buffer
@@ -251,10 +251,17 @@
       end
     end else if (override_entry != null) begin
       exp_valid = 1'b1;
-      exp_start = override_entry.s2_pred.next_pc;
-      exp_snapshot = model.advance(override_entry.expected, override_entry.s2_bits, override_entry.s2_pred.taken,
-                                   override_entry.s2_pred.start_pc, override_entry.s2_pred.taken_offset);
-      exp_reason = $sformatf("s2 override of entry %s", ptr_text(override_entry.ptr));
+      if (override_entry.s3_overrode) begin
+        exp_start = override_entry.s3_pred.next_pc;
+        exp_snapshot = model.advance(override_entry.expected, override_entry.s3_bits, override_entry.s3_pred.taken,
+                                     override_entry.s3_pred.start_pc, override_entry.s3_pred.taken_offset);
+        exp_reason = $sformatf("s3 override of entry %s", ptr_text(override_entry.ptr));
+      end else begin
+        exp_start = override_entry.s2_pred.next_pc;
+        exp_snapshot = model.advance(override_entry.expected, override_entry.s2_bits, override_entry.s2_pred.taken,
+                                     override_entry.s2_pred.start_pc, override_entry.s2_pred.taken_offset);
+        exp_reason = $sformatf("s2 override of entry %s", ptr_text(override_entry.ptr));
+      end
     end else if (entry != null) begin
       exp_valid = 1'b1;
       exp_start = entry.enq_pred.next_pc;
@@ -391,25 +398,57 @@
                      override_seen, override_expected, pred_text(entry.enq_pred), shift_text(entry.s1_bits),
                      pred_text(seen), shift_text(bits)));
     entry.s2_seen = 1'b1;
+    entry.tage_at_s2 = cfg.tage;
     entry.s2_pred = seen;
     entry.s2_entry = ftb;
     entry.s2_bits = bits;
   endfunction
 
   // ---------------------------------------------------------------------------
-  // s3: s2's result one cycle later, and the meta
+  // s3: s2's entry one cycle later with the final directions, and the meta
   // ---------------------------------------------------------------------------
 
-  function automatic void check_s3(ftq_entry entry);
-    bpu_meta_t meta;
-    string     message;
+  function automatic void check_s3(ftq_entry entry, bit override_seen);
+    bpu_meta_t   meta;
+    string       message;
+    bit          found;
+    bit          override_expected;
+    block_pred_t candidate;
+    hist_shift_t bits;
+    ctr2_t [1:0] ctr;
     meta = ftq.s3_meta;
     if (ftq.s3_ptr != entry.ptr)
       fail($sformatf("s3_ptr %s, expected %s", ptr_text(ftq.s3_ptr), ptr_text(entry.ptr)));
     if (!entry.s2_seen) return;
-    if (ftq.s3_pred != entry.s2_pred)
-      fail($sformatf("entry %s s3 prediction %s differs from s2's %s", ptr_text(entry.ptr), pred_text(ftq.s3_pred),
-                     pred_text(entry.s2_pred)));
+
+    // TAGE-SC is not modelled: with it on, s3 must be the s2 entry's
+    // prediction for some direction of each slot, and with it off, s2's
+    if (!entry.tage_at_s2 && ftq.s3_pred != entry.s2_pred)
+      fail($sformatf("entry %s s3 prediction %s differs from s2's %s with TAGE off", ptr_text(entry.ptr),
+                     pred_text(ftq.s3_pred), pred_text(entry.s2_pred)));
+    found = 1'b0;
+    bits = '0;
+    for (int unsigned dirs = 0; dirs < 4 && !found; dirs++) begin
+      ctr[0] = dirs[0] ? 2'd3 : 2'd0;
+      ctr[1] = dirs[1] ? 2'd3 : 2'd0;
+      candidate = entry.s2_pred.ftb_hit ? predict_entry(entry.s2_pred.start_pc, entry.s2_entry, ctr) : entry.s2_pred;
+      if (preds_match(candidate, ftq.s3_pred, 1'b1) && candidate.next_pc == ftq.s3_pred.next_pc) begin
+        found = 1'b1;
+        bits = entry.s2_pred.ftb_hit ? entry_bits(entry.s2_entry, ctr) : hist_shift_t'('0);
+      end
+    end
+    if (!found)
+      fail($sformatf("entry %s s3 prediction %s follows from no direction of its FTB entry", ptr_text(entry.ptr),
+                     pred_text(ftq.s3_pred)));
+    override_expected = preds_differ(entry.s2_pred, entry.s2_bits, ftq.s3_pred, bits);
+    if (override_seen != override_expected)
+      fail($sformatf("entry %s s3_override %b, expected %b: s2 %s bits %s, s3 %s bits %s", ptr_text(entry.ptr),
+                     override_seen, override_expected, pred_text(entry.s2_pred), shift_text(entry.s2_bits),
+                     pred_text(ftq.s3_pred), shift_text(bits)));
+    if (override_seen) cover_s3_override++;
+    entry.s3_seen = 1'b1;
+    entry.s3_pred = ftq.s3_pred;
+    entry.s3_bits = bits;
     if (ftq.s3_ftb_entry != entry.s2_entry) fail($sformatf("entry %s s3 FTB entry differs from s2's", ptr_text(entry.ptr)));
     if (meta.nlp_hit != entry.nlp_hit)
       fail($sformatf("entry %s meta nlp_hit %b, expected %b", ptr_text(entry.ptr), meta.nlp_hit, entry.nlp_hit));
@@ -448,6 +487,12 @@
           entry.pred = ftq.s3_pred;
           entry.ftb_hit = ftq.s3_pred.ftb_hit;
           entry.final_flag = 1'b1;
+        end
+        if (!kill_now && s3_override) begin
+          truncate_after(entry);
+          early_sent = 1'b0;
+          entry.s3_overrode = 1'b1;
+          overridden = entry;
         end
       end
     end

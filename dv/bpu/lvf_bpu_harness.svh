@@ -321,7 +321,13 @@
     if (full_redirect_watch && live.size() >= FTQ_DEPTH - 1 && live[0] == entry) begin
       int unsigned bits;
       bits = 0;
-      foreach (live[i]) if (i > 0) bits += live[i].s2_seen ? live[i].s2_bits.count : live[i].s1_bits.count;
+      foreach (live[i]) begin
+        if (i > 0) begin
+          if (live[i].s3_seen) bits += live[i].s3_bits.count;
+          else if (live[i].s2_seen) bits += live[i].s2_bits.count;
+          else bits += live[i].s1_bits.count;
+        end
+      end
       if (bits >= FULL_RESTORE_BITS) cover_full_redirect++;
       $display("%s: redirect at the oldest of %0d live entries, %0d history bits behind it", test_name, live.size(),
                bits);
@@ -458,6 +464,10 @@
     if (cfg_toggle_permille > 0 && rng.below(1000) < cfg_toggle_permille) begin
       cfg.nlp = rng.chance(80);
       cfg.ubtb = rng.chance(80);
+    end
+    if (tage_toggle_permille > 0 && rng.below(1000) < tage_toggle_permille) begin
+      cfg.tage = rng.chance(75);
+      cfg.sc = rng.chance(75);
     end
   endfunction
 

@@ -64,6 +64,7 @@ module lvf_bpu_tb;
   int unsigned commit_jitter = 2;
   int unsigned flush_permille = 0;
   int unsigned cfg_toggle_permille = 0;
+  int unsigned tage_toggle_permille = 0;
   bit          ifu_hold = 1'b0;
   bit          be_hold = 1'b0;
   bit          commit_hold = 1'b0;
@@ -84,6 +85,7 @@ module lvf_bpu_tb;
 
   int unsigned cover_enqueue;
   int unsigned cover_s2_override;
+  int unsigned cover_s3_override;
   int unsigned cover_stall;
   int unsigned cover_ready_low;
   int unsigned cover_be_mispredict;

@@ -538,6 +538,20 @@
     end
   endtask
 
+  // TAGE-SC on, with its enables changed at random: every s3 result follows
+  // from the FTB entry, and every s3 override restarts with the history of
+  // the s3 block
+  task automatic test_tage_on();
+    cfg.tage = 1'b1;
+    cfg.sc = 1'b1;
+    tage_toggle_permille = 2;
+    test_random(40000, 1'b0);
+    tage_toggle_permille = 0;
+    cfg.tage = 1'b0;
+    cfg.sc = 1'b0;
+    require("s3 override", cover_s3_override, 100);
+  endtask
+
   task automatic test_history();
     gen_random(24, 1'b1, 20);
     enq_ready_percent = 90;
@@ -688,11 +702,12 @@
       "bpu_ftb_repeat_miss": test_repeat_miss(1);
       "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
       "bpu_random":          test_random(40000, 1'b1);
+      "bpu_tage_on":         test_tage_on();
       "bpu_random_init":     test_random(8000, 1'b1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 overrides, %0d stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
-             test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_stall, cover_packets,
+    $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 and %0d s3 overrides, %0d stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
+             test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_s3_override, cover_stall, cover_packets,
              cover_ftb_writes, cover_ubtb_hit, cover_nlp_hit);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
