@@ -235,6 +235,10 @@ Tests
      - As ``bpu_random`` without the probe, with TAGE and SC on and both
        enables changed at random (2 per mille of cycles)
      - 100 s3 overrides, each checked with the history it restarts with
+   * - ``bpu_tage_reset``
+     - ``bpu_reset_transfer`` with TAGE and SC on
+     - the same reset scenarios, with s3 overrides checked as in
+       ``bpu_tage_on``
    * - ``bpu_bench_*``
      - The benchmark loop of the interface specification at five placements
      - at most 27 lost cycles per iteration
@@ -329,8 +333,8 @@ Limits of the testbench
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.
 * The reference predicts with the bimodal base, so TAGE and SC are off in
-  every test but ``bpu_tage_on``, which checks only that each s3 result
-  follows from the FTB entry. The TAGE and SC meta are not checked. No RAS
+  every test but ``bpu_tage_on`` and ``bpu_tage_reset``, which check only
+  that each s3 result follows from the FTB entry. The TAGE and SC meta are not checked. No RAS
   or ITTAGE exists yet, so their snapshot and meta fields are only checked
   to be zero.
 * Fused pairs are not generated, because the BPU sees them only as the

@@ -552,6 +552,16 @@
     require("s3 override", cover_s3_override, 100);
   endtask
 
+  // Resets in mid-traffic with TAGE-SC on, so its walk, control state and
+  // first lookups and packets after each reset run under the checks above
+  task automatic test_tage_reset();
+    cfg.tage = 1'b1;
+    cfg.sc = 1'b1;
+    test_reset(1'b1);
+    cfg.tage = 1'b0;
+    cfg.sc = 1'b0;
+  endtask
+
   task automatic test_history();
     gen_random(24, 1'b1, 20);
     enq_ready_percent = 90;
@@ -703,6 +713,7 @@
       "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
       "bpu_random":          test_random(40000, 1'b1);
       "bpu_tage_on":         test_tage_on();
+      "bpu_tage_reset":      test_tage_reset();
       "bpu_random_init":     test_random(8000, 1'b1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase

@@ -20,6 +20,7 @@ $(call lvf_sim_test,bpu_ftb_repeat_miss_far,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+t
 $(call lvf_sim_test,bpu_history,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3 4,+test=bpu_history)
 $(call lvf_sim_test,bpu_random,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3,+test=bpu_random)
 $(call lvf_sim_test,bpu_tage_on,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3,+test=bpu_tage_on)
+$(call lvf_sim_test,bpu_tage_reset,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_tage_reset)
 $(call lvf_sim_test,bpu_random_init,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,4 5,+test=bpu_random_init @random-init=lvf_bpu)
 
 # Benchmark loop of the performance figures, at several placements
