@@ -610,7 +610,7 @@ package lvf_bpu_tb_pkg;
   endfunction
 
   function automatic int unsigned hash_ftb_set(vaddr_t pc);
-    return int'({pc[5], pc[13:6] ^ pc[21:14]});
+    return int'({pc[5], pc[13:6] ^ pc[21:14] ^ {4'b0, pc[4:1]}});
   endfunction
 
   function automatic int unsigned hash_bim_index(vaddr_t pc);
@@ -804,6 +804,7 @@ package lvf_bpu_tb_pkg;
 
     int unsigned     ubtb_fills;
     int unsigned     ubtb_maybe_fills;
+    int unsigned     far_fills_refused;
     int unsigned     ftb_writes;
     int unsigned     relaxed_sets;
 
@@ -1150,6 +1151,10 @@ package lvf_bpu_tb_pkg;
         to_ubtb = ended_taken;
       end
       if (!cfg.nlp && ended_taken) to_ubtb = 1'b1;
+      if (ended_taken && region_of(packet.start_pc, packet.cfi_target, 23) == 2'd3) begin
+        if (to_ubtb) far_fills_refused++;
+        to_ubtb = 1'b0;
+      end
 
       // The uBTB array takes the write one cycle later (see ubtb_land)
       if (ubtb_due) $fatal(1, "bpu_ref: a uBTB write was still due when the next packet trained");
@@ -1316,6 +1321,11 @@ package lvf_bpu_tb_pkg;
     block_pred_t     s2_pred;
     ftb_entry_t      s2_entry;
     hist_shift_t     s2_bits;
+    logic            tage_at_s2;
+    logic            s3_seen;
+    block_pred_t     s3_pred;
+    hist_shift_t     s3_bits;
+    logic            s3_overrode;
     logic            ftb_hit;
     ftb_entry_t      ftb_entry;
     bpu_meta_t       meta;

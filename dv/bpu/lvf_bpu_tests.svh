@@ -241,6 +241,58 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Blocks whose target lies more than one 8 MiB region away stay out of the
+  // uBTB, with the NLP on and off
+  // ---------------------------------------------------------------------------
+
+  function automatic int unsigned ubtb_holding(vaddr_t pc);
+    int unsigned found;
+    found = 0;
+    for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
+      if (dut.u_ubtb.valid_q[way] === 1'b1 && dut.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
+    end
+    return found;
+  endfunction
+
+  task automatic test_ubtb_far();
+    vaddr_t      blocks[3];
+    vaddr_t      targets[$];
+    int unsigned trained;
+    blocks = '{CODE_BASE + vaddr_t'(20'h1_0000), CODE_BASE + vaddr_t'(28'h200_0040),
+               CODE_BASE + vaddr_t'(20'h4_0080)};
+    new_program();
+
+    // A far jalr out, a far jalr back, and a near jal that closes the cycle
+    prog.fill_ops(blocks[0], 28);
+    targets = '{blocks[1]};
+    prog.add_jalr(blocks[0] + vaddr_t'(28), targets, 1'b0, 1'b0);
+    prog.fill_ops(blocks[1], 28);
+    targets = '{blocks[2]};
+    prog.add_jalr(blocks[1] + vaddr_t'(28), targets, 1'b0, 1'b0);
+    block_with_jal(blocks[2], blocks[0]);
+    prog.entry_pc = blocks[0];
+    if (region_of(blocks[0], blocks[1], 23) != 2'd3 || region_of(blocks[1], blocks[2], 23) != 2'd3)
+      fail("testbench: the jalr targets are not far");
+
+    for (int unsigned round = 0; round < 2; round++) begin
+      cfg.nlp = round == 0;
+      reset_and_boot();
+      trained = 0;
+      for (int unsigned step = 0; step < 60; step++) begin
+        run_cycles(100);
+        for (int unsigned b = 0; b < 2; b++) begin
+          if (ubtb_holding(blocks[b]) != 0)
+            fail($sformatf("NLP %s: the uBTB holds the far block at %h", cfg.nlp ? "on" : "off", blocks[b]));
+        end
+      end
+      trained = model.far_fills_refused;
+      require($sformatf("far block refused by the uBTB with the NLP %s", cfg.nlp ? "on" : "off"), trained, 50);
+      model.far_fills_refused = 0;
+    end
+    cfg.nlp = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // s2 override cost, with the s1 tables off and then on
   // ---------------------------------------------------------------------------
 
@@ -486,6 +538,30 @@
     end
   endtask
 
+  // TAGE-SC on, with its enables changed at random: every s3 result follows
+  // from the FTB entry, and every s3 override restarts with the history of
+  // the s3 block
+  task automatic test_tage_on();
+    cfg.tage = 1'b1;
+    cfg.sc = 1'b1;
+    tage_toggle_permille = 2;
+    test_random(40000, 1'b0);
+    tage_toggle_permille = 0;
+    cfg.tage = 1'b0;
+    cfg.sc = 1'b0;
+    require("s3 override", cover_s3_override, 100);
+  endtask
+
+  // Resets in mid-traffic with TAGE-SC on, so its walk, control state and
+  // first lookups and packets after each reset run under the checks above
+  task automatic test_tage_reset();
+    cfg.tage = 1'b1;
+    cfg.sc = 1'b1;
+    test_reset(1'b1);
+    cfg.tage = 1'b0;
+    cfg.sc = 1'b0;
+  endtask
+
   task automatic test_history();
     gen_random(24, 1'b1, 20);
     enq_ready_percent = 90;
@@ -597,7 +673,10 @@
     cycle = 0;
     next_id = 0;
     in_reset = 1'b0;
+    // The reference predicts with the bimodal base, so TAGE and SC stay off
     cfg = '1;
+    cfg.tage = 1'b0;
+    cfg.sc = 1'b0;
     start = 1'b0;
     rst_n = 1'b0;
     boot_pc = CODE_BASE;
@@ -622,6 +701,7 @@
       "bpu_loop":            test_loops();
       "bpu_nlp_region":      test_nlp_region();
       "bpu_ubtb_alias":      test_ubtb_alias();
+      "bpu_ubtb_far":        test_ubtb_far();
       "bpu_override":        test_override();
       "bpu_history":         test_history();
       "bpu_full_restore":    test_full_restore();
@@ -632,11 +712,13 @@
       "bpu_ftb_repeat_miss": test_repeat_miss(1);
       "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
       "bpu_random":          test_random(40000, 1'b1);
+      "bpu_tage_on":         test_tage_on();
+      "bpu_tage_reset":      test_tage_reset();
       "bpu_random_init":     test_random(8000, 1'b1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 overrides, %0d stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
-             test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_stall, cover_packets,
+    $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 and %0d s3 overrides, %0d stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
+             test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_s3_override, cover_stall, cover_packets,
              cover_ftb_writes, cover_ubtb_hit, cover_nlp_hit);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);

@@ -6,6 +6,7 @@ LVF_BPU_TB_LISTS := rtl/common/common.f rtl/bpu/bpu.f rtl/chk/bpu_chk.f dv/bpu/b
 $(call lvf_sim_test,bpu_loop,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_loop)
 $(call lvf_sim_test,bpu_nlp_region,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_nlp_region)
 $(call lvf_sim_test,bpu_ubtb_alias,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ubtb_alias)
+$(call lvf_sim_test,bpu_ubtb_far,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ubtb_far)
 $(call lvf_sim_test,bpu_override,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_override)
 $(call lvf_sim_test,bpu_full_restore,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_full_restore)
 $(call lvf_sim_test,bpu_wbuf_one_bank,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_wbuf_one_bank)
@@ -18,6 +19,8 @@ $(call lvf_sim_test,bpu_ftb_repeat_miss_far,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+t
 # Random traffic on fixed seeds
 $(call lvf_sim_test,bpu_history,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3 4,+test=bpu_history)
 $(call lvf_sim_test,bpu_random,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3,+test=bpu_random)
+$(call lvf_sim_test,bpu_tage_on,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3,+test=bpu_tage_on)
+$(call lvf_sim_test,bpu_tage_reset,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_tage_reset)
 $(call lvf_sim_test,bpu_random_init,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,4 5,+test=bpu_random_init @random-init=lvf_bpu)
 
 # Benchmark loop of the performance figures, at several placements

@@ -63,9 +63,9 @@ package lvf_bpu_pkg;
   localparam int unsigned INIT_ROWS = FTB_BANK_SETS;
   localparam int unsigned INIT_ROW_W = FTB_INDEX_W;
 
-  // Meta space kept for the predictors of the next stage
-  localparam int unsigned TAGE_META_W = 56;
-  localparam int unsigned SC_META_W = 32;
+  // Meta of the predictors of s3, TAGE and SC as lvf_tage_pkg packs them
+  localparam int unsigned TAGE_META_W = 16;
+  localparam int unsigned SC_META_W = 48;
   localparam int unsigned ITTAGE_META_W = 32;
 
   typedef logic [1:0] ctr2_t;
@@ -235,8 +235,9 @@ package lvf_bpu_pkg;
     return pc[5];
   endfunction
 
+  // The low start bits spread the blocks of one line over several sets
   function automatic logic [FTB_INDEX_W-1:0] ftb_index(vaddr_t pc);
-    return pc[13:6] ^ pc[21:14];
+    return pc[13:6] ^ pc[21:14] ^ {4'b0, pc[4:1]};
   endfunction
 
   function automatic logic [FTB_SET_W-1:0] ftb_set(vaddr_t pc);
