@@ -1,0 +1,544 @@
+// TAGE-SC testbench: tests
+
+  // Pattern mixes
+
+  function automatic mix_t default_mix();
+    return '{
+        always_weight: 10,
+        never_weight: 10,
+        periodic_weight: 25,
+        correlated_weight: 25,
+        biased_weight: 20,
+        random_weight: 10,
+        loop_weight: 5,
+        max_period: 16,
+        min_trips: 20,
+        max_trips: 130,
+        max_tap: 60,
+        bias_low: 70,
+        bias_high: 95
+    };
+  endfunction
+
+  function automatic mix_t only_mix(pattern_e kind, int unsigned max_period = 16,
+                                    int unsigned max_tap = 60);
+    mix_t mix;
+    mix = '{
+        default: 0,
+        max_period: max_period,
+        max_tap: max_tap,
+        bias_low: 70,
+        bias_high: 95,
+        min_trips: 60,
+        max_trips: 130
+    };
+    case (kind)
+      PAT_ALWAYS: mix.always_weight = 1;
+      PAT_NEVER: mix.never_weight = 1;
+      PAT_PERIODIC: mix.periodic_weight = 1;
+      PAT_CORRELATED: mix.correlated_weight = 1;
+      PAT_BIASED: mix.biased_weight = 1;
+      PAT_LOOP: mix.loop_weight = 1;
+      default: mix.random_weight = 1;
+    endcase
+    return mix;
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Helpers
+  // ---------------------------------------------------------------------------
+
+  function automatic longint unsigned model_count(event_e event_id);
+    return longint'(lvf_tage_ref_coverage(int'(event_id)));
+  endfunction
+
+  function automatic void require(string name, longint unsigned count, longint unsigned minimum);
+    if (count < minimum)
+      fail($sformatf("scenario %s reached %0d times, at least %0d needed", name, count, minimum));
+    else $display("%s: scenario %s reached %0d times", test_name, name, count);
+  endfunction
+
+  function automatic void require_event(string name, event_e event_id, longint unsigned minimum);
+    require(name, model_count(event_id), minimum);
+  endfunction
+
+  task automatic progress(int unsigned cycles);
+    for (int unsigned done = 0; done < cycles; done += 5000) begin
+      run_cycles((cycles - done) > 5000 ? 5000 : (cycles - done));
+      if (!quiet)
+        $display(
+            "%s: cycle %0d, %0d results compared, %0d packets, %0d allocations, use_alt %0d, theta %0d, %0d errors",
+            test_name, cycle, cover_compared, cover_packets,
+            model_count(EV_ALLOC0) + model_count(EV_ALLOC1) + model_count(EV_ALLOC2) +
+            model_count(EV_ALLOC3), lvf_tage_ref_state(0), lvf_tage_ref_state(1), errors);
+    end
+  endtask
+
+  // Power-up reset and walk, then traffic
+  task automatic start_unit();
+    reset_and_walk(4, 0, 1'b0);
+    traffic_on = 1'b1;
+  endtask
+
+  function automatic void report_coverage();
+    $display("%s: lookups %0d, s3 results %0d (compared %0d), packets %0d, trained slots %0d",
+             test_name, model_count(EV_LOOKUP), model_count(EV_S3), cover_compared,
+             model_count(EV_PACKET), model_count(EV_TRAINED_SLOT));
+    $display("%s: providers %0d %0d %0d %0d, alternate hits %0d, alternate used %0d, weak provider kept %0d",
+             test_name, model_count(EV_PROVIDER0), model_count(EV_PROVIDER1),
+             model_count(EV_PROVIDER2), model_count(EV_PROVIDER3), model_count(EV_ALT_HIT),
+             model_count(EV_ALT_USED), model_count(EV_WEAK_OWN));
+    $display("%s: allocations %0d %0d %0d %0d, second free table %0d, none free %0d, into aged entries %0d, useful resets %0d",
+             test_name, model_count(EV_ALLOC0), model_count(EV_ALLOC1), model_count(EV_ALLOC2),
+             model_count(EV_ALLOC3), model_count(EV_ALLOC_SECOND),
+             model_count(EV_ALLOC_NONE_FREE), model_count(EV_ALLOC_AGED),
+             model_count(EV_USEFUL_RESET));
+    $display("%s: SC confident %0d, SC overrides %0d, SC trained %0d, theta up %0d down %0d, theta now %0d",
+             test_name, model_count(EV_SC_CONFIDENT), model_count(EV_SC_OVERRIDE),
+             model_count(EV_SC_TRAIN), model_count(EV_THETA_UP), model_count(EV_THETA_DOWN),
+             lvf_tage_ref_state(1));
+    $display("%s: lookups meeting a landing write %0d, first seeing one %0d, stale-meta packets %0d, waits over a write %0d",
+             test_name, model_count(EV_SAME_CYCLE_WRITE), model_count(EV_LAST_CYCLE_WRITE),
+             model_count(EV_STALE_META), model_count(EV_WAIT_WRITE));
+    $display("%s: restores %0d (%0d replacing s1), wrong-path results %0d, repeated lookups %0d, stalls %0d, enable changes %0d (%0d with s2 busy), longest packet run %0d",
+             test_name, cover_restores, cover_restore_replace, cover_wrong_s3, cover_relookups,
+             cover_stalls, cover_cfg_toggles, cover_cfg_busy, cover_longest_run);
+  endfunction
+
+  // ---------------------------------------------------------------------------
+  // Directed lookups
+  // ---------------------------------------------------------------------------
+
+  // Look up one block alone, wait for its s3 result, and return its meta
+  task automatic lookup_alone(block_t b, output block_t result);
+    int unsigned id;
+    int unsigned waited;
+    int unsigned replace_saved;
+    replace_saved = replace_permille;
+    replace_permille = 0;
+    issue_on = 1'b0;
+    while (redirect_armed || s1_full || s2_full || expect_valid) begin
+      if (redirect_armed) redirect_cycle = cycle;
+      run_cycles(1);
+    end
+    b.probe = 1'b1;
+    probe_queue.push_back(b);
+    id = next_id;
+    waited = 0;
+    while (!(expect_valid && expect_id == id) && waited < 100) begin
+      run_cycles(1);
+      waited++;
+    end
+    if (waited >= 100) fail("testbench: a single lookup did not reach s3");
+    result = blocks[id];
+    issue_on = 1'b1;
+    replace_permille = replace_saved;
+  endtask
+
+  // Send one packet in a cycle of its own
+  task automatic train_alone(block_t b);
+    traffic_on = 1'b0;
+    idle_inputs();
+    drive_packet(b);
+    run_cycles(1);
+    idle_inputs();
+    traffic_on = 1'b1;
+  endtask
+
+  // Look up a block and train it with the given outcome
+  task automatic lookup_and_train(block_t b, logic [1:0] br_valid, logic [1:0] br_taken,
+                                  output block_t seen);
+    lookup_alone(b, seen);
+    seen.br_valid = br_valid;
+    seen.br_taken = br_taken;
+    train_alone(seen);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Tests
+  // ---------------------------------------------------------------------------
+
+  // Mixed traffic with every knob, then a probe
+  task automatic test_random(int unsigned cycles);
+    prog.add_sites(rng.range(60, 300), default_mix());
+    stall_permille = 20;
+    replace_permille = 10;
+    mispredict_permille = 30;
+    commit_min = 1;
+    commit_max = 40;
+    commit_hold_permille = 2;
+    cfg_toggle_permille = 3;
+    base_random_percent = 5;
+    start_unit();
+    progress(cycles);
+    probe_recent();
+    require_event("provider in T0", EV_PROVIDER0, 10);
+    require_event("provider in T1", EV_PROVIDER1, 10);
+    require_event("allocation in T0", EV_ALLOC0, 10);
+    require_event("allocation in T2", EV_ALLOC2, 10);
+    require_event("SC override of TAGE", EV_SC_OVERRIDE, 1);
+    require("restore after a wrong path", cover_restores, 10);
+    require("probe lookups", cover_probes, 100);
+  endtask
+
+  // Allocation on mispredictions into every table
+  task automatic test_alloc();
+    mix_t mix;
+    mix = default_mix();
+    mix.always_weight = 0;
+    mix.never_weight = 0;
+    mix.biased_weight = 0;
+    mix.random_weight = 0;
+    mix.max_tap = MAX_TAP;
+    prog.escape_permille = 0;
+    prog.add_sites(24, mix, 0);
+    commit_min = 4;
+    commit_max = 30;
+    start_unit();
+    $display("%s: periodic and correlated branches", test_name);
+    progress(12000);
+
+    // Loops of 60 to 130 trips need more than 55 history bits to see the exit
+    $display("%s: long loops", test_name);
+    switch_program(12, only_mix(PAT_LOOP), 0);
+    progress(12000);
+
+    // Blocks that differ only in pc[29:21] share every row and differ in tag.
+    // Each is trained against its base four times, so the first ones leave
+    // useful entries in every table and the later ones find no free table
+    // until the candidates' useful counters have aged.
+    $display("%s: blocks sharing their rows", test_name);
+    begin
+      block_t shared;
+      block_t b;
+      block_t seen;
+      shared = '{default: 0};
+      shared.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+      shared.hist = hist_state_t'({rng.next(), rng.next()});
+      shared.base_fixed = 1'b1;
+      shared.base = 2'b01;
+      for (int unsigned j = 0; j < 14; j++) begin
+        for (int unsigned round = 0; round < 4; round++) begin
+          b = shared;
+          b.pc[29:21] = shared.pc[29:21] ^ 9'(j + 1);
+          lookup_and_train(b, 2'b11, 2'b10, seen);
+        end
+      end
+    end
+    probe_recent();
+    require_event("allocation in T0", EV_ALLOC0, 20);
+    require_event("allocation in T1", EV_ALLOC1, 20);
+    require_event("allocation in T2", EV_ALLOC2, 20);
+    require_event("allocation in T3", EV_ALLOC3, 20);
+    require_event("allocation in the second free table", EV_ALLOC_SECOND, 20);
+    require_event("no free table, useful counters aged", EV_ALLOC_NONE_FREE, 4);
+    require_event("provider in T1", EV_PROVIDER1, 50);
+    require_event("provider in T2", EV_PROVIDER2, 50);
+    require_event("provider in T3", EV_PROVIDER3, 50);
+    require_event("useful counter up", EV_USEFUL_UP, 50);
+    require_event("useful counter down", EV_USEFUL_DOWN, 20);
+  endtask
+
+  // Two graceful useful resets, and allocations that they made possible
+  task automatic test_useful_reset();
+    prog.add_sites(400, default_mix(), 0);
+    commit_min = 1;
+    commit_max = 6;
+    start_unit();
+    progress(36000);
+    probe_recent();
+    require_event("useful reset", EV_USEFUL_RESET, 2);
+    require_event("allocation into an entry freed by a useful reset", EV_ALLOC_AGED, 10);
+  endtask
+
+  // Alternate prediction: noisy branches first, then history-bound ones
+  task automatic test_alt();
+    mix_t noisy;
+    noisy = only_mix(PAT_BIASED);
+    noisy.random_weight = 1;
+    prog.add_sites(80, noisy, 0);
+    commit_min = 2;
+    commit_max = 20;
+    start_unit();
+    $display("%s: noisy branches", test_name);
+    progress(10000);
+    $display("%s: history-bound branches, use_alt %0d", test_name, lvf_tage_ref_state(0));
+    switch_program(60, only_mix(PAT_CORRELATED, 16, 30), 0);
+    progress(10000);
+    probe_recent();
+    require_event("use_alt up", EV_USE_ALT_UP, 50);
+    require_event("use_alt down", EV_USE_ALT_DOWN, 50);
+    require_event("weak provider overruled by the alternate", EV_ALT_USED, 50);
+    require_event("weak provider kept with use_alt negative", EV_WEAK_OWN, 50);
+    require_event("lookup with use_alt negative", EV_USE_ALT_NEGATIVE, 50);
+    require_event("alternate from a lower table", EV_ALT_HIT, 50);
+  endtask
+
+  // SC threshold moves both ways, and the SC overrides TAGE
+  task automatic test_sc();
+    mix_t steady;
+    prog.add_sites(40, only_mix(PAT_RANDOM), 0);
+    commit_min = 2;
+    commit_max = 20;
+    start_unit();
+    $display("%s: random branches", test_name);
+    progress(6000);
+    $display("%s: biased branches, theta %0d", test_name, lvf_tage_ref_state(1));
+    switch_program(80, only_mix(PAT_BIASED), 0);
+    progress(6000);
+    $display("%s: long loops and short periods, theta %0d", test_name, lvf_tage_ref_state(1));
+    steady = only_mix(PAT_LOOP);
+    steady.periodic_weight = 1;
+    steady.max_period = 4;
+    switch_program(12, steady, 0);
+    progress(12000);
+
+    // New blocks trained taken against a not-taken base: each one's first
+    // weak entry gives a correct SC sum under the threshold
+    $display("%s: new blocks against their base, theta %0d", test_name, lvf_tage_ref_state(1));
+    for (int unsigned i = 0; i < 200; i++) begin
+      block_t b;
+      block_t seen;
+      b = '{default: 0};
+      b.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+      b.hist = hist_state_t'({rng.next(), rng.next()});
+      b.base_fixed = 1'b1;
+      b.base = 2'b00;
+      for (int unsigned round = 0; round < 3; round++) lookup_and_train(b, 2'b01, 2'b01, seen);
+    end
+    probe_recent();
+    require_event("theta up", EV_THETA_UP, 2);
+    require_event("theta down", EV_THETA_DOWN, 2);
+    require_event("SC confident", EV_SC_CONFIDENT, 100);
+    require_event("SC override of TAGE", EV_SC_OVERRIDE, 20);
+    require_event("SC trained", EV_SC_TRAIN, 200);
+  endtask
+
+  // Packets every cycle on the rows being looked up, s1 waits over writes,
+  // and bursts after long commit holds
+  task automatic test_write_conflict();
+    prog.add_sites(60, default_mix());
+    hot = '{default: 0};
+    hot.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+    hot.hist = hist_state_t'({rng.next(), rng.next()});
+    hot.br_valid = 2'b11;
+    hot_on = 1'b1;
+    commit_min = 1;
+    commit_max = 1;
+    start_unit();
+    $display("%s: one block every cycle, its packet one cycle after s3", test_name);
+    progress(4000);
+    $display("%s: s1 waits while the block's rows are written", test_name);
+    advance_percent = 30;
+    progress(4000);
+    $display("%s: program traffic with commit holds and bursts", test_name);
+    advance_percent = 100;
+    hot_on = 1'b0;
+    commit_max = 4;
+    commit_hold_permille = 10;
+    commit_hold_max = 200;
+    progress(6000);
+    commit_hold_permille = 0;
+    probe_recent();
+    require_event("lookup of a row written in the same cycle", EV_SAME_CYCLE_WRITE, 1000);
+    require_event("lookup first seeing a write", EV_LAST_CYCLE_WRITE, 1000);
+    require_event("packet whose meta missed an earlier write", EV_STALE_META, 1000);
+    require_event("block waiting in s1 while its rows are written", EV_WAIT_WRITE, 200);
+    require("packets in one run of back-to-back cycles", cover_longest_run, 100);
+  endtask
+
+  // Wrong paths after mispredicted blocks and restarts with the saved history
+  task automatic test_redirect();
+    prog.add_sites(100, default_mix());
+    mispredict_permille = 150;
+    replace_permille = 40;
+    stall_permille = 30;
+    commit_min = 2;
+    commit_max = 30;
+    start_unit();
+    progress(20000);
+    probe_recent();
+    require("restart after a wrong path", cover_restores, 300);
+    require("restart replacing a waiting s1 block", cover_restore_replace, 30);
+    require("wrong-path results at s3", cover_wrong_s3, 300);
+    require("repeated lookup of a waiting block", cover_relookups, 50);
+  endtask
+
+  // Enables changed every few cycles with blocks in flight
+  task automatic test_cfg();
+    prog.add_sites(120, default_mix());
+    cfg_toggle_permille = 150;
+    stall_permille = 10;
+    commit_min = 2;
+    commit_max = 20;
+    start_unit();
+    progress(20000);
+    probe_recent();
+    require_event("s3 results with TAGE off", EV_CFG_OFF, 500);
+    require_event("s3 results with TAGE only", EV_CFG_TAGE_ONLY, 500);
+    require_event("s3 results with TAGE and SC", EV_CFG_BOTH, 500);
+    require("enable changes with a block in s2", cover_cfg_busy, 200);
+    require_event("final direction other than the base", EV_FINAL_DIFFERS_BASE, 100);
+    require_event("SC override of TAGE", EV_SC_OVERRIDE, 5);
+  endtask
+
+  // A block whose rows in every tagged table sit in the last walk row
+  function automatic block_t last_row_block();
+    block_t      b;
+    hist_state_t h;
+    vaddr_t      pc;
+    logic [9:0]  pc_part;
+    logic [9:0]  path_part[4];
+    b = '{default: 0};
+    h = hist_state_t'({rng.next(), rng.next()});
+    pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+    pc[8:1] = 8'hff ^ pc[18:11] ^ h.folded_hist.t0;
+    pc_part = pc[10:1] ^ pc[20:11];
+    path_part[1] = h.path_hist[9:0];
+    path_part[2] = h.path_hist[15:6];
+    path_part[3] = {h.path_hist[4:0], h.path_hist[15:11]};
+    h.folded_hist.t1.index[7:0] = 8'hff ^ pc_part[7:0] ^ path_part[1][7:0];
+    h.folded_hist.t2.index[7:0] = 8'hff ^ pc_part[7:0] ^ path_part[2][7:0];
+    h.folded_hist.t3.index[7:0] = 8'hff ^ pc_part[7:0] ^ path_part[3][7:0];
+    b.pc = pc;
+    b.hist = h;
+    b.br_valid = 2'b11;
+    return b;
+  endfunction
+
+
+  // Resets of 1 to 6 cycles in mid-traffic, then a lookup and a packet in the
+  // first cycle after the walk
+  task automatic test_reset();
+    int unsigned rounds;
+    int unsigned hits_before;
+    int unsigned first_lookups;
+    int unsigned first_packets;
+    prog.add_sites(150, default_mix());
+    mispredict_permille = 20;
+    stall_permille = 10;
+    commit_min = 1;
+    commit_max = 20;
+    start_unit();
+    rounds = 8;
+    hits_before = 0;
+    first_lookups = 0;
+    first_packets = 0;
+    for (int unsigned round = 0; round < rounds; round++) begin
+      block_t special;
+      block_t seen;
+      block_t kept;
+      bit     have_kept;
+      int unsigned reset_cycles;
+
+      // Train a block whose entries sit in the last row of the walk
+      progress(rng.range(1000, 3000));
+      special = last_row_block();
+      for (int unsigned i = 0; i < 6; i++) begin
+        lookup_alone(special, seen);
+        seen.br_taken = ~{seen.tage_meta[8], seen.tage_meta[0]};
+        seen.real_path = 1'b0;
+        traffic_on = 1'b0;
+        idle_inputs();
+        drive_packet(seen);
+        run_cycles(1);
+        idle_inputs();
+        traffic_on = 1'b1;
+      end
+      run_cycles(3);
+      lookup_alone(special, seen);
+      if (seen.tage_meta[7] && seen.tage_meta[15]) hits_before++;
+
+      // Reset with traffic in flight
+      progress(rng.range(5, 40));
+      have_kept = 1'b0;
+      if (commit_queue.size() > 0) begin
+        kept = blocks[commit_queue[0].id];
+        have_kept = 1'b1;
+      end
+      reset_cycles = rng.range(1, 6);
+      $display("%s: round %0d, reset of %0d cycles in cycle %0d, %0d packets queued", test_name,
+               round, reset_cycles, cycle, commit_queue.size());
+      reset_and_walk(reset_cycles, rng.range(0, 2), 1'b1);
+
+      // First cycle after the walk: the last-row block and an old packet
+      special.probe = 1'b1;
+      issue(special);
+      first_lookups++;
+      if (have_kept) begin
+        drive_packet(kept);
+        first_packets++;
+      end
+      run_cycles(1);
+      idle_inputs();
+      traffic_on = 1'b1;
+      run_cycles(4);
+    end
+    progress(3000);
+    probe_recent();
+    require("reset rounds", rounds, rounds);
+    require("last-row block hit in both slots before the reset", hits_before, rounds);
+    require("lookup in the first cycle after the walk", first_lookups, rounds);
+    require("packet in the first cycle after the walk", first_packets, rounds);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Main
+  // ---------------------------------------------------------------------------
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "tage_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    rng = new(seed);
+    prog = new(rng);
+    real_hist = new();
+    lvf_tage_ref_power_up();
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    init_valid = 1'b0;
+    init_row = '0;
+    cfg_tage = 1'b1;
+    cfg_sc = 1'b1;
+    s0_pc = '0;
+    s0_hist = '0;
+    s1_base_taken = '0;
+    train_pc = '0;
+    train_hist = '0;
+    train_br_valid = '0;
+    train_br_taken = '0;
+    train_tage_meta = '0;
+    train_sc_meta = '0;
+    train_meta_cycle = 0;
+    expect_valid = 1'b0;
+    idle_inputs();
+    forget_traffic();
+    $display("%s: seed %0d", test_name, seed);
+    case (test_name)
+      "tage_random":         test_random(30000);
+      "tage_random_init":    test_random(10000);
+      "tage_alloc":          test_alloc();
+      "tage_useful_reset":   test_useful_reset();
+      "tage_alt":            test_alt();
+      "tage_sc":             test_sc();
+      "tage_write_conflict": test_write_conflict();
+      "tage_redirect":       test_redirect();
+      "tage_cfg":            test_cfg();
+      "tage_reset":          test_reset();
+      default:               fail($sformatf("unknown test %s", test_name));
+    endcase
+    report_coverage();
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 200000;
+    wait (cycle >= limit);
+    $error("watchdog: %0d cycles", limit);
+    $display("FAIL %s seed %0d: watchdog", test_name, seed);
+    $fatal(1, "watchdog");
+  end

@@ -1,0 +1,3 @@
++incdir+dv/tage
+dv/tage/lvf_tage_tb_pkg.sv
+dv/tage/lvf_tage_tb.sv
