@@ -86,6 +86,8 @@
   int unsigned     cover_longest_run;
   int unsigned     cover_probes;
   int unsigned     cover_s3_real;
+  int unsigned     cover_boundary;
+  int unsigned     cover_boundary_alloc;
 
   // ---------------------------------------------------------------------------
   // Model step and comparison, at every clock edge

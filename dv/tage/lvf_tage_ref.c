@@ -750,3 +750,10 @@ const char *lvf_tage_ref_last(void)
              last_total[1]);
     return text;
 }
+
+/* Useful counter that a block's row holds in one table, to steer directed tests */
+int lvf_tage_ref_useful_at(long long pc, const svBitVecVal *hist_vec, int table, int slot)
+{
+    hist_t hist = unpack_hist(hist_vec);
+    return useful[table & 3][tagged_index((uint64_t)pc, &hist, table & 3)][slot & 1];
+}

@@ -46,6 +46,12 @@ module lvf_tage_tb;
   import "DPI-C" function longint lvf_tage_ref_coverage(input int event_id);
   import "DPI-C" function int lvf_tage_ref_state(input int which);
   import "DPI-C" function string lvf_tage_ref_last();
+  import "DPI-C" function int lvf_tage_ref_useful_at(
+    input longint                 pc,
+    input bit [HIST_STATE_W-1:0] hist,
+    input int                     table_number,
+    input int                     slot
+  );
 
   // Coverage events of the model
   typedef enum int {

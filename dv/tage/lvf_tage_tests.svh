@@ -114,7 +114,9 @@
     int unsigned id;
     int unsigned waited;
     int unsigned replace_saved;
+    bit          issue_saved;
     replace_saved = replace_permille;
+    issue_saved = issue_on;
     replace_permille = 0;
     issue_on = 1'b0;
     while (redirect_armed || s1_full || s2_full || expect_valid) begin
@@ -131,7 +133,7 @@
     end
     if (waited >= 100) fail("testbench: a single lookup did not reach s3");
     result = blocks[id];
-    issue_on = 1'b1;
+    issue_on = issue_saved;
     replace_permille = replace_saved;
   endtask
 
@@ -239,15 +241,118 @@
     require_event("useful counter down", EV_USEFUL_DOWN, 20);
   endtask
 
-  // Two graceful useful resets, and allocations that they made possible
+  // A packet that trains nothing but the reset count and the LFSR: a slot
+  // without a table hit whose base direction was right
+  task automatic count_packets(int unsigned count);
+    block_t b;
+    b = '{default: 0};
+    b.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+    b.hist = hist_state_t'({rng.next(), rng.next()});
+    b.br_valid = 2'b01;
+    b.br_taken = 2'b01;
+    b.tage_meta = 16'h0003;
+    traffic_on = 1'b0;
+    repeat (count) begin
+      idle_inputs();
+      drive_packet(b);
+      run_cycles(1);
+    end
+    idle_inputs();
+    traffic_on = 1'b1;
+  endtask
+
+  // Set up block y with its slot 0 provider in T2 and another block's T3
+  // entry in y's T3 row with the given useful count, so that a misprediction
+  // of y has T3 as its only candidate
+  task automatic useful_pair(int unsigned target, output block_t y);
+    block_t z;
+    block_t seen;
+    bit     reached;
+    int     u;
+    for (int unsigned attempt = 0; attempt < 20; attempt++) begin
+      y = '{default: 0};
+      y.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+      y.hist = hist_state_t'({rng.next(), rng.next()});
+      y.br_valid = 2'b01;
+      climb_to(y, 2, reached);
+      if (!reached) continue;
+
+      // z shares only the T3 row, with another tag
+      z = y;
+      z.hist.folded_hist.t0 ^= 8'(rng.range(1, 255));
+      z.hist.folded_hist.t1.index ^= 10'(rng.range(1, 1023));
+      z.hist.folded_hist.t2.index ^= 10'(rng.range(1, 1023));
+      z.hist.folded_hist.t3.tag ^= 9'(rng.range(1, 511));
+      climb_to(z, 3, reached);
+      if (!reached) continue;
+
+      // Step z's useful count: agree with its entry while the alternate
+      // differs, else move the entry's counter over
+      for (int unsigned step = 0; step < 40; step++) begin
+        u = lvf_tage_ref_useful_at(longint'(z.pc), z.hist, 3, 0);
+        if (u == int'(target)) break;
+        lookup_alone(z, seen);
+        seen.br_valid = 2'b01;
+        if (seen.tage_meta[1] != !seen.tage_meta[4]) seen.br_taken = {1'b0, !seen.tage_meta[4]};
+        else seen.br_taken = {1'b0, seen.tage_meta[4]};
+        train_alone(seen);
+        run_cycles(2);
+      end
+      if (lvf_tage_ref_useful_at(longint'(z.pc), z.hist, 3, 0) != int'(target)) continue;
+      lookup_alone(y, seen);
+      if (seen.tage_meta[7] && seen.tage_meta[6:5] == 2'd2) return;
+    end
+    fail($sformatf("testbench: no block pair with a T3 useful count of %0d", target));
+  endtask
+
+  // Mispredict y in the packet that finds the reset count at its last value,
+  // then again until y allocates in T3, looking y up after every packet
+  task automatic useful_boundary(int unsigned target, int unsigned packets);
+    block_t y;
+    block_t seen;
+    int     count;
+    drain();
+    issue_on = 1'b0;
+    useful_pair(target, y);
+    lookup_alone(y, seen);
+    seen.br_valid = 2'b01;
+    seen.br_taken = {1'b0, !seen.tage_meta[0]};
+    count = lvf_tage_ref_state(4);
+    $display("%s: reset count %0d, T3 useful %0d, counting to the boundary", test_name, count,
+             target);
+    count_packets(16383 - count);
+    if (lvf_tage_ref_state(4) != 16383) fail("testbench: reset count not at its last value");
+    train_alone(seen);
+    cover_boundary++;
+    for (int unsigned i = 0; i < packets; i++) begin
+      run_cycles(2);
+      lookup_alone(y, seen);
+      seen.br_valid = 2'b01;
+      seen.br_taken = {1'b0, !seen.tage_meta[0]};
+      train_alone(seen);
+    end
+    run_cycles(2);
+    lookup_alone(y, seen);
+    if (seen.tage_meta[6:5] == 2'd3) cover_boundary_alloc++;
+    issue_on = 1'b1;
+  endtask
+
+  // Two graceful useful resets met by a packet whose allocation depends on
+  // their timing, with traffic before and after
   task automatic test_useful_reset();
     prog.add_sites(400, default_mix(), 0);
     commit_min = 1;
     commit_max = 6;
     start_unit();
-    progress(36000);
+    progress(12000);
+    useful_boundary(2, 3);
+    progress(12000);
+    useful_boundary(3, 4);
+    progress(6000);
     probe_recent();
     require_event("useful reset", EV_USEFUL_RESET, 2);
+    require("mispredicted packet at the reset boundary", cover_boundary, 2);
+    require("allocation in T3 after the aged count ran out", cover_boundary_alloc, 2);
     require_event("allocation into an entry freed by a useful reset", EV_ALLOC_AGED, 10);
   endtask
 
@@ -407,6 +512,111 @@
   endfunction
 
 
+  // Train slot 0 of a block against its TAGE direction until its provider is
+  // the given table; fails when an allocation skips past it
+  task automatic climb_to(block_t b, int unsigned level, output bit reached);
+    block_t seen;
+    reached = 1'b0;
+    for (int unsigned step = 0; step < 16; step++) begin
+      lookup_alone(b, seen);
+      if (seen.tage_meta[7] && seen.tage_meta[6:5] == 2'(level)) begin
+        reached = 1'b1;
+        return;
+      end
+      if (seen.tage_meta[7] && seen.tage_meta[6:5] > 2'(level)) return;
+      seen.br_valid = 2'b01;
+      seen.br_taken = {1'b0, !seen.tage_meta[0]};
+      train_alone(seen);
+      run_cycles(2);
+    end
+  endtask
+
+  // A block that meets a in one table's row with the same tag, built by
+  // moving pc, history and path bits whose effects on the hashes cancel
+  function automatic block_t alias_of(block_t a, int unsigned level);
+    block_t      b;
+    logic [7:0]  d0;
+    logic [7:0]  reversed;
+    logic [9:0]  d;
+    logic [7:0]  e;
+    logic [8:0]  f;
+    logic [15:0] q;
+    logic [9:0]  path_delta;
+    b = a;
+    if (level == 0) begin
+      d0 = 8'(rng.range(1, 255));
+      reversed = {<<{d0}};
+      b.hist.folded_hist.t0 ^= d0;
+      b.pc[20:11] ^= {2'b0, d0};
+      b.pc[29:21] ^= {1'b0, reversed};
+      return b;
+    end
+    d = 10'(rng.next());
+    e = 8'(rng.next());
+    f = 9'(rng.next());
+    q = 16'(rng.next());
+    case (level)
+      1: path_delta = q[9:0];
+      2: path_delta = q[15:6];
+      default: path_delta = {q[4:0], q[15:11]};
+    endcase
+    b.hist.path_hist ^= q;
+    case (level)
+      1: begin
+        b.hist.folded_hist.t1.index ^= d;
+        b.hist.folded_hist.t1.tag ^= f;
+        b.hist.folded_hist.t1.alt_tag ^= e;
+      end
+      2: begin
+        b.hist.folded_hist.t2.index ^= d;
+        b.hist.folded_hist.t2.tag ^= f;
+        b.hist.folded_hist.t2.alt_tag ^= e;
+      end
+      default: begin
+        b.hist.folded_hist.t3.index ^= d;
+        b.hist.folded_hist.t3.tag ^= f;
+        b.hist.folded_hist.t3.alt_tag ^= e;
+      end
+    endcase
+    b.pc[20:11] ^= d ^ path_delta;
+    b.pc[29:21] ^= f ^ {e, 1'b0};
+    return b;
+  endfunction
+
+  // Hash aliases: a block trained into each table, then a different block
+  // with the same row and tag there must hit the first one's entry
+  task automatic test_alias();
+    int unsigned alias_hits[4];
+    prog.add_sites(100, default_mix());
+    commit_min = 2;
+    commit_max = 20;
+    start_unit();
+    progress(3000);
+    for (int unsigned round = 0; round < 60; round++) begin
+      int unsigned level;
+      block_t      a;
+      block_t      b;
+      block_t      seen;
+      bit          reached;
+      level = round % 4;
+      a = '{default: 0};
+      a.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+      a.hist = hist_state_t'({rng.next(), rng.next()});
+      a.br_valid = 2'b01;
+      climb_to(a, level, reached);
+      if (!reached) continue;
+      b = alias_of(a, level);
+      lookup_alone(b, seen);
+      if (seen.tage_meta[7] && seen.tage_meta[6:5] == 2'(level)) alias_hits[level]++;
+      progress(200);
+    end
+    probe_recent();
+    require("alias hit in T0", alias_hits[0], 3);
+    require("alias hit in T1", alias_hits[1], 3);
+    require("alias hit in T2", alias_hits[2], 3);
+    require("alias hit in T3", alias_hits[3], 3);
+  endtask
+
   // Resets of 1 to 6 cycles in mid-traffic, then a lookup and a packet in the
   // first cycle after the walk
   task automatic test_reset();
@@ -525,6 +735,7 @@
       "tage_redirect":       test_redirect();
       "tage_cfg":            test_cfg();
       "tage_reset":          test_reset();
+      "tage_alias":          test_alias();
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     report_coverage();
