@@ -413,41 +413,68 @@
   endfunction
 
   // Reset for a number of cycles, with random lookups and packets offered
-  // while rst_n is low, then wait gap cycles and walk the arrays
-  task automatic reset_and_walk(int unsigned cycles, int unsigned gap, bit junk);
+  // while rst_n is low, then wait gap cycles and walk the arrays, in a
+  // random row order ending at last_row when shuffled. A second reset can cut
+  // the first walk after interrupt_row rows, and the walk then starts again.
+  task automatic reset_and_walk(int unsigned cycles, int unsigned gap, bit junk,
+                                bit shuffled = 1'b0, int unsigned interrupt_row = WALK_ROWS,
+                                int unsigned last_row = WALK_ROWS - 1);
+    int unsigned rows[$];
     traffic_on = 1'b0;
     #0;
-    rst_n = 1'b0;
-    init_valid = 1'b0;
-    idle_inputs();
-    for (int unsigned i = 0; i < cycles; i++) begin
-      if (junk) begin
-        s0_valid = rng.chance(50);
-        s0_pc = vaddr_t'(rng.next());
-        s0_hist = hist_state_t'({rng.next(), rng.next()});
-        s1_advance = rng.chance(50);
-        s1_base_taken = 2'(rng.below(4));
-        train_valid = rng.chance(50);
-        train_pc = vaddr_t'(rng.next());
-        train_hist = hist_state_t'({rng.next(), rng.next()});
-        train_br_valid = 2'(rng.below(4));
-        train_br_taken = 2'(rng.below(4));
-        train_tage_meta = 16'(rng.next());
-        train_sc_meta = 48'(rng.next());
+    for (int unsigned pass = 0; pass < 2; pass++) begin
+      rst_n = 1'b0;
+      init_valid = 1'b0;
+      idle_inputs();
+      for (int unsigned i = 0; i < cycles; i++) begin
+        if (junk) begin
+          s0_valid = rng.chance(50);
+          s0_pc = vaddr_t'(rng.next());
+          s0_hist = hist_state_t'({rng.next(), rng.next()});
+          s1_advance = rng.chance(50);
+          s1_base_taken = 2'(rng.below(4));
+          train_valid = rng.chance(50);
+          train_pc = vaddr_t'(rng.next());
+          train_hist = hist_state_t'({rng.next(), rng.next()});
+          train_br_valid = 2'(rng.below(4));
+          train_br_taken = 2'(rng.below(4));
+          train_tage_meta = 16'(rng.next());
+          train_sc_meta = 48'(rng.next());
+        end
+        run_cycles(1);
       end
-      run_cycles(1);
+      rst_n = 1'b1;
+      idle_inputs();
+      forget_traffic();
+      run_cycles(gap);
+      rows.delete();
+      for (int unsigned row = 0; row < WALK_ROWS; row++) rows.push_back(row);
+      if (shuffled) begin
+        for (int i = WALK_ROWS - 1; i > 0; i--) begin
+          int unsigned other;
+          int unsigned swap;
+          other = rng.below(i + 1);
+          swap = rows[i];
+          rows[i] = rows[other];
+          rows[other] = swap;
+        end
+        for (int unsigned i = 0; i < WALK_ROWS; i++) begin
+          if (rows[i] == last_row) begin
+            rows[i] = rows[WALK_ROWS-1];
+            rows[WALK_ROWS-1] = last_row;
+          end
+        end
+      end
+      for (int unsigned i = 0; i < WALK_ROWS; i++) begin
+        if (pass == 0 && i == interrupt_row) break;
+        init_valid = 1'b1;
+        init_row = INIT_ROW_W'(rows[i]);
+        run_cycles(1);
+      end
+      init_valid = 1'b0;
+      init_row = '0;
+      if (pass == 0 && interrupt_row >= WALK_ROWS) break;
     end
-    rst_n = 1'b1;
-    idle_inputs();
-    forget_traffic();
-    run_cycles(gap);
-    for (int unsigned row = 0; row < WALK_ROWS; row++) begin
-      init_valid = 1'b1;
-      init_row = INIT_ROW_W'(row);
-      run_cycles(1);
-    end
-    init_valid = 1'b0;
-    init_row = '0;
   endtask
 
   // Move the real path to a new group of sites

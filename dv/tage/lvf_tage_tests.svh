@@ -487,8 +487,8 @@
     require_event("SC override of TAGE", EV_SC_OVERRIDE, 5);
   endtask
 
-  // A block whose rows in every tagged table sit in the last walk row
-  function automatic block_t last_row_block();
+  // A block whose rows in every tagged table sit in the given walk row
+  function automatic block_t last_row_block(logic [7:0] row);
     block_t      b;
     hist_state_t h;
     vaddr_t      pc;
@@ -497,14 +497,14 @@
     b = '{default: 0};
     h = hist_state_t'({rng.next(), rng.next()});
     pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
-    pc[8:1] = 8'hff ^ pc[18:11] ^ h.folded_hist.t0;
+    pc[8:1] = row ^ pc[18:11] ^ h.folded_hist.t0;
     pc_part = pc[10:1] ^ pc[20:11];
     path_part[1] = h.path_hist[9:0];
     path_part[2] = h.path_hist[15:6];
     path_part[3] = {h.path_hist[4:0], h.path_hist[15:11]};
-    h.folded_hist.t1.index[7:0] = 8'hff ^ pc_part[7:0] ^ path_part[1][7:0];
-    h.folded_hist.t2.index[7:0] = 8'hff ^ pc_part[7:0] ^ path_part[2][7:0];
-    h.folded_hist.t3.index[7:0] = 8'hff ^ pc_part[7:0] ^ path_part[3][7:0];
+    h.folded_hist.t1.index[7:0] = row ^ pc_part[7:0] ^ path_part[1][7:0];
+    h.folded_hist.t2.index[7:0] = row ^ pc_part[7:0] ^ path_part[2][7:0];
+    h.folded_hist.t3.index[7:0] = row ^ pc_part[7:0] ^ path_part[3][7:0];
     b.pc = pc;
     b.hist = h;
     b.br_valid = 2'b11;
@@ -624,6 +624,10 @@
     int unsigned hits_before;
     int unsigned first_lookups;
     int unsigned first_packets;
+    int unsigned cover_shuffled_walks;
+    int unsigned cover_cut_walks;
+    cover_shuffled_walks = 0;
+    cover_cut_walks = 0;
     prog.add_sites(150, default_mix());
     mispredict_permille = 20;
     stall_permille = 10;
@@ -639,11 +643,16 @@
       block_t seen;
       block_t kept;
       bit     have_kept;
+      bit     shuffled;
       int unsigned reset_cycles;
+      int unsigned interrupt_row;
+      int unsigned last_row;
 
-      // Train a block whose entries sit in the last row of the walk
+      // Train a block whose entries sit in the last row of the next walk
       progress(rng.range(1000, 3000));
-      special = last_row_block();
+      shuffled = round % 2 == 1;
+      last_row = shuffled ? rng.below(WALK_ROWS) : WALK_ROWS - 1;
+      special = last_row_block(8'(last_row));
       for (int unsigned i = 0; i < 6; i++) begin
         lookup_alone(special, seen);
         seen.br_taken = ~{seen.tage_meta[8], seen.tage_meta[0]};
@@ -667,9 +676,14 @@
         have_kept = 1'b1;
       end
       reset_cycles = rng.range(1, 6);
-      $display("%s: round %0d, reset of %0d cycles in cycle %0d, %0d packets queued", test_name,
-               round, reset_cycles, cycle, commit_queue.size());
-      reset_and_walk(reset_cycles, rng.range(0, 2), 1'b1);
+      interrupt_row = round % 4 == 2 ? rng.range(1, WALK_ROWS - 1) : WALK_ROWS;
+      $display("%s: round %0d, reset of %0d cycles in cycle %0d, %0d packets queued, walk %s%s",
+               test_name, round, reset_cycles, cycle, commit_queue.size(),
+               shuffled ? "in random order" : "in row order",
+               interrupt_row < WALK_ROWS ? $sformatf(", cut by a reset after %0d rows", interrupt_row) : "");
+      if (shuffled) cover_shuffled_walks++;
+      if (interrupt_row < WALK_ROWS) cover_cut_walks++;
+      reset_and_walk(reset_cycles, rng.range(0, 2), 1'b1, shuffled, interrupt_row, last_row);
 
       // First cycle after the walk: the last-row block and an old packet
       special.probe = 1'b1;
@@ -690,6 +704,8 @@
     require("last-row block hit in both slots before the reset", hits_before, rounds);
     require("lookup in the first cycle after the walk", first_lookups, rounds);
     require("packet in the first cycle after the walk", first_packets, rounds);
+    require("walks in random row order", cover_shuffled_walks, 4);
+    require("walks cut by a reset", cover_cut_walks, 2);
   endtask
 
   // ---------------------------------------------------------------------------
