@@ -56,6 +56,11 @@ enum {
     EV_CFG_TAGE_ONLY,
     EV_CFG_BOTH,
     EV_FINAL_DIFFERS_BASE,
+    EV_BOTH_SLOTS_ONE_TABLE,
+    EV_USE_ALT_TWICE,
+    EV_USE_ALT_SATURATED,
+    EV_SC_TWICE,
+    EV_SC_SATURATED,
     EV_COUNT
 };
 
@@ -403,6 +408,8 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
     int theta_now = theta;
     int steps = 0;
     int any = br_valid & 3;
+    int use_alt_steps = 0;
+    int sc_slots = 0;
 
     if (!flops_known)
         model_error("training before reset");
@@ -453,8 +460,11 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
         /* Alternate-prediction counter, slot 0 first */
         if (hit && (ctr == -1 || ctr == 0) && provider_taken != alt_taken) {
             int up = alt_taken == o;
+            if (use_alt == (up ? 7 : -8))
+                coverage[EV_USE_ALT_SATURATED]++;
             use_alt = step(use_alt, up, -8, 7);
             coverage[up ? EV_USE_ALT_UP : EV_USE_ALT_DOWN]++;
+            use_alt_steps++;
         }
 
         /* Allocation above the provider */
@@ -500,13 +510,29 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
             int sc_taken = total >= 0;
             int magnitude = total < 0 ? -total : total;
             if (sc_taken != o || magnitude < theta_now) {
-                for (int i = 0; i < SC_TABLES; i++)
+                for (int i = 0; i < SC_TABLES; i++) {
+                    if (c[i] == (o ? 31 : -32))
+                        coverage[EV_SC_SATURATED]++;
                     add_sc_write(i, sc_rows[i], k, tage_taken, step(c[i], o, -32, 31));
+                }
                 steps += sc_taken != o ? 1 : -1;
                 coverage[EV_SC_TRAIN]++;
+                sc_slots++;
             }
         }
     }
+
+    if (use_alt_steps == 2)
+        coverage[EV_USE_ALT_TWICE]++;
+    if (sc_slots == 2)
+        coverage[EV_SC_TWICE]++;
+    for (int i = 0; i < pending_count; i++)
+        for (int j = i + 1; j < pending_count; j++)
+            if (!pending[i].sc && !pending[j].sc && pending[i].table == pending[j].table &&
+                pending[i].slot != pending[j].slot) {
+                coverage[EV_BOTH_SLOTS_ONE_TABLE]++;
+                i = j = pending_count;
+            }
 
     /* Useful counters change at the end of the cycle */
     for (int j = 0; j < TABLES; j++)

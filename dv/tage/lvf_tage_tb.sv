@@ -93,6 +93,11 @@ module lvf_tage_tb;
     EV_CFG_TAGE_ONLY,
     EV_CFG_BOTH,
     EV_FINAL_DIFFERS_BASE,
+    EV_BOTH_SLOTS_ONE_TABLE,
+    EV_USE_ALT_TWICE,
+    EV_USE_ALT_SATURATED,
+    EV_SC_TWICE,
+    EV_SC_SATURATED,
     EV_COUNT
   } event_e;
 

@@ -97,6 +97,10 @@
              test_name, model_count(EV_SC_CONFIDENT), model_count(EV_SC_OVERRIDE),
              model_count(EV_SC_TRAIN), model_count(EV_THETA_UP), model_count(EV_THETA_DOWN),
              lvf_tage_ref_state(1));
+    $display("%s: packets writing one table for both slots %0d, stepping use_alt twice %0d, training the SC twice %0d, saturated use_alt steps %0d, saturated SC counters %0d",
+             test_name, model_count(EV_BOTH_SLOTS_ONE_TABLE), model_count(EV_USE_ALT_TWICE),
+             model_count(EV_SC_TWICE), model_count(EV_USE_ALT_SATURATED),
+             model_count(EV_SC_SATURATED));
     $display("%s: lookups meeting a landing write %0d, first seeing one %0d, stale-meta packets %0d, waits over a write %0d",
              test_name, model_count(EV_SAME_CYCLE_WRITE), model_count(EV_LAST_CYCLE_WRITE),
              model_count(EV_STALE_META), model_count(EV_WAIT_WRITE));
@@ -179,6 +183,9 @@
     require_event("allocation in T0", EV_ALLOC0, 10);
     require_event("allocation in T2", EV_ALLOC2, 10);
     require_event("SC override of TAGE", EV_SC_OVERRIDE, 1);
+    require_event("packet writing one table for both slots", EV_BOTH_SLOTS_ONE_TABLE, 10);
+    require_event("packet stepping use_alt for both slots", EV_USE_ALT_TWICE, 1);
+    require_event("packet training the SC for both slots", EV_SC_TWICE, 10);
     require("restore after a wrong path", cover_restores, 10);
     require("probe lookups", cover_probes, 100);
   endtask
@@ -377,6 +384,7 @@
     require_event("weak provider kept with use_alt negative", EV_WEAK_OWN, 50);
     require_event("lookup with use_alt negative", EV_USE_ALT_NEGATIVE, 50);
     require_event("alternate from a lower table", EV_ALT_HIT, 50);
+    require_event("use_alt stepped at its limit", EV_USE_ALT_SATURATED, 10);
   endtask
 
   // SC threshold moves both ways, and the SC overrides TAGE
