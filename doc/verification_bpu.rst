@@ -398,3 +398,258 @@ is not part of ``make test``.
      - ``bpu_loop``
    * - ``nlp_hit`` expected without ``cfg.nlp``
      - ``bpu_override``
+
+TAGE-SC unit testbench
+----------------------
+
+The TAGE-SC testbench (``dv/tage``) drives ``lvf_tage_sc`` alone through the
+flat ports of its specification, the way the BPU and the commit unit drive
+it. A reference model in C (``dv/tage/lvf_tage_ref.c``), called over DPI in
+every cycle, keeps the same tables and registers. It was written from the
+TAGE-SC section of the branch prediction unit's document, never from the
+RTL, and it gives the expected directions and meta of every block that
+reaches s3. The checker bound to ``lvf_tage_sc`` runs in every test.
+
+You run one test, all its seeds, with ``make test-NAME``, for example
+``make test-tage_alloc``. The plusargs ``+test=NAME``, ``+seed=N`` and
+``+cycles=N`` work as in the BPU testbench, and the cycle watchdog stops a
+run after 200,000 cycles. Each run prints its progress every 5,000 cycles,
+a summary of the events the model counted, the count of each scenario it
+needs, and ``PASS NAME seed N`` or ``FAIL NAME seed N``. A scenario reached
+fewer times than needed fails the test.
+
+Stimulus
+~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Behaviour
+   * - Programs
+     - Sites of up to two slots (two branches, a branch in either slot, a
+       branch and a jump, a jump alone) at random PCs, with outcome patterns
+       (always, never, periodic up to 16, loops of 20 to 130 trips,
+       correlated with two global history bits up to 140 back, biased,
+       random). The real path follows each site's successors. Outside
+       ``tage_alloc`` it also jumps to any site of the group with a chance
+       of 2% per block, so that it never locks into one cycle.
+   * - History
+     - A 512-bit global history and the 16-bit path history of the real
+       path, updated with the BPU's shift rules. Every fold is computed from
+       its definition. Directed parts also use random history states, whose
+       fields need not come from one history.
+   * - Lookup side
+     - ``s0_valid`` for the next block when s1 is empty or advancing,
+       ``s1_advance`` with random stalls, and repeated lookups of a waiting
+       block. A mispredicted block is followed by wrong-path blocks until a
+       restart looks up the next real block with its saved history, often
+       while a wrong-path block waits in s1.
+   * - Base direction
+     - A two-bit counter per block start and slot, trained with the
+       packets, or a fixed direction in the directed parts.
+   * - Commit side
+     - One packet per real-path block that reached s3, in order, once, with
+       the meta the model expected, a delay of 1 to 40 cycles after s3, and
+       commit holds that release bursts of one packet per cycle. Wrong-path
+       blocks and probes never train.
+   * - Enables
+     - ``cfg_tage`` and ``cfg_sc`` set at random, often while a block is in
+       s2.
+   * - Reset
+     - ``rst_n`` low for 1 to 6 cycles with random lookups and packets
+       offered, 0 to 2 idle cycles, then the 256-row walk on ``init_valid``
+       and ``init_row``, in row order or in random order, sometimes cut by a
+       second reset.
+
+Reference model
+~~~~~~~~~~~~~~~
+
+The model holds the four tagged tables, the useful counters, the four SC
+tables, ``use_alt``, ``theta``, ``tc``, the LFSR, the reset count and phase,
+and the blocks in s1 and s2. It applies the timing rules of the
+specification: a lookup reads the tables as left by the packets of two or
+more cycles before, a block's lookup data stays fixed while it waits in s1,
+``use_alt``, ``theta`` and the enables are read in the block's s2 cycle, and
+the flops a packet changes change at the end of its cycle. A walk row is
+cleared at the end of its cycle. A lookup or packet that reads a row no walk
+has cleared since reset stops the test, because the stimulus broke a rule of
+the unit.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - s3 result
+     - For every block in s3, including wrong-path blocks and probes,
+       ``s3_taken``, ``s3_tage_meta`` and ``s3_sc_meta`` equal the model's
+       exactly, with no unknown bit.
+   * - No write lost
+     - At the end of every test, lookups stop, the last packets land, and
+       the 400 most recently trained blocks are looked up again.
+   * - Real path
+     - Every real-path block reaches s3 once and in order (a check of the
+       testbench itself).
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Required
+   * - ``tage_alloc``
+     - Periodic and correlated branches, then twelve long loops, then 14
+       blocks that differ only in ``pc[29:21]``, so that they share every
+       row with different tags, each trained four times against its base
+     - 20 allocations in each table and in the second free table, 4 with
+       no free table, 50 providers in T1, T2 and T3
+   * - ``tage_useful_reset``
+     - 400 sites of mixed patterns, with a block pair set up twice so that
+       a misprediction has T3 as its only candidate, with a useful count of
+       2 and then 3. The packet that finds the reset count at 16,383
+       mispredicts that block, and it is looked up after every further
+       packet until it allocates
+     - 2 useful resets, both boundary packets, allocation in T3 after the
+       count ran out, 10 allocations into entries freed by a reset
+   * - ``tage_alt``
+     - Biased and random branches, then correlated ones
+     - 50 steps of ``use_alt`` each way, 50 weak providers overruled and 50
+       kept, 50 lookups with ``use_alt`` negative, 10 steps at its limits
+   * - ``tage_sc``
+     - Random, biased, then loops and short periods, then 200 new blocks
+       trained taken against a not-taken base
+     - ``theta`` up and down twice each, 100 confident sums, 20 SC
+       overrides of TAGE
+   * - ``tage_write_conflict``
+     - One block looked up in every cycle with its packet one cycle after
+       s3, then with s1 advancing 30% of the time, then program traffic
+       with commit holds of up to 200 cycles
+     - 1,000 lookups of a row written in the same cycle and 1,000 first
+       seeing a write, 1,000 packets with stale meta, 200 blocks waiting in
+       s1 over a write, 100 packets in back-to-back cycles
+   * - ``tage_redirect``
+     - Mispredicts on 15% of real blocks, repeated lookups, stalls
+     - 300 restarts (30 replacing a waiting block), 300 wrong-path results,
+       50 repeated lookups
+   * - ``tage_cfg``
+     - Enables drawn again in 15% of cycles
+     - 500 results of each setting, 200 changes with a block in s2, 100
+       final directions other than the base
+   * - ``tage_alias``
+     - A block trained until its provider is table j, then a second block
+       whose pc, history folds and path differ in bits whose effects on
+       table j's index and tag cancel
+     - 3 aliased hits in each table
+   * - ``tage_reset``
+     - Eight resets in traffic, after a block whose rows sit in the last
+       walk row was trained into the tables. In the first cycle after each
+       walk it is looked up and a packet from before the reset is sent
+     - both counted in each round, 4 walks in random order, 2 walks cut by
+       a reset
+   * - ``tage_random``, ``tage_random_init``
+     - Every knob at once. ``tage_random_init`` starts ``lvf_tage_sc`` from
+       random state
+     - providers and allocations in the lower tables, 10 packets writing
+       one table for both slots, SC overrides, 10 restarts
+
+Where the specification is open
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The outputs are compared only in cycles in which a block is in s3. The
+  specification defines nothing else.
+* A walk row is taken as cleared for a lookup in the next cycle. The
+  specification says the row is written in the walk cycle, and a lookup in
+  the first cycle after the walk reads the last row in ``tage_reset``.
+* An SC-trained slot, for ``tc``, is taken as a slot that met the SC
+  training condition.
+* The packet offered in the last reset cycle cannot be told apart from one
+  that was ignored, because reset and the walk clear everything it could
+  change. The check that the unit ignores inputs in reset is therefore weak.
+* Resetting a newly allocated entry's useful count to 0 changes nothing,
+  because only an entry whose count is 0 is allocated.
+
+Limits of the TAGE-SC testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The useful counters are not outputs. They are checked only through the
+  allocations they allow, which later lookups show.
+* ``theta`` never reaches 0 or 255, and SC counters are trained at their
+  limits only now and then in random traffic (no test requires it).
+* The unit is tested alone. Its s3 override, the history correction, the
+  meta in the FTQ and the training by the commit unit are outside this
+  testbench. The history restore on a redirect is the BPU's, so this
+  testbench only presents restored history states to the unit.
+* Every packet carries meta that the model expected for that block. No
+  packet carries meta that a lookup could not have given.
+
+Faults planted in the TAGE-SC model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These deliberate test bugs were applied one at a time to scratch copies of
+the reference model (never to the RTL), and the named test was run on
+simulator seed 1. Every one was caught by a mismatch of an s3 result with the
+design, and the copies were then deleted. This was done by hand and is not
+part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Test
+   * - T0 tag fold not reversed
+     - ``tage_alias``
+   * - T2 tag with ``alt_tag`` not shifted
+     - ``tage_alias``
+   * - T3 path term from ``path[9:0]``
+     - ``tage_alloc``
+   * - SC2 index without ``t0[7]``
+     - ``tage_sc``
+   * - Alternate always the base direction
+     - ``tage_alt``
+   * - Weak provider gives way only with ``use_alt`` above 0
+     - ``tage_alt``
+   * - ``use_alt`` stepped for strong providers too
+     - ``tage_alt``
+   * - LFSR bit inverted in the allocation choice
+     - ``tage_alloc``
+   * - LFSR taps ``16'hB401``
+     - ``tage_alloc``
+   * - LFSR stepped by packets without a branch
+     - ``tage_random``
+   * - New not-taken entry with counter 0
+     - ``tage_alloc``
+   * - Allocation also above a T3 provider
+     - ``tage_alloc``
+   * - Provider's useful count stepped when it agrees with the alternate
+     - ``tage_alloc``
+   * - Useful reset clears bit 0 first
+     - ``tage_useful_reset``
+   * - Useful reset every 16,383 packets
+     - ``tage_useful_reset``
+   * - Useful reset before the packet's own useful changes
+     - ``tage_useful_reset``
+   * - SC provider weight 4
+     - ``tage_sc``
+   * - SC confident without a table hit
+     - ``tage_sc``
+   * - SC trained without a table hit
+     - ``tage_sc``
+   * - ``theta`` reset to 23
+     - ``tage_sc``
+   * - ``tc`` limit 31
+     - ``tage_sc``
+   * - Table writes seen by lookups one cycle early
+     - ``tage_write_conflict``
+   * - Enables read in the s1 advance cycle
+     - ``tage_cfg``
+   * - Reset keeps ``use_alt``
+     - ``tage_reset``
+   * - Slot 1 reads slot 0's base direction
+     - ``tage_random``
