@@ -167,6 +167,7 @@
   // Mixed traffic with every knob, then a probe
   task automatic test_random(int unsigned cycles);
     prog.add_sites(rng.range(60, 300), default_mix());
+    issue_percent = 85;
     stall_permille = 20;
     replace_permille = 10;
     mispredict_permille = 30;
@@ -469,7 +470,11 @@
     commit_min = 2;
     commit_max = 30;
     start_unit();
-    progress(20000);
+    progress(15000);
+    $display("%s: s1 replaced in most cycles", test_name);
+    replace_permille = 600;
+    stall_permille = 100;
+    progress(5000);
     probe_recent();
     require("restart after a wrong path", cover_restores, 300);
     require("restart replacing a waiting s1 block", cover_restore_replace, 30);
@@ -607,11 +612,14 @@
       block_t      seen;
       bit          reached;
       level = round % 4;
-      a = '{default: 0};
-      a.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
-      a.hist = hist_state_t'({rng.next(), rng.next()});
-      a.br_valid = 2'b01;
-      climb_to(a, level, reached);
+      reached = 1'b0;
+      for (int unsigned attempt = 0; attempt < 4 && !reached; attempt++) begin
+        a = '{default: 0};
+        a.pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+        a.hist = hist_state_t'({rng.next(), rng.next()});
+        a.br_valid = 2'b01;
+        climb_to(a, level, reached);
+      end
       if (!reached) continue;
       b = alias_of(a, level);
       lookup_alone(b, seen);
