@@ -108,6 +108,7 @@ static int useful[TABLES][ROWS][SLOTS];
 static int aged[TABLES][ROWS][SLOTS];
 static int sc_table[SC_TABLES][SC_ROWS][SLOTS][2];
 static int tagged_known[TABLES][ROWS];
+static int useful_known[TABLES][ROWS];
 static int sc_known[SC_ROWS];
 static int use_alt;
 static int theta;
@@ -418,7 +419,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
         tags[j] = tagged_tag(pc, hist, j);
         for (int k = 0; k < SLOTS; k++)
             next_useful[j][k] = useful[j][rows[j]][k];
-        if (!tagged_known[j][rows[j]] && any)
+        if (!useful_known[j][rows[j]] && any)
             model_error("training of a tagged row that no walk has cleared since reset");
     }
     for (int i = 0; i < SC_TABLES; i++)
@@ -599,28 +600,34 @@ static void apply_pending(void)
     pending_count = 0;
 }
 
+/* One walk cycle: the useful counters of the row in every bank, and below
+   row 128 the RAM word of that number (two rows) and the SC row */
 static void walk_row(int row)
 {
     for (int bank = 0; bank < 4; bank++) {
         int r = bank * 256 + row;
         for (int j = 0; j < TABLES; j++) {
             for (int k = 0; k < SLOTS; k++) {
-                tagged[j][r][k].valid = 0;
-                tagged[j][r][k].tag = 0;
-                tagged[j][r][k].ctr = 0;
                 useful[j][r][k] = 0;
                 aged[j][r][k] = 0;
             }
-            tagged_known[j][r] = 1;
+            useful_known[j][r] = 1;
         }
     }
-    if (row < SC_ROWS) {
-        memset(sc_table[0][row], 0, sizeof sc_table[0][row]);
-        memset(sc_table[1][row], 0, sizeof sc_table[1][row]);
-        memset(sc_table[2][row], 0, sizeof sc_table[2][row]);
-        memset(sc_table[3][row], 0, sizeof sc_table[3][row]);
-        sc_known[row] = 1;
+    if (row >= SC_ROWS)
+        return;
+    for (int bank = 0; bank < 4; bank++) {
+        for (int half = 0; half < 2; half++) {
+            int r = bank * 256 + 2 * row + half;
+            for (int j = 0; j < TABLES; j++) {
+                memset(tagged[j][r], 0, sizeof tagged[j][r]);
+                tagged_known[j][r] = 1;
+            }
+        }
     }
+    for (int i = 0; i < SC_TABLES; i++)
+        memset(sc_table[i][row], 0, sizeof sc_table[i][row]);
+    sc_known[row] = 1;
 }
 
 /* ------------------------------------------------------------------------- */
@@ -630,6 +637,7 @@ static void walk_row(int row)
 void lvf_tage_ref_power_up(void)
 {
     memset(tagged_known, 0, sizeof tagged_known);
+    memset(useful_known, 0, sizeof useful_known);
     memset(sc_known, 0, sizeof sc_known);
     memset(coverage, 0, sizeof coverage);
     flops_known = 0;
@@ -679,6 +687,7 @@ void lvf_tage_ref_cycle(int rst_n, int init_valid, int init_row, int cfg_tage, i
         pending_count = 0;
         landed_count = 0;
         memset(tagged_known, 0, sizeof tagged_known);
+        memset(useful_known, 0, sizeof useful_known);
         memset(sc_known, 0, sizeof sc_known);
         s1.valid = 0;
         s2.valid = 0;

@@ -500,30 +500,6 @@
     require_event("SC override of TAGE", EV_SC_OVERRIDE, 5);
   endtask
 
-  // A block whose rows in every tagged table sit in the given walk row
-  function automatic block_t last_row_block(logic [7:0] row);
-    block_t      b;
-    hist_state_t h;
-    vaddr_t      pc;
-    logic [9:0]  pc_part;
-    logic [9:0]  path_part[4];
-    b = '{default: 0};
-    h = hist_state_t'({rng.next(), rng.next()});
-    pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
-    pc[8:1] = row ^ pc[18:11] ^ h.folded_hist.t0;
-    pc_part = pc[10:1] ^ pc[20:11];
-    path_part[1] = h.path_hist[9:0];
-    path_part[2] = h.path_hist[15:6];
-    path_part[3] = {h.path_hist[4:0], h.path_hist[15:11]};
-    h.folded_hist.t1.index[7:0] = row ^ pc_part[7:0] ^ path_part[1][7:0];
-    h.folded_hist.t2.index[7:0] = row ^ pc_part[7:0] ^ path_part[2][7:0];
-    h.folded_hist.t3.index[7:0] = row ^ pc_part[7:0] ^ path_part[3][7:0];
-    b.pc = pc;
-    b.hist = h;
-    b.br_valid = 2'b11;
-    return b;
-  endfunction
-
 
   // Train slot 0 of a block against its TAGE direction until its provider is
   // the given table; fails when an allocation skips past it
@@ -633,95 +609,126 @@
     require("alias hit in T3", alias_hits[3], 3);
   endtask
 
-  // Resets of 1 to 6 cycles in mid-traffic, then a lookup and a packet in the
-  // first cycle after the walk
+  // A block whose row in every tagged table has the given low byte and whose
+  // SC0 row is sc_row, from a random history state
+  function automatic block_t walk_block(logic [7:0] row, logic [6:0] sc_row);
+    block_t      b;
+    hist_state_t h;
+    vaddr_t      pc;
+    logic [9:0]  pc_part;
+    logic [9:0]  path_part[4];
+    b = '{default: 0};
+    h = hist_state_t'({rng.next(), rng.next()});
+    pc = vaddr_t'(rng.next()) & ~vaddr_t'(1);
+    pc[14:8] = sc_row ^ pc[7:1];
+    h.folded_hist.t0 = row ^ pc[8:1] ^ pc[18:11];
+    pc_part = pc[10:1] ^ pc[20:11];
+    path_part[1] = h.path_hist[9:0];
+    path_part[2] = h.path_hist[15:6];
+    path_part[3] = {h.path_hist[4:0], h.path_hist[15:11]};
+    h.folded_hist.t1.index[7:0] = row ^ pc_part[7:0] ^ path_part[1][7:0];
+    h.folded_hist.t2.index[7:0] = row ^ pc_part[7:0] ^ path_part[2][7:0];
+    h.folded_hist.t3.index[7:0] = row ^ pc_part[7:0] ^ path_part[3][7:0];
+    b.pc = pc;
+    b.hist = h;
+    b.br_valid = 2'b01;
+    return b;
+  endfunction
+
+  // Resets of 1 to 6 cycles in mid-traffic. Before each one a block is
+  // trained into the rows that the walk clears last, and in the first cycle
+  // after the walk it is looked up while a packet with its first, hitless
+  // meta mispredicts it, so that its allocation reads the useful counters
   task automatic test_reset();
     int unsigned rounds;
     int unsigned hits_before;
-    int unsigned first_lookups;
-    int unsigned first_packets;
-    int unsigned cover_shuffled_walks;
-    int unsigned cover_cut_walks;
-    cover_shuffled_walks = 0;
-    cover_cut_walks = 0;
+    int unsigned useful_before;
+    int unsigned first_cycles;
+    int unsigned shuffled_walks;
+    int unsigned cut_walks;
+    rounds = 8;
+    hits_before = 0;
+    useful_before = 0;
+    first_cycles = 0;
+    shuffled_walks = 0;
+    cut_walks = 0;
     prog.add_sites(150, default_mix());
     mispredict_permille = 20;
     stall_permille = 10;
     commit_min = 1;
     commit_max = 20;
     start_unit();
-    rounds = 8;
-    hits_before = 0;
-    first_lookups = 0;
-    first_packets = 0;
     for (int unsigned round = 0; round < rounds; round++) begin
-      block_t special;
-      block_t seen;
-      block_t kept;
-      bit     have_kept;
-      bit     shuffled;
+      block_t      special;
+      block_t      first;
+      block_t      seen;
+      bit          shuffled;
+      int unsigned last_row;
+      int unsigned tagged_row;
       int unsigned reset_cycles;
       int unsigned interrupt_row;
-      int unsigned last_row;
+      bit          useful_seen;
 
-      // Train a block whose entries sit in the last row of the next walk
+      // In row order the last walk cycle clears the useful counters of row
+      // 255. In random order it ends at a row below 128 and clears the RAM
+      // word of rows 2w and 2w + 1 and SC row w.
       progress(rng.range(1000, 3000));
       shuffled = round % 2 == 1;
-      last_row = shuffled ? rng.below(WALK_ROWS) : WALK_ROWS - 1;
-      special = last_row_block(8'(last_row));
-      for (int unsigned i = 0; i < 6; i++) begin
+      last_row = shuffled ? rng.below(128) : WALK_ROWS - 1;
+      tagged_row = shuffled ? 2 * last_row + rng.below(2) : last_row;
+      special = walk_block(8'(tagged_row), 7'(last_row));
+
+      // Train it into the tables with useful entries
+      lookup_alone(special, first);
+      for (int unsigned i = 0; i < 8; i++) begin
         lookup_alone(special, seen);
-        seen.br_taken = ~{seen.tage_meta[8], seen.tage_meta[0]};
-        seen.real_path = 1'b0;
-        traffic_on = 1'b0;
-        idle_inputs();
-        drive_packet(seen);
-        run_cycles(1);
-        idle_inputs();
-        traffic_on = 1'b1;
+        seen.br_valid = 2'b01;
+        if (seen.tage_meta[7] && seen.tage_meta[1] != !seen.tage_meta[4])
+          seen.br_taken = {1'b0, !seen.tage_meta[4]};
+        else seen.br_taken = {1'b0, !seen.tage_meta[0]};
+        train_alone(seen);
+        run_cycles(2);
       end
-      run_cycles(3);
       lookup_alone(special, seen);
-      if (seen.tage_meta[7] && seen.tage_meta[15]) hits_before++;
+      if (seen.tage_meta[7]) hits_before++;
+      useful_seen = 1'b0;
+      for (int t = 0; t < 4; t++)
+        if (lvf_tage_ref_useful_at(longint'(special.pc), special.hist, t, 0) > 0) useful_seen = 1'b1;
+      if (useful_seen) useful_before++;
 
       // Reset with traffic in flight
       progress(rng.range(5, 40));
-      have_kept = 1'b0;
-      if (commit_queue.size() > 0) begin
-        kept = blocks[commit_queue[0].id];
-        have_kept = 1'b1;
-      end
       reset_cycles = rng.range(1, 6);
       interrupt_row = round % 4 == 2 ? rng.range(1, WALK_ROWS - 1) : WALK_ROWS;
       $display("%s: round %0d, reset of %0d cycles in cycle %0d, %0d packets queued, walk %s%s",
                test_name, round, reset_cycles, cycle, commit_queue.size(),
-               shuffled ? "in random order" : "in row order",
+               shuffled ? $sformatf("in random order ending at row %0d", last_row) : "in row order",
                interrupt_row < WALK_ROWS ? $sformatf(", cut by a reset after %0d rows", interrupt_row) : "");
-      if (shuffled) cover_shuffled_walks++;
-      if (interrupt_row < WALK_ROWS) cover_cut_walks++;
+      if (shuffled) shuffled_walks++;
+      if (interrupt_row < WALK_ROWS) cut_walks++;
       reset_and_walk(reset_cycles, rng.range(0, 2), 1'b1, shuffled, interrupt_row, last_row);
 
-      // First cycle after the walk: the last-row block and an old packet
+      // First cycle after the walk
       special.probe = 1'b1;
       issue(special);
-      first_lookups++;
-      if (have_kept) begin
-        drive_packet(kept);
-        first_packets++;
-      end
+      first.br_valid = 2'b01;
+      first.br_taken = {1'b0, !first.tage_meta[0]};
+      drive_packet(first);
+      first_cycles++;
       run_cycles(1);
       idle_inputs();
       traffic_on = 1'b1;
-      run_cycles(4);
+      run_cycles(3);
+      lookup_alone(special, seen);
     end
     progress(3000);
     probe_recent();
     require("reset rounds", rounds, rounds);
-    require("last-row block hit in both slots before the reset", hits_before, rounds);
-    require("lookup in the first cycle after the walk", first_lookups, rounds);
-    require("packet in the first cycle after the walk", first_packets, rounds);
-    require("walks in random row order", cover_shuffled_walks, 4);
-    require("walks cut by a reset", cover_cut_walks, 2);
+    require("walk-row block hitting before the reset", hits_before, rounds);
+    require("walk-row block with a useful entry before the reset", useful_before, rounds / 2);
+    require("lookup and packet in the first cycle after the walk", first_cycles, rounds);
+    require("walks in random row order", shuffled_walks, rounds / 2);
+    require("walks cut by a reset", cut_walks, 2);
   endtask
 
   // ---------------------------------------------------------------------------
