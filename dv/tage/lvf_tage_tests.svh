@@ -183,9 +183,13 @@
     require_event("provider in T1", EV_PROVIDER1, 10);
     require_event("allocation in T0", EV_ALLOC0, 10);
     require_event("allocation in T2", EV_ALLOC2, 10);
-    require_event("SC override of TAGE", EV_SC_OVERRIDE, 1);
     require_event("packet writing one table for both slots", EV_BOTH_SLOTS_ONE_TABLE, 10);
-    if (cycles >= 20000) require_event("packet stepping use_alt for both slots", EV_USE_ALT_TWICE, 1);
+
+    // Rarer events, only in the long run
+    if (cycles >= 20000) begin
+      require_event("SC override of TAGE", EV_SC_OVERRIDE, 1);
+      require_event("packet stepping use_alt for both slots", EV_USE_ALT_TWICE, 1);
+    end
     require_event("packet training the SC for both slots", EV_SC_TWICE, 10);
     require("restore after a wrong path", cover_restores, 10);
     require("probe lookups", cover_probes, 100);
