@@ -471,8 +471,9 @@ and the blocks in s1 and s2. It applies the timing rules of the
 specification: a lookup reads the tables as left by the packets of two or
 more cycles before, a block's lookup data stays fixed while it waits in s1,
 ``use_alt``, ``theta`` and the enables are read in the block's s2 cycle, and
-the flops a packet changes change at the end of its cycle. A walk row is
-cleared at the end of its cycle. A lookup or packet that reads a row no walk
+the flops a packet changes change at the end of its cycle. A walk cycle
+clears the useful counters of its row and, for a row below 128, the RAM word
+of that number (two rows) and the SC row, at the end of the cycle. A lookup or packet that reads a row no walk
 has cleared since reset stops the test, because the stimulus broke a rule of
 the unit.
 
@@ -548,25 +549,29 @@ Tests
        table j's index and tag cancel
      - 3 aliased hits in each table
    * - ``tage_reset``
-     - Eight resets in traffic, after a block whose rows sit in the last
-       walk row was trained into the tables. In the first cycle after each
-       walk it is looked up and a packet from before the reset is sent
-     - both counted in each round, 4 walks in random order, 2 walks cut by
-       a reset
+     - Eight resets in traffic. Before each, a block is trained into useful
+       entries in the rows that the walk clears last (the useful counters
+       of row 255 in row order, a RAM word and an SC row in random order).
+       In the first cycle after the walk it is looked up, and a packet with
+       the meta of its first lookup mispredicts it
+     - a hit before every reset, a useful entry before half of them, the
+       first-cycle lookup and packet in every round, 4 walks in random
+       order, 2 walks cut by a reset
    * - ``tage_random``, ``tage_random_init``
      - Every knob at once. ``tage_random_init`` starts ``lvf_tage_sc`` from
        random state
      - providers and allocations in the lower tables, 10 packets writing
-       one table for both slots, SC overrides, 10 restarts
+       one table for both slots, 10 restarts, and in ``tage_random`` an SC
+       override and a packet stepping ``use_alt`` for both slots
 
 Where the specification is open
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The outputs are compared only in cycles in which a block is in s3. The
   specification defines nothing else.
-* A walk row is taken as cleared for a lookup in the next cycle. The
-  specification says the row is written in the walk cycle, and a lookup in
-  the first cycle after the walk reads the last row in ``tage_reset``.
+* A walk cycle's clear is taken as seen by a lookup or packet in the next
+  cycle, because the specification says the rows are written in the walk
+  cycle. ``tage_reset`` relies on it in the first cycle after the walk.
 * An SC-trained slot, for ``tc``, is taken as a slot that met the SC
   training condition.
 * The packet offered in the last reset cycle cannot be told apart from one
@@ -650,6 +655,10 @@ part of ``make test``.
    * - Enables read in the s1 advance cycle
      - ``tage_cfg``
    * - Reset keeps ``use_alt``
+     - ``tage_reset``
+   * - Walk clears the useful counters one cycle late
+     - ``tage_reset``
+   * - Walk clears the RAM word one cycle late
      - ``tage_reset``
    * - Slot 1 reads slot 0's base direction
      - ``tage_random``
