@@ -16,30 +16,30 @@ module lvf_tage_tb;
 
   import "DPI-C" function void lvf_tage_ref_power_up();
   import "DPI-C" function void lvf_tage_ref_cycle(
-    input  int          rst_n,
-    input  int          init_valid,
-    input  int          init_row,
-    input  int          cfg_tage,
-    input  int          cfg_sc,
-    input  int          s0_valid,
-    input  int          s0_id,
-    input  longint      s0_pc,
-    input  bit [HIST_STATE_W-1:0] s0_hist,
-    input  int          s1_advance,
-    input  int          base_taken,
-    input  int          train_valid,
-    input  longint      train_pc,
-    input  bit [HIST_STATE_W-1:0] train_hist,
-    input  int          br_valid,
-    input  int          br_taken,
-    input  int          train_tage_meta,
-    input  longint      train_sc_meta,
-    input  int          train_meta_cycle,
-    output int          out_valid,
-    output int          out_id,
-    output int          out_taken,
-    output int          out_tage_meta,
-    output longint      out_sc_meta
+    input  int                        rst_n,
+    input  int                        init_valid,
+    input  int                        init_row,
+    input  int                        cfg_tage,
+    input  int                        cfg_sc,
+    input  int                        s0_valid,
+    input  int                        s0_id,
+    input  longint                    s0_pc,
+    input  bit     [HIST_STATE_W-1:0] s0_hist,
+    input  int                        s1_advance,
+    input  int                        base_taken,
+    input  int                        train_valid,
+    input  longint                    train_pc,
+    input  bit     [HIST_STATE_W-1:0] train_hist,
+    input  int                        br_valid,
+    input  int                        br_taken,
+    input  int                        train_tage_meta,
+    input  longint                    train_sc_meta,
+    input  int                        train_meta_cycle,
+    output int                        out_valid,
+    output int                        out_id,
+    output int                        out_taken,
+    output int                        out_tage_meta,
+    output longint                    out_sc_meta
   );
   import "DPI-C" function int lvf_tage_ref_errors();
   import "DPI-C" function string lvf_tage_ref_message();
@@ -47,10 +47,10 @@ module lvf_tage_tb;
   import "DPI-C" function int lvf_tage_ref_state(input int which);
   import "DPI-C" function string lvf_tage_ref_last();
   import "DPI-C" function int lvf_tage_ref_useful_at(
-    input longint                 pc,
-    input bit [HIST_STATE_W-1:0] hist,
-    input int                     table_number,
-    input int                     slot
+    input longint                    pc,
+    input bit     [HIST_STATE_W-1:0] hist,
+    input int                        table_number,
+    input int                        slot
   );
 
   // Coverage events of the model
@@ -103,27 +103,27 @@ module lvf_tage_tb;
 
   // Clock, reset and DUT
 
-  logic                   clk;
-  logic                   rst_n;
-  logic                   init_valid;
-  logic [INIT_ROW_W-1:0]  init_row;
-  logic                   cfg_tage;
-  logic                   cfg_sc;
-  logic                   s0_valid;
-  vaddr_t                 s0_pc;
-  hist_state_t            s0_hist;
-  logic                   s1_advance;
-  logic [1:0]             s1_base_taken;
-  logic [1:0]             s3_taken;
-  logic [TAGE_META_BITS-1:0] s3_tage_meta;
-  logic [SC_META_BITS-1:0]   s3_sc_meta;
-  logic                   train_valid;
-  vaddr_t                 train_pc;
-  hist_state_t            train_hist;
-  logic [1:0]             train_br_valid;
-  logic [1:0]             train_br_taken;
-  logic [TAGE_META_BITS-1:0] train_tage_meta;
-  logic [SC_META_BITS-1:0]   train_sc_meta;
+  logic                             clk;
+  logic                             rst_n;
+  logic                             init_valid;
+  logic        [    INIT_ROW_W-1:0] init_row;
+  logic                             cfg_tage;
+  logic                             cfg_sc;
+  logic                             s0_valid;
+  vaddr_t                           s0_pc;
+  hist_state_t                      s0_hist;
+  logic                             s1_advance;
+  logic        [               1:0] s1_base_taken;
+  logic        [               1:0] s3_taken;
+  logic        [TAGE_META_BITS-1:0] s3_tage_meta;
+  logic        [  SC_META_BITS-1:0] s3_sc_meta;
+  logic                             train_valid;
+  vaddr_t                           train_pc;
+  hist_state_t                      train_hist;
+  logic        [               1:0] train_br_valid;
+  logic        [               1:0] train_br_taken;
+  logic        [TAGE_META_BITS-1:0] train_tage_meta;
+  logic        [  SC_META_BITS-1:0] train_sc_meta;
 
   lvf_tage_sc dut (
       .clk            (clk),

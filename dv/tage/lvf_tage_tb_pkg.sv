@@ -47,9 +47,9 @@ package lvf_tage_tb_pkg;
   // ---------------------------------------------------------------------------
 
   class tb_history;
-    bit [GHIST_W-1:0]       bits;  // bit 0 is the youngest
-    int unsigned            count;
-    logic [PATH_HIST_W-1:0] path;
+    bit          [    GHIST_W-1:0] bits;  // bit 0 is the youngest
+    int unsigned                   count;
+    logic        [PATH_HIST_W-1:0] path;
 
     function new();
       bits  = '0;
@@ -186,14 +186,14 @@ package lvf_tage_tb_pkg;
   } block_t;
 
   class tb_program;
-    site_t       sites[$];
+    site_t       sites          [$];
     tb_rng       rng;
     int unsigned group_first;
     int unsigned group_size;
 
     // Chance of an unpredictable jump to another site of the group, so that
     // the path never locks into one cycle of always-taken branches
-    int unsigned escape_permille = 20;
+    int unsigned escape_permille     = 20;
 
     function new(tb_rng source);
       rng = source;
@@ -214,12 +214,12 @@ package lvf_tage_tb_pkg;
       else if ((pick -= mix.correlated_weight) < mix.biased_weight) b.kind = PAT_BIASED;
       else if ((pick -= mix.biased_weight) < mix.random_weight) b.kind = PAT_RANDOM;
       else b.kind = PAT_LOOP;
-      b.period  = b.kind == PAT_LOOP ? rng.range(mix.min_trips, mix.max_trips) :
+      b.period = b.kind == PAT_LOOP ? rng.range(mix.min_trips, mix.max_trips) :
           rng.range(2, mix.max_period);
       b.pattern = 16'(rng.next());
-      b.tap_a   = rng.below(mix.max_tap);
-      b.tap_b   = rng.below(mix.max_tap);
-      b.invert  = rng.chance(50);
+      b.tap_a = rng.below(mix.max_tap);
+      b.tap_b = rng.below(mix.max_tap);
+      b.invert = rng.chance(50);
       b.percent = rng.range(mix.bias_low, mix.bias_high);
       if (rng.chance(50)) b.percent = 100 - b.percent;
       return b;
