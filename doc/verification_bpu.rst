@@ -418,6 +418,11 @@ a summary of the events the model counted, the count of each scenario it
 needs, and ``PASS NAME seed N`` or ``FAIL NAME seed N``. A scenario reached
 fewer times than needed fails the test.
 
+The testbench and the model also build under Verilator 5.052 with
+``--binary --timing --assert --top-module lvf_tage_tb`` on the flattened
+lists of ``dv/tage/tests.mk`` and the model's C file. Give ``+test``,
+``+seed`` and ``+verilator+error+limit+100000`` when you run it.
+
 Stimulus
 ~~~~~~~~
 

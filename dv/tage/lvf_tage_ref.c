@@ -634,6 +634,10 @@ static void walk_row(int row)
 /* DPI entry points                                                          */
 /* ------------------------------------------------------------------------- */
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 void lvf_tage_ref_power_up(void)
 {
     memset(tagged_known, 0, sizeof tagged_known);
@@ -792,3 +796,7 @@ int lvf_tage_ref_useful_at(long long pc, const svBitVecVal *hist_vec, int table,
     hist_t hist = unpack_hist(hist_vec);
     return useful[table & 3][tagged_index((uint64_t)pc, &hist, table & 3)][slot & 1];
 }
+
+#ifdef __cplusplus
+}
+#endif
