@@ -5,19 +5,16 @@
   int unsigned issue_percent = 100;
   int unsigned advance_percent = 100;
   int unsigned stall_permille = 0;
-  int unsigned stall_max = 20;
   int unsigned replace_permille = 0;
   int unsigned mispredict_permille = 0;
   int unsigned commit_min = 2;
   int unsigned commit_max = 12;
-  int unsigned commit_percent = 100;
   int unsigned commit_hold_permille = 0;
   int unsigned commit_hold_max = 100;
   int unsigned cfg_toggle_permille = 0;
   int unsigned base_random_percent = 0;
   bit          traffic_on = 1'b0;
   bit          issue_on = 1'b1;
-  bit          quiet = 1'b0;
 
   // Blocks by id, and the real path by sequence number
 
@@ -43,7 +40,6 @@
   // Probe lookups, never trained
   block_t          probe_queue[$];
   block_t          recent[$];
-  int unsigned     recent_limit = 400;
 
   // Pipeline mirror
   bit              s1_full;
@@ -85,7 +81,6 @@
   int unsigned     cover_packets;
   int unsigned     cover_longest_run;
   int unsigned     cover_probes;
-  int unsigned     cover_s3_real;
   int unsigned     cover_boundary;
   int unsigned     cover_boundary_alloc;
 
@@ -154,7 +149,6 @@
       if (!b.probe) cover_wrong_s3++;
       return;
     end
-    cover_s3_real++;
     if (b.seq != commit_seq) begin
       fail($sformatf("testbench: real block %0d reached s3, expected %0d next", b.seq, commit_seq));
     end
@@ -275,7 +269,7 @@
       return;
     end
     if (rng.permille(commit_hold_permille)) commit_hold_left = rng.range(1, commit_hold_max);
-    if (commit_queue.size() == 0 || commit_queue[0].ready > cycle || !rng.chance(commit_percent)) begin
+    if (commit_queue.size() == 0 || commit_queue[0].ready > cycle) begin
       packet_run = 0;
       return;
     end
@@ -292,7 +286,7 @@
     blocks.delete(b.id);
     real_by_seq.delete(b.seq);
     recent.push_back(b);
-    if (recent.size() > recent_limit) void'(recent.pop_front());
+    if (recent.size() > RECENT_BLOCKS) void'(recent.pop_front());
   endfunction
 
   // One cycle of lookups, advances, enable changes and packets
@@ -316,7 +310,7 @@
     // s1 to s2
     if (stall_left > 0) stall_left--;
     else if (rng.permille(stall_permille)) begin
-      stall_left = rng.range(1, stall_max);
+      stall_left = rng.range(1, STALL_MAX);
       cover_stalls++;
     end
     was_full = s1_full;
@@ -342,9 +336,8 @@
       issue_seq++;
       redirect_armed = 1'b0;
       cover_restores++;
-    end else if (!was_full || advance) begin
-      if (!rng.chance(issue_percent)) begin
-      end else if (probe_queue.size() > 0) begin
+    end else if ((!was_full || advance) && rng.chance(issue_percent)) begin
+      if (probe_queue.size() > 0) begin
         block_t b;
         b = probe_queue.pop_front();
         b.real_path = 1'b0;
@@ -366,7 +359,7 @@
           issue_seq++;
         end
       end
-    end else if (rng.permille(replace_permille)) begin
+    end else if (was_full && !advance && rng.permille(replace_permille)) begin
       held = blocks[s1_id];
       blocks.delete(s1_id);
       cover_relookups++;
@@ -516,8 +509,7 @@
       waited++;
     end
     issue_on = 1'b1;
-    if (!quiet)
-      $display("%s: probe of %0d recently trained blocks, %0d results compared", test_name,
+    $display("%s: probe of %0d recently trained blocks, %0d results compared", test_name,
                recent.size(), cover_compared - compared_before);
     if (cover_compared - compared_before < recent.size()) fail("probe lookups did not all reach s3");
   endtask

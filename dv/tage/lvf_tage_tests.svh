@@ -65,12 +65,11 @@
   task automatic progress(int unsigned cycles);
     for (int unsigned done = 0; done < cycles; done += 5000) begin
       run_cycles((cycles - done) > 5000 ? 5000 : (cycles - done));
-      if (!quiet)
-        $display(
-            "%s: cycle %0d, %0d results compared, %0d packets, %0d allocations, use_alt %0d, theta %0d, %0d errors",
-            test_name, cycle, cover_compared, cover_packets,
-            model_count(EV_ALLOC0) + model_count(EV_ALLOC1) + model_count(EV_ALLOC2) +
-            model_count(EV_ALLOC3), lvf_tage_ref_state(0), lvf_tage_ref_state(1), errors);
+      $display(
+          "%s: cycle %0d, %0d results compared, %0d packets, %0d allocations, use_alt %0d, theta %0d, %0d errors",
+          test_name, cycle, cover_compared, cover_packets,
+          model_count(EV_ALLOC0) + model_count(EV_ALLOC1) + model_count(EV_ALLOC2) +
+          model_count(EV_ALLOC3), lvf_tage_ref_state(0), lvf_tage_ref_state(1), errors);
     end
   endtask
 
