@@ -574,6 +574,10 @@ Where the specification is open
 
 * The outputs are compared only in cycles in which a block is in s3. The
   specification defines nothing else.
+* The unit has no write buffer, because the write register of every table
+  is free again in every cycle, so no buffer can fill. ``tage_write_conflict``
+  instead sends a packet in every cycle for 4,000 cycles while the same rows
+  are looked up.
 * A walk cycle's clear is taken as seen by a lookup or packet in the next
   cycle, because the specification says the rows are written in the walk
   cycle. ``tage_reset`` relies on it in the first cycle after the walk.
