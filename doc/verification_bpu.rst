@@ -478,9 +478,9 @@ more cycles before, a block's lookup data stays fixed while it waits in s1,
 ``use_alt``, ``theta`` and the enables are read in the block's s2 cycle, and
 the flops a packet changes change at the end of its cycle. A walk cycle
 clears the useful counters of its row and, for a row below 128, the RAM word
-of that number (two rows) and the SC row, at the end of the cycle. A lookup or packet that reads a row no walk
-has cleared since reset stops the test, because the stimulus broke a rule of
-the unit.
+of that number (two rows) and the SC row, at the end of the cycle. A lookup
+or packet that reads a row no walk has cleared since reset stops the test,
+because the stimulus broke a rule of the unit.
 
 Checks
 ~~~~~~
@@ -600,8 +600,10 @@ Limits of the TAGE-SC testbench
   meta in the FTQ and the training by the commit unit are outside this
   testbench. The history restore on a redirect is the BPU's, so this
   testbench only presents restored history states to the unit.
-* Every packet carries meta that the model expected for that block. No
-  packet carries meta that a lookup could not have given.
+* Packets carry the meta that the model expected for their block, except
+  the counting packets of ``tage_useful_reset``, which carry the meta of a
+  lookup without a hit. No packet carries field values that no lookup gives
+  (for example a provider without a hit).
 
 Faults planted in the TAGE-SC model
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
