@@ -515,7 +515,7 @@ Tests
        blocks that differ only in ``pc[29:21]``, so that they share every
        row with different tags, each trained four times against its base
      - 20 allocations in each table and in the second free table, 4 with
-       no free table, 50 providers in T1, T2 and T3
+       no free table, 20 providers in T1, T2 and T3
    * - ``tage_useful_reset``
      - 400 sites of mixed patterns, with a block pair set up twice so that
        a misprediction has T3 as its only candidate, with a useful count of

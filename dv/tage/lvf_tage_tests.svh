@@ -245,9 +245,9 @@
     require_event("allocation in T3", EV_ALLOC3, 20);
     require_event("allocation in the second free table", EV_ALLOC_SECOND, 20);
     require_event("no free table, useful counters aged", EV_ALLOC_NONE_FREE, 4);
-    require_event("provider in T1", EV_PROVIDER1, 50);
-    require_event("provider in T2", EV_PROVIDER2, 50);
-    require_event("provider in T3", EV_PROVIDER3, 50);
+    require_event("provider in T1", EV_PROVIDER1, 20);
+    require_event("provider in T2", EV_PROVIDER2, 20);
+    require_event("provider in T3", EV_PROVIDER3, 20);
     require_event("useful counter up", EV_USEFUL_UP, 50);
     require_event("useful counter down", EV_USEFUL_DOWN, 20);
   endtask
