@@ -3,7 +3,6 @@
 module lvf_bpu
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
-  import lvf_tage_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -104,18 +103,6 @@ module lvf_bpu
   path_info_t                    s2_path;
   path_info_t                    s3_path;
   hist_state_t                   restart_state;
-  hist_state_t                   s0_hist;
-
-  // TAGE-SC
-  logic         [  BR_SLOTS-1:0] tage_s3_taken;
-  tage_meta_t                    tage_s3_meta;
-  sc_meta_t                      sc_s3_meta;
-  hist_state_t                   tage_train_hist_q;
-  tage_meta_t                    tage_train_meta_q;
-  sc_meta_t                      sc_train_meta_q;
-  vaddr_t                        s3_pc_q;
-  line_next_t                    s3_line_next_q;
-  bpu_meta_t                     s3_meta;
 
   // Training
   logic                          train_valid_q;
@@ -133,7 +120,6 @@ module lvf_bpu
   logic                          train_ubtb_hit;
   logic                          train_ubtb_alloc;
   logic                          train_nlp_alloc;
-  logic                          train_far;
 
   // Capture the boot PC while reset is held
   always_ff @(posedge clk) begin
@@ -163,6 +149,19 @@ module lvf_bpu
 
   assign init_done = init_done_q;
   assign boot_go   = init_done_q && (start || start_seen_q) && !booted_q;
+
+  // History of s0, s3 direction and training inputs of TAGE-SC
+  hist_state_t                                           s0_hist;
+  logic                     [lvf_tage_pkg::BR_SLOTS-1:0] tage_s3_taken;
+  lvf_tage_pkg::tage_meta_t                              tage_s3_meta;
+  lvf_tage_pkg::sc_meta_t                                sc_s3_meta;
+  hist_state_t                                           tage_train_hist_q;
+  lvf_tage_pkg::tage_meta_t                              tage_train_meta_q;
+  lvf_tage_pkg::sc_meta_t                                sc_train_meta_q;
+  vaddr_t                                                s3_pc_q;
+  line_next_t                                            s3_line_next_q;
+  bpu_meta_t                                             s3_meta;
+  logic                                                  train_far;
 
   // s0: pick the next block by priority
   always_comb begin
@@ -552,7 +551,10 @@ module lvf_bpu
   );
 
   // The FTQ keeps the meta at the widths of the predictor package
-  if ($bits(tage_meta_t) != TAGE_META_W || $bits(sc_meta_t) != SC_META_W) begin : g_meta_check
+  localparam int unsigned TAGE_META_BITS = $bits(lvf_tage_pkg::tage_meta_t);
+  localparam int unsigned SC_META_BITS = $bits(lvf_tage_pkg::sc_meta_t);
+
+  if (TAGE_META_BITS != TAGE_META_W || SC_META_BITS != SC_META_W) begin : g_meta_check
     $error("lvf_bpu: TAGE or SC meta width does not match lvf_bpu_pkg");
   end
 
