@@ -148,14 +148,13 @@ module lvf_top (
 
   assign init_done = bpu_init_done & mem_init_done;
 
-  // Counter events, driven by the memory side and the micro-op cache. Until they are, the walk
-  // is taken from the walker port and the parity event from the cache's own output.
+  // Counter events, driven by the memory side and the micro-op cache. Until they are, only the
+  // parity event is taken, from the cache's own output.
   mem_events_t mem_events;
   uop_events_t uop_events;
 
   always_comb begin
     mem_events              = '0;
-    mem_events.walk         = ptw_req_valid && ptw_req_ready;
     mem_events.parity_error = parity_error;
   end
 

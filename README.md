@@ -137,9 +137,8 @@ Features not built yet:
   demand-miss form (`top_sfence_miss`).
 - The performance counters of the memory side and the micro-op cache. Their
   events arrive in the bundles `mem_events` and `uop_events`, which the top
-  level ties to zero except for the walk, taken from the walker port, and the
-  instruction cache's parity event, so the instruction cache, ITLB, prefetch
-  and micro-op counters stay at 0.
+  level ties to zero except for the instruction cache's parity event, so the
+  instruction cache, ITLB, walk, prefetch and micro-op counters stay at 0.
 - The `coverage` target, and place and route (`make pnr`) with the
   equivalence check of the routed netlist. The top-level tests run under
   Verilator (`make vl-test`), which is the step that coverage needs.
