@@ -196,6 +196,8 @@ module tb;
 
   lvf_tb_parity parity (.*);
 
+  lvf_tb_uop uop (.*);
+
   // Knobs
   string       elf_path;
   string       trace_path;
@@ -383,6 +385,7 @@ module tb;
 
   task automatic finish_test();
     parity.finish();
+    uop.finish();
     lvf_report();
     $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
              cycle, backend.delivered_ops, backend.dropped_ops, backend.committed_ops, backend.redirects,

@@ -111,3 +111,6 @@ $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +pa
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
 $(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=1FE +parity_inject=data_parity +parity_count=14)
 $(call lvf_top_test,top_parity_clean,parity,1,+ctrl=1FE +parity_inject=none)
+
+# Directed micro-op cache tests
+include dv/top/tests_uop.mk

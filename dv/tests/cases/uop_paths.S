@@ -1,0 +1,197 @@
+// Micro-op cache paths: spills, two-line blocks, fused pairs, set conflicts
+
+#include "lvf_test.h"
+
+// A 32-bit addi that the assembler must not compress
+.macro wide_addi reg, imm
+  .option push
+  .option norvc
+  addi \reg, \reg, \imm
+  .option pop
+.endm
+
+  .text
+  .globl main
+main:
+  mv s10, ra
+  li s9, 40
+  li s8, 0
+
+  // Each pass is one window of the reach monitor
+  .globl uop_begin
+uop_begin:
+  call dense
+  call turn
+  call fused
+  andi t0, s9, 3
+  call conflict
+  addi s8, s8, 1
+  addi s9, s9, -1
+  .globl uop_end
+uop_end:
+  bnez s9, uop_begin
+  mv ra, s10
+  li a0, 0
+  ret
+
+  // Compressed code whose 32-bit adds start at parcel 15 and spill, and
+  // windows of 16 compressed ops that take two lines
+  .align 10
+dense:
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a5, 1
+  c.addi a0, 2
+  c.addi a1, 2
+  c.addi a2, 2
+  c.addi a3, 2
+  c.addi a4, 2
+  c.addi a5, 2
+  c.addi a0, 3
+  c.addi a1, 3
+  c.addi a2, 3
+  wide_addi t1, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a5, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a5, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  wide_addi t2, 1
+  c.addi a5, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a5, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a5, 1
+  wide_addi t3, 1
+  c.jr ra
+
+  // A branch in the middle of a two-line window whose direction changes
+  // every pass and every other pass, so lines are filled under either
+  // prediction and hit under the other
+  .align 10
+turn:
+  andi t0, s8, 1
+  andi t4, s8, 2
+  c.addi a0, 1
+  c.addi a1, 1
+  beqz t0, 1f
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  bnez t4, 2f
+  c.addi a5, 1
+  c.addi a0, 1
+  c.addi a1, 1
+1:
+  c.addi a2, 1
+  c.addi a3, 1
+2:
+  c.addi a4, 1
+  c.addi a5, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  wide_addi t1, 1
+  c.addi a3, 1
+  c.jr ra
+
+  // Two-line windows with fusible pairs, one pair across the line boundary
+  .align 10
+fused:
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.lui a5, 1
+  c.addi a5, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.slli a2, 3
+  c.srli a2, 3
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  lui a4, 3
+  wide_addi a4, 7
+  c.addi a3, 1
+  c.addi a0, 1
+  c.addi a1, 1
+  c.addi a3, 1
+  c.jr ra
+
+  // Blocks 1 KiB apart share a set with the routines above. One pass in
+  // four walks 12 of them, which evicts the routines' lines, and the
+  // others walk one, so blocks alternate between hits and misses
+conflict:
+  la t5, conflict_0
+  beqz t0, 3f
+  la t5, conflict_11
+3:
+  jr t5
+
+  .section .far, "ax"
+  .align 10
+  .set conflict_index, 0
+  .rept 12
+  .align 10
+  .if conflict_index == 11
+conflict_11:
+  .endif
+  .if conflict_index == 0
+conflict_0:
+  .endif
+  c.addi a0, 1
+  c.addi a1, 1
+  wide_addi t1, 1
+  c.addi a2, 1
+  c.addi a3, 1
+  c.addi a4, 1
+  .if conflict_index == 11
+  ret
+  .else
+  j 1f
+  .endif
+  .align 10
+1:
+  .set conflict_index, conflict_index + 1
+  .endr
