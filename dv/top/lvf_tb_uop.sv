@@ -108,7 +108,10 @@ module lvf_tb_uop
     if (absent) begin
       $display("uop: the micro-op cache is absent (+uop_absent), its reach checks are skipped");
     end
-    if (!enabled) return;
+    if (enabled) run();
+  end
+
+  task automatic run();
     wait (tb.running);
     if (window_min != 0) begin
       sym_begin = lvf_symbol("uop_begin");
@@ -181,7 +184,7 @@ module lvf_tb_uop
         next_fusion = now + pick(fusion_cycles, 2 * fusion_cycles);
       end
     end
-  end
+  endtask
 
   // Read the counts and judge the reach; called once at the end of the run
   task automatic finish();
