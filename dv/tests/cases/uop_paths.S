@@ -16,6 +16,11 @@ main:
   mv s10, ra
   li s9, 40
   li s8, 0
+  j uop_begin
+
+  // Keep the pass loop out of the set that the routines below share
+  .align 10
+  .skip 0x200
 
   // Each pass is one window of the reach monitor
   .globl uop_begin
