@@ -43,6 +43,7 @@ module lvf_tb_uop
   longint      next_fusion = 0;
   int          disabled_spans = 0;
   int          enabled_spans = 0;
+  int          fusion_flips = 0;
   longint      disabled_lookups = 0;
   bit          cache_on = 1;
   sample_t     disabled_start;
@@ -87,6 +88,7 @@ module lvf_tb_uop
       end_pending <= 0;
     end else if (enabled && sym_begin >= 0) begin
       automatic int committed = lvf_committed_items();
+      if (committed < seen_items) seen_items = 0;
       for (int i = seen_items; i < committed; i++) begin
         if (lvf_item_pc(i) == sym_begin) begin_pending <= 1;
         if (lvf_item_pc(i) == sym_end) end_pending <= 1;
@@ -181,6 +183,7 @@ module lvf_tb_uop
       if (fusion_cycles != 0 && now >= next_fusion) begin
         bit set;
         flip_ctrl(CTRL_FUSION, set);
+        fusion_flips++;
         next_fusion = now + pick(fusion_cycles, 2 * fusion_cycles);
       end
     end
@@ -210,6 +213,10 @@ module lvf_tb_uop
       $display("uop: enable toggled off %0d times and on %0d times, %0d lookups while off", disabled_spans,
                enabled_spans, disabled_lookups);
       if (disabled_spans == 0 || enabled_spans == 0) tb_error("uop: the enable was not toggled both ways");
+    end
+    if (fusion_cycles != 0) begin
+      $display("uop: CTRL.FUSION flipped %0d times", fusion_flips);
+      if (fusion_flips < 2) tb_error("uop: CTRL.FUSION was not flipped both ways");
     end
   endtask
 

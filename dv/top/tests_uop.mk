@@ -17,16 +17,17 @@ $(call lvf_top_test,top_uop_toggle,uop_paths,1 2,+uop_toggle_cycles=120 +uop_hit
 # with replays and fast resolution that flush close to the fills
 $(call lvf_top_test,top_uop_fusion,uop_paths,1 2 3,+uop_fusion_cycles=60 +uop_window_min=3 +uop_window_warmup=2 +replay_permille=15 +resolve_min=0 +resolve_max=3 $(LVF_UOP_ARGS))
 
-# Resets in mid-traffic, with hits counted after the last one
-$(call lvf_top_test,top_uop_reset,uop_paths,1 2,+resets=3 +reset_after_ops=1500 +uop_hits_min=100 +axi_stale_after_reset=1 $(LVF_UOP_ARGS))
+# Resets in mid-traffic after code was rewritten, so that a line kept
+# across reset would hold other code than the restored image
+$(call lvf_top_test,top_uop_reset,uop_smc,1 2,+resets=3 +reset_after_ops=700 +uop_hits_min=100 +axi_stale_after_reset=1 $(LVF_UOP_ARGS))
 
 # fence.i after stores that rewrite hot lines, in line 0 and in line 1
-$(call lvf_top_test,top_uop_smc,uop_smc,1 2,+uop_window_min=10 +uop_windows_min=4 +axi_latency_min=20 +axi_latency_max=120 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_smc,uop_smc,1 2,+uop_window_min=23 +uop_windows_min=4 +axi_latency_min=20 +axi_latency_max=120 $(LVF_UOP_ARGS))
 
 # sfence.vma by ASID right before a fetch of a remapped hot line, lines of
 # two ASIDs and a global page, and sfence.vma by an address in another
 # 4 KiB page of a hot megapage that lost its X bit (R8, R12)
-$(call lvf_top_test,top_uop_sfence,uop_sfence,1 2,+uop_window_min=8 +uop_windows_min=8 +ptw_latency_max=40 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_sfence,uop_sfence,1 2,+uop_window_min=15 +uop_windows_min=8 +ptw_latency_max=40 $(LVF_UOP_ARGS))
 
 # Redirect into a full queue with a stalled back end and the target hot
 $(call lvf_top_test,top_uop_full_stall,full_queue_redirect,1,+reach=full_stall +full_queue_at=straight_run +full_queue_stall=40 +uop_hits_min=200 $(LVF_UOP_ARGS))

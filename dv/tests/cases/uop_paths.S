@@ -16,6 +16,7 @@ main:
   mv s10, ra
   li s9, 40
   li s8, 0
+  li s7, 0x2545F4914F6CDD1D
   j uop_begin
 
   // Keep the pass loop out of the set that the routines below share
@@ -25,6 +26,13 @@ main:
   // Each pass is one window of the reach monitor
   .globl uop_begin
 uop_begin:
+  slli t0, s7, 13
+  xor s7, s7, t0
+  srli t0, s7, 7
+  xor s7, s7, t0
+  slli t0, s7, 17
+  xor s7, s7, t0
+  andi s1, s7, 1
   call dense
   call turn
   call fused
@@ -120,7 +128,10 @@ turn:
   c.addi a3, 1
   c.jr ra
 
-  // Two-line windows with fusible pairs, one pair across the line boundary
+  // Two-line windows with fusible pairs, one pair across the line boundary.
+  // The first window ends in a branch to the next op on a random bit, so
+  // its mispredicts flush right after the block leaves the check stage,
+  // while its fill is being written.
   .align 10
 fused:
   c.addi a0, 1
@@ -137,8 +148,8 @@ fused:
   c.addi a4, 1
   c.addi a0, 1
   c.addi a1, 1
-  c.addi a2, 1
-  c.addi a3, 1
+  c.beqz s1, 4f
+4:
   c.addi a0, 1
   c.addi a1, 1
   c.addi a2, 1
