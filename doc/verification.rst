@@ -441,6 +441,103 @@ in which the op at the target is valid, for every redirect after 3,000
 committed instructions of a hot loop. Direction accuracy counts mispredicted
 conditional branches after 20,000 committed instructions.
 
+Micro-op cache tests
+~~~~~~~~~~~~~~~~~~~~
+
+The directed ``top_uop_*`` tests set up the cases of the micro-op cache's
+review rows, and the model checks every op against the trace as in every
+other test. What they add is the proof that the micro-op cache served the
+code they aim at. The monitor ``lvf_tb_uop`` reads the low words of
+``UOP_LOOKUPS`` and ``UOP_HITS`` over APB. When the op at the program symbol
+``uop_begin`` commits, it opens a window and reads both counters, and it
+closes the window at the next commit of the op at ``uop_end``. A window
+counts the hits whose events fall between its two reads, so fetch running
+ahead of commit moves some hits into the neighbouring window. The monitor
+also flips ``CTRL.UOP_CACHE`` and ``CTRL.FUSION`` itself, because every APB
+access of a run must come from one process at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``uop_window_min``, ``uop_window_warmup``, ``uop_windows_min``
+     - Hits that every window after the first ``uop_window_warmup`` must
+       reach, and how many such windows must close.
+   * - ``uop_hits_min``
+     - Hits since the last reset, read at the end of the run.
+   * - ``uop_toggle_cycles``
+     - Flip ``CTRL.UOP_CACHE`` every N to 2N cycles. ``UOP_LOOKUPS`` must
+       not move while the enable is 0, read from the fourth cycle after the
+       write that cleared it to the cycle before the write that sets it.
+   * - ``uop_fusion_cycles``
+     - Flip ``CTRL.FUSION`` every N to 2N cycles.
+   * - ``uop_absent``
+     - Skip these checks, for a build without the micro-op cache.
+
+The tests fail on a build without the micro-op cache and its counters,
+because the counter reads answer with PSLVERR. ``make test-NAME
+LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and conditions
+     - Aimed at
+   * - ``top_uop_paths``
+     - compressed windows of 15 and 16 ops whose 32-bit adds start at
+       parcel 15, a branch in a two-line window whose direction changes
+       from pass to pass, two-line windows with fusible pairs, and 12
+       blocks in one set with them, walked in one pass of four
+     - spill bit across paths (R3), direction change between fill and
+       hit, two-line blocks that lose lines (R4), blocks alternating
+       between hit and miss, fused pairs served from lines
+   * - ``top_uop_toggle``
+     - the same program with the enable flipped every 120 to 240 cycles
+     - path switches at spilling boundaries (R3), the enable in mid-run
+   * - ``top_uop_fusion``
+     - the same program with ``CTRL.FUSION`` flipped every 60 to 120
+       cycles, a branch over one op on a random bit at the end of the
+       fused block's line 0 window, resolution within 3 cycles and replays
+     - fusion changed between fills of a two-line block, back-end flushes
+       while its fill is written (review U1)
+   * - ``top_uop_smc``
+     - a routine made hot, rewritten in line 0 and in line 1 of a
+       two-line block, then ``fence.i``, and rewrites right after a call
+     - ``fence.i`` after self-modifying stores while the old lines are hot
+       (review U5)
+   * - ``top_uop_reset``
+     - the same program with three resets in mid-traffic. The memory image
+       is restored at reset, so a line kept across it holds other code.
+     - reset in mid-traffic, the first fetches after it
+   * - ``top_uop_sfence``
+     - one window address mapped to other code in ASIDs 1 and 2, a global
+       page beside it, 12 remaps of the hot window each followed by
+       ``sfence.vma`` by ASID and an immediate fetch, and a hot megapage
+       that loses X, cleared by an address in another of its 4 KiB pages,
+       with and without the ASID
+     - R12, and R8 with the page fault of the trace
+   * - ``top_uop_full_stall``
+     - the ``top_full_stall`` program and knobs. After its first pass the
+       program fits in the micro-op cache, so the redirect targets are hot.
+     - redirect into a full queue with a stalled back end (review U6)
+
+These tests do not cover the following.
+
+* Parity errors in the micro-op cache. The specification names no way to
+  corrupt its arrays from a testbench, so no test flips their bits and
+  ``UOP_PARITY_ERRORS`` is not checked.
+* The counters give hits per window, not per block. That a given block
+  hit, that a two-line block lost only its line 1 (a partial hit), or that
+  a flush fell between the two line writes of a fill is sought by the
+  stimulus and not observed.
+* The windows' bounds are one hit per iteration of the hot loop, which
+  shows that the cache served the loop, not that it served every block.
+* The monitor's APB reads cannot be combined with ``ctrl_toggle_permille``,
+  the parity monitor or windows across resets, so ``top_uop_reset`` only
+  counts the hits after its last reset.
+
 Running under Verilator
 -----------------------
 

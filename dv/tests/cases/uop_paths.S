@@ -129,9 +129,9 @@ turn:
   c.jr ra
 
   // Two-line windows with fusible pairs, one pair across the line boundary.
-  // The first window ends in a branch to the next op on a random bit, so
-  // its mispredicts flush right after the block leaves the check stage,
-  // while its fill is being written.
+  // The first window ends in a branch over one op on a random bit, so its
+  // mispredicts flush right after the block leaves the check stage, while
+  // its fill is being written.
   .align 10
 fused:
   c.addi a0, 1
@@ -147,8 +147,8 @@ fused:
   c.addi a3, 1
   c.addi a4, 1
   c.addi a0, 1
-  c.addi a1, 1
   c.beqz s1, 4f
+  c.addi a2, 1
 4:
   c.addi a0, 1
   c.addi a1, 1
