@@ -80,18 +80,18 @@ module lvf_tb_uop
     tb.write_ctrl(data);
   endtask
 
-  // Open and close windows at the committed ops of the two symbols
+  // Note the commits of the two symbols; a begin counts only while no window is open
   always @(posedge clk) begin
     now++;
     if (!rst_n) begin
-      begin_pending <= 0;
-      end_pending <= 0;
+      begin_pending = 0;
+      end_pending = 0;
     end else if (enabled && sym_begin >= 0) begin
       automatic int committed = lvf_committed_items();
       if (committed < seen_items) seen_items = 0;
       for (int i = seen_items; i < committed; i++) begin
-        if (lvf_item_pc(i) == sym_begin) begin_pending <= 1;
-        if (lvf_item_pc(i) == sym_end) end_pending <= 1;
+        if (lvf_item_pc(i) == sym_begin && !window_open) begin_pending = 1;
+        if (lvf_item_pc(i) == sym_end) end_pending = 1;
       end
       seen_items = committed;
     end
@@ -148,10 +148,10 @@ module lvf_tb_uop
           $display("uop: window %0d: %0d lookups, %0d hits", windows, count.lookups - window_start.lookups, hits);
       end
       if (begin_pending && !window_open) begin
-        begin_pending = 0;
+        window_open = 1;
         end_pending = 0;
         sample(window_start);
-        window_open = 1;
+        begin_pending = 0;
       end
 
       // Toggle the enable, and check that no lookup is decided while it is off
