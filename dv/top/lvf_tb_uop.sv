@@ -80,7 +80,8 @@ module lvf_tb_uop
     tb.write_ctrl(data);
   endtask
 
-  // Note the commits of the two symbols; a begin counts only while no window is open
+  // Note the commits of the two symbols. A begin counts only while no
+  // window is open or after an end that the monitor has not handled yet.
   always @(posedge clk) begin
     now++;
     if (!rst_n) begin
@@ -90,7 +91,7 @@ module lvf_tb_uop
       automatic int committed = lvf_committed_items();
       if (committed < seen_items) seen_items = 0;
       for (int i = seen_items; i < committed; i++) begin
-        if (lvf_item_pc(i) == sym_begin && !window_open) begin_pending = 1;
+        if (lvf_item_pc(i) == sym_begin && (!window_open || end_pending)) begin_pending = 1;
         if (lvf_item_pc(i) == sym_end) end_pending = 1;
       end
       seen_items = committed;

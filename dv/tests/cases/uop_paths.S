@@ -175,9 +175,11 @@ fused:
   c.addi a3, 1
   c.jr ra
 
-  // Blocks 1 KiB apart share a set with the routines above. One pass in
-  // four walks 12 of them, which evicts the routines' lines, and the
-  // others walk one, so blocks alternate between hits and misses
+  // Blocks 1 KiB apart share sets 0 and 1 with the first two windows of
+  // the routines above. One pass in four walks 12 of them, which evicts
+  // the routines' lines in both sets, and the others walk one, so blocks
+  // alternate between hits and misses, and a spilling block and the one
+  // after it can come from different paths in either order
 conflict:
   la t5, conflict_0
   beqz t0, 3f
@@ -190,6 +192,10 @@ conflict:
   .set conflict_index, 0
   .rept 12
   .align 10
+  .if conflict_index % 2
+  .skip 32
+  .endif
+1:
   .if conflict_index == 11
 conflict_11:
   .endif
@@ -207,7 +213,5 @@ conflict_0:
   .else
   j 1f
   .endif
-  .align 10
-1:
   .set conflict_index, conflict_index + 1
   .endr
