@@ -136,9 +136,9 @@ module lvf_tb_uop
         sample_t count;
         longint hits;
         end_pending = 0;
+        window_open = 0;
         sample(count);
         hits = count.hits - window_start.hits;
-        window_open = 0;
         windows++;
         if (windows > window_warmup) begin
           window_hits_total += hits;

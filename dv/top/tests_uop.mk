@@ -8,14 +8,14 @@
 LVF_UOP_ARGS ?=
 
 # Spills, two-line blocks, a turning branch and set conflicts, one window a pass
-$(call lvf_top_test,top_uop_paths,uop_paths,1 2,+uop_window_min=5 +uop_window_warmup=2 +stall_pct=10 +resolve_max=16 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_paths,uop_paths,1 2,+uop_window_min=5 +uop_window_warmup=2 +uop_windows_min=30 +stall_pct=10 +resolve_max=16 $(LVF_UOP_ARGS))
 
 # The enable toggled in mid-run, so blocks switch paths at spilling boundaries
 $(call lvf_top_test,top_uop_toggle,uop_paths,1 2,+uop_toggle_cycles=120 +uop_hits_min=100 +resolve_max=16 $(LVF_UOP_ARGS))
 
 # CTRL.FUSION toggled between fills of two-line blocks with fusible pairs,
 # with replays and fast resolution that flush close to the fills
-$(call lvf_top_test,top_uop_fusion,uop_paths,1 2 3,+uop_fusion_cycles=60 +uop_window_min=3 +uop_window_warmup=2 +replay_permille=15 +resolve_min=0 +resolve_max=3 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_fusion,uop_paths,1 2 3,+uop_fusion_cycles=60 +uop_window_min=3 +uop_window_warmup=2 +uop_windows_min=30 +replay_permille=15 +resolve_min=0 +resolve_max=3 $(LVF_UOP_ARGS))
 
 # Resets in mid-traffic after code was rewritten, so that a line kept
 # across reset would hold other code than the restored image
