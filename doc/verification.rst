@@ -516,7 +516,8 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
        page beside it, 12 remaps of the hot window each followed by
        ``sfence.vma`` by ASID and an immediate fetch, and a hot megapage
        that loses X, cleared by an address in another of its 4 KiB pages,
-       with and without the ASID
+       with and without the ASID, then a remap cleared by an
+       ``sfence.vma`` with neither
      - R12, and R8 with the page fault of the trace
    * - ``top_uop_full_stall``
      - the ``top_full_stall`` program and knobs. After its first pass the

@@ -25,9 +25,10 @@ $(call lvf_top_test,top_uop_reset,uop_smc,1 2,+resets=3 +reset_after_ops=700 +uo
 $(call lvf_top_test,top_uop_smc,uop_smc,1 2,+uop_window_min=23 +uop_windows_min=4 +axi_latency_min=20 +axi_latency_max=120 $(LVF_UOP_ARGS))
 
 # sfence.vma by ASID right before a fetch of a remapped hot line, lines of
-# two ASIDs and a global page, and sfence.vma by an address in another
-# 4 KiB page of a hot megapage that lost its X bit (R8, R12)
-$(call lvf_top_test,top_uop_sfence,uop_sfence,1 2,+uop_window_min=15 +uop_windows_min=8 +ptw_latency_max=40 $(LVF_UOP_ARGS))
+# two ASIDs and a global page, sfence.vma by an address in another 4 KiB
+# page of a hot megapage that lost its X bit (R8, R12), and one with
+# neither address nor ASID
+$(call lvf_top_test,top_uop_sfence,uop_sfence,1 2,+uop_window_min=15 +uop_windows_min=9 +ptw_latency_max=40 $(LVF_UOP_ARGS))
 
 # Redirect into a full queue with a stalled back end and the target hot
 $(call lvf_top_test,top_uop_full_stall,full_queue_redirect,1,+reach=full_stall +full_queue_at=straight_run +full_queue_stall=40 +uop_hits_min=200 $(LVF_UOP_ARGS))

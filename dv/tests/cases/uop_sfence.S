@@ -139,6 +139,21 @@ supervisor:
   j fail
 6:
   expect_traps 2, t0
+
+  // Make the window of space one hot again, remap it, sfence.vma with
+  // neither address nor ASID, and fetch it at once
+  mv a7, s4
+  li s5, 3
+  call run_hot
+  la t1, code_one
+  srli t1, t1, 12
+  slli t1, t1, 10
+  ori t1, t1, PTE_LEAF_KERNEL
+  sd t1, 0(s6)
+  sfence.vma
+  jalr s4
+  li t0, 1
+  bne a0, t0, fail
   resume_at machine_return, t0
   ecall
 
