@@ -22,7 +22,7 @@ $(call lvf_top_test,top_uop_fusion,uop_paths,1 2 3,+uop_fusion_cycles=60 +uop_wi
 $(call lvf_top_test,top_uop_reset,uop_smc,1 2,+resets=3 +reset_after_ops=700 +uop_hits_min=100 +axi_stale_after_reset=1 $(LVF_UOP_ARGS))
 
 # fence.i after stores that rewrite hot lines, in line 0 and in line 1
-$(call lvf_top_test,top_uop_smc,uop_smc,1 2,+uop_window_min=23 +uop_windows_min=4 +axi_latency_min=20 +axi_latency_max=120 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_smc,uop_smc,1 2 5,+uop_window_min=23 +uop_windows_min=4 +axi_latency_min=20 +axi_latency_max=120 $(LVF_UOP_ARGS))
 
 # sfence.vma by ASID right before a fetch of a remapped hot line, lines of
 # two ASIDs and a global page, sfence.vma by an address in another 4 KiB
