@@ -519,6 +519,12 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
        with and without the ASID, then a remap cleared by an
        ``sfence.vma`` with neither
      - R12, and R8 with the page fault of the trace
+   * - ``top_uop_pmp``
+     - a routine made hot in supervisor mode, then PMP denies its region
+       from machine mode with no ``sfence.vma``, and ``mret`` goes back to
+       a call of it
+     - lines cleared by a redirect that changes ``rd_pmpcfg`` or
+       ``rd_pmpaddr``, with the access fault of the trace
    * - ``top_uop_full_stall``
      - the ``top_full_stall`` program and knobs. After its first pass the
        program fits in the micro-op cache, so the redirect targets are hot.

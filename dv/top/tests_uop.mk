@@ -32,3 +32,7 @@ $(call lvf_top_test,top_uop_sfence,uop_sfence,1 2,+uop_window_min=15 +uop_window
 
 # Redirect into a full queue with a stalled back end and the target hot
 $(call lvf_top_test,top_uop_full_stall,full_queue_redirect,1,+reach=full_stall +full_queue_at=straight_run +full_queue_stall=40 +uop_hits_min=200 $(LVF_UOP_ARGS))
+
+# A PMP change with no sfence.vma, carried by the mret redirect, against
+# hot supervisor lines of the region it denies
+$(call lvf_top_test,top_uop_pmp,uop_pmp,1 2,+uop_window_min=15 +uop_windows_min=4 $(LVF_UOP_ARGS))
