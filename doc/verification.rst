@@ -541,6 +541,11 @@ These tests do not cover the following.
   stimulus and not observed.
 * The windows' bounds are one hit per iteration of the hot loop, which
   shows that the cache served the loop, not that it served every block.
+* ``top_uop_smc`` seed 5 and ``top_uop_pmp`` fail and are listed as known
+  issues. A hot loop of 3 or 7 blocks that runs at one block per cycle
+  misses on every lookup for a whole window, because each block's refill
+  writes its set in the cycle of, or just after, the tag read of the
+  block's next lookup, and that miss refills the line again.
 * The monitor's APB reads cannot be combined with ``ctrl_toggle_permille``,
   the parity monitor or windows across resets, so ``top_uop_reset`` only
   counts the hits after its last reset.
