@@ -36,3 +36,13 @@ $(call lvf_top_test,top_uop_full_stall,full_queue_redirect,1,+reach=full_stall +
 # A PMP change with no sfence.vma, carried by the mret redirect, against
 # hot supervisor lines of the region it denies
 $(call lvf_top_test,top_uop_pmp,uop_pmp,1 2,+uop_window_min=15 +uop_windows_min=4 $(LVF_UOP_ARGS))
+
+# Parity flips in the micro-op tag and data arrays. The monitor reaches
+# into the micro-op cache's macro models, so it is compiled for these tests
+# alone, and they do not build without the micro-op cache.
+define lvf_uop_parity_test
+$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/tb_uop_parity.f,tb,$(TOP_MODEL),$2,+elf=$(abspath $(TOP_CASES)/uop_parity.elf) +trace=$(abspath $(TOP_CASES)/uop_parity.trace) $3)
+$(foreach s,$2,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/uop_parity.trace
+endef
+$(eval $(call lvf_uop_parity_test,top_uop_parity_data,1 2,+uop_parity=data +uop_parity_flips=10 +uop_hits_min=100))
+$(eval $(call lvf_uop_parity_test,top_uop_parity_tag,1 2,+uop_parity=tag +uop_parity_flips=10 +uop_hits_min=100))

@@ -1,0 +1,30 @@
+// A hot routine alone in its micro-op cache set, for parity flips
+
+#include "lvf_test.h"
+
+  .text
+  .globl main
+main:
+  mv s10, ra
+
+  // Start from an empty micro-op cache, so set 31 holds only the routine
+  fence.i
+  li s0, 600
+1:
+  call hot
+  addi s0, s0, -1
+  bnez s0, 1b
+  mv ra, s10
+  li a0, 0
+  ret
+
+  // Set index 31: start PC bits 9:5 all ones
+  .align 10
+  .skip 0x3E0
+hot:
+  c.addi a1, 1
+  c.addi a2, 1
+  addi a3, a3, 1
+  c.addi a4, 1
+  c.addi a5, 1
+  ret

@@ -1,0 +1,145 @@
+// Micro-op cache parity error injection
+
+`define LVF_TB_UOP tb.dut.u_ifu.u_uop_cache
+`define LVF_TB_UOP_DATA(b, c) \
+  `LVF_TB_UOP.g_data_bank[b].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro
+`define LVF_TB_UOP_TAG(c) \
+  `LVF_TB_UOP.u_tags.gen_macros.gen_row[0].gen_column[c].gen_32x46.u_macro
+
+module lvf_tb_uop_parity
+  import lvf_tb_pkg::*;
+(
+    input logic clk,
+    input logic rst_n
+);
+
+  localparam int Ways = 8;
+  localparam int TagColumns = 12;
+  localparam int TagColumnBits = 46;
+  localparam logic [11:0] REG_UOP_PARITY_ERRORS = 12'h1C0;
+
+  // Knobs
+  string       kind = "data";
+  int unsigned flips = 0;
+  int unsigned set_index = 31;
+  int unsigned timeout = 4000;
+
+  // Flip requests, carried out in the generate blocks below
+  bit          flip_data[2];
+  bit          flip_tag;
+  int          flip_word;
+  int          flip_bit;
+  int          flips_made = 0;
+  int          drops_seen = 0;
+
+  logic [Ways-1:0] valid;
+  for (genvar w = 0; w < Ways; w++) begin : g_valid
+    assign valid[w] = `LVF_TB_UOP.u_state.valid_q[8 * set_index + w];
+  end
+
+  // Flip bit 0 of the line, the parity bit of op 0, in column 0 of a bank
+  for (genvar b = 0; b < 2; b++) begin : g_data
+    always @(posedge clk) begin
+      if (flip_data[b]) begin
+        `LVF_TB_UOP_DATA(b, 0).mem[flip_word][0] <= ~`LVF_TB_UOP_DATA(b, 0).mem[flip_word][0];
+        flip_data[b] = 0;
+      end
+    end
+  end
+
+  // Flip the parity bit of one tag entry, in whichever column holds it
+  for (genvar c = 0; c < TagColumns; c++) begin : g_tag
+    always @(posedge clk) begin
+      if (flip_tag && flip_bit / TagColumnBits == c) begin
+        `LVF_TB_UOP_TAG(c).mem[flip_word][flip_bit % TagColumnBits] <=
+            ~`LVF_TB_UOP_TAG(c).mem[flip_word][flip_bit % TagColumnBits];
+      end
+    end
+  end
+  always @(posedge clk) if (flip_tag) flip_tag <= 0;
+
+  task automatic read_parity(output longint uop_count, output longint all_count);
+    logic [31:0] data;
+    bit slverr;
+    tb.apb.read(REG_UOP_PARITY_ERRORS, data, slverr);
+    if (slverr) tb_error("uop_parity: UOP_PARITY_ERRORS answered with PSLVERR");
+    uop_count = longint'(data);
+    tb.apb.read(REG_PARITY_ERRORS, data, slverr);
+    all_count = longint'(data);
+  endtask
+
+  // Wait for exactly one valid way in the set, the hot block's line
+  task automatic wait_single_line(output int way);
+    longint start = tb.cycle;
+    way = -1;
+    while (tb.cycle - start < timeout) begin
+      @(posedge clk);
+      if ($countones(valid) == 1) begin
+        for (int w = 0; w < Ways; w++) if (valid[w]) way = w;
+        return;
+      end
+    end
+    tb_error($sformatf("uop_parity: set %0d did not hold one valid line (valid %b)", set_index, valid));
+  endtask
+
+  initial begin
+    void'($value$plusargs("uop_parity=%s", kind));
+    void'($value$plusargs("uop_parity_flips=%d", flips));
+    void'($value$plusargs("uop_parity_set=%d", set_index));
+    void'($value$plusargs("uop_parity_timeout=%d", timeout));
+    if (flips != 0) run();
+  end
+
+  task automatic run();
+    longint uop_before, all_before, uop_after, all_after;
+    int way;
+    wait (tb.running);
+    wait_single_line(way);
+    if (way < 0) return;
+    read_parity(uop_before, all_before);
+    $display("uop_parity: %s flips into set %0d, counters at %0d and %0d", kind, set_index, uop_before, all_before);
+    while (flips_made < flips && tb.errors == 0) begin
+      longint start;
+      wait_single_line(way);
+      if (way < 0) return;
+
+      // Wait a little so that the line is not being written
+      repeat (pick(4, 40)) @(posedge clk);
+      if (!valid[way]) continue;
+      if (kind == "tag") begin
+        flip_word = set_index;
+        flip_bit = 64 * way;
+        flip_tag = 1;
+      end else begin
+        flip_word = 4 * set_index + way % 4;
+        flip_data[way / 4] = 1;
+      end
+      flips_made++;
+      if (tb.verbosity > 0) $display("uop_parity: flip %0d in way %0d at cycle %0d", flips_made, way, tb.cycle);
+
+      // The next lookup must find the error and drop the line
+      start = tb.cycle;
+      @(posedge clk);
+      @(posedge clk);
+      while (valid[way] && tb.cycle - start < timeout) @(posedge clk);
+      if (valid[way]) begin
+        tb_error($sformatf("uop_parity: flipped line in way %0d still valid after %0d cycles", way, timeout));
+        return;
+      end
+      drops_seen++;
+    end
+    repeat (8) @(posedge clk);
+    read_parity(uop_after, all_after);
+    $display("uop_parity: %0d flips, %0d lines dropped, UOP_PARITY_ERRORS +%0d, PARITY_ERRORS +%0d", flips_made,
+             drops_seen, uop_after - uop_before, all_after - all_before);
+    if (flips_made != flips) tb_error($sformatf("uop_parity: %0d of %0d flips made", flips_made, flips));
+    if (uop_after - uop_before != drops_seen)
+      tb_error($sformatf("uop_parity: UOP_PARITY_ERRORS rose by %0d, expected %0d, one per dropped line",
+                         uop_after - uop_before, drops_seen));
+    if (all_after - all_before != drops_seen)
+      tb_error($sformatf("uop_parity: PARITY_ERRORS rose by %0d, expected %0d", all_after - all_before, drops_seen));
+  endtask
+
+endmodule
+
+bind tb lvf_tb_uop_parity uop_parity (.clk(clk), .rst_n(rst_n));
