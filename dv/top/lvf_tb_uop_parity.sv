@@ -98,7 +98,7 @@ module lvf_tb_uop_parity
     if (way < 0) return;
     read_parity(uop_before, all_before);
     $display("uop_parity: %s flips into set %0d, counters at %0d and %0d", kind, set_index, uop_before, all_before);
-    while (flips_made < flips && tb.errors == 0) begin
+    while (flips_made < flips && errors == 0) begin
       longint start;
       wait_single_line(way);
       if (way < 0) return;
