@@ -31,6 +31,7 @@ module lvf_tb_uop_parity
   int          flip_bit;
   int          flips_made = 0;
   int          drops_seen = 0;
+  bit          checked = 0;
 
   logic [Ways-1:0] valid;
   for (genvar w = 0; w < Ways; w++) begin : g_valid
@@ -138,7 +139,14 @@ module lvf_tb_uop_parity
                          uop_after - uop_before, drops_seen));
     if (all_after - all_before != drops_seen)
       tb_error($sformatf("uop_parity: PARITY_ERRORS rose by %0d, expected %0d", all_after - all_before, drops_seen));
+    checked = 1;
   endtask
+
+  // A run that ends before the flips and the counter check is a failure
+  final begin
+    if (flips != 0 && !checked)
+      $error("uop_parity: the run ended after %0d of %0d flips, before the counters were checked", flips_made, flips);
+  end
 
 endmodule
 

@@ -44,5 +44,5 @@ define lvf_uop_parity_test
 $$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/tb_uop_parity.f,tb,$(TOP_MODEL),$2,+elf=$(abspath $(TOP_CASES)/uop_parity.elf) +trace=$(abspath $(TOP_CASES)/uop_parity.trace) $3)
 $(foreach s,$2,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/uop_parity.trace
 endef
-$(eval $(call lvf_uop_parity_test,top_uop_parity_data,1 2,+uop_parity=data +uop_parity_flips=10 +uop_hits_min=100))
-$(eval $(call lvf_uop_parity_test,top_uop_parity_tag,1 2,+uop_parity=tag +uop_parity_flips=10 +uop_hits_min=100))
+$(eval $(call lvf_uop_parity_test,top_uop_parity_data,1 2,+uop_parity=data +uop_parity_flips=10 +uop_hits_min=100 $(LVF_UOP_ARGS)))
+$(eval $(call lvf_uop_parity_test,top_uop_parity_tag,1 2,+uop_parity=tag +uop_parity_flips=10 +uop_hits_min=100 $(LVF_UOP_ARGS)))
