@@ -69,18 +69,22 @@ module lvf_tb_uop_parity
     all_count = longint'(data);
   endtask
 
-  // Wait for exactly one valid way in the set, the hot block's line
-  task automatic wait_single_line(output int way);
+  // Wait until the set holds the hot block's lines and they stay put
+  task automatic wait_lines(output int way);
     longint start = tb.cycle;
+    int steady = 0;
+    logic [Ways-1:0] last = '0;
     way = -1;
     while (tb.cycle - start < timeout) begin
       @(posedge clk);
-      if ($countones(valid) == 1) begin
-        for (int w = 0; w < Ways; w++) if (valid[w]) way = w;
+      steady = valid == last ? steady + 1 : 0;
+      last = valid;
+      if (valid != 0 && steady >= 16) begin
+        for (int w = Ways - 1; w >= 0; w--) if (valid[w]) way = w;
         return;
       end
     end
-    tb_error($sformatf("uop_parity: set %0d did not hold one valid line (valid %b)", set_index, valid));
+    tb_error($sformatf("uop_parity: set %0d held no steady valid line (valid %b)", set_index, valid));
   endtask
 
   initial begin
@@ -95,17 +99,17 @@ module lvf_tb_uop_parity
     longint uop_before, all_before, uop_after, all_after;
     int way;
     wait (tb.running);
-    wait_single_line(way);
+    wait_lines(way);
     if (way < 0) return;
     read_parity(uop_before, all_before);
     $display("uop_parity: %s flips into set %0d, counters at %0d and %0d", kind, set_index, uop_before, all_before);
     while (flips_made < flips && errors == 0) begin
       longint start;
-      wait_single_line(way);
+      wait_lines(way);
       if (way < 0) return;
 
-      // Wait a little so that the line is not being written
-      repeat (pick(4, 40)) @(posedge clk);
+      // Flip at a random point of the loop
+      repeat (pick(0, 12)) @(posedge clk);
       if (!valid[way]) continue;
       if (kind == "tag") begin
         flip_word = set_index;

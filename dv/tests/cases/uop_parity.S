@@ -1,4 +1,4 @@
-// A hot routine alone in its micro-op cache set, for parity flips
+// A hot two-line block alone in its micro-op cache set, for parity flips
 
 #include "lvf_test.h"
 
@@ -28,3 +28,6 @@ hot:
   c.addi a4, 1
   c.addi a5, 1
   ret
+  .rept 9
+  c.nop
+  .endr
