@@ -31,12 +31,28 @@ module lvf_tb_uop_parity
   int          flip_bit;
   int          flips_made = 0;
   int          drops_seen = 0;
+  int          rewrites = 0;
+  int          flip_way;
   bit          checked = 0;
 
   logic [Ways-1:0] valid;
   for (genvar w = 0; w < Ways; w++) begin : g_valid
     assign valid[w] = `LVF_TB_UOP.u_state.valid_q[8 * set_index + w];
   end
+
+  // Current value of the targeted bit, to see a fill write over a flip
+  logic [1:0]            data_bit;
+  logic [TagColumns-1:0] tag_bit;
+  for (genvar b = 0; b < 2; b++) begin : g_data_probe
+    assign data_bit[b] = `LVF_TB_UOP_DATA(b, 0).mem[flip_word][0];
+  end
+  for (genvar c = 0; c < TagColumns; c++) begin : g_tag_probe
+    assign tag_bit[c] = `LVF_TB_UOP_TAG(c).mem[flip_word][flip_bit % TagColumnBits];
+  end
+
+  function automatic logic target_bit();
+    return kind == "tag" ? tag_bit[flip_bit / TagColumnBits] : data_bit[flip_way / 4];
+  endfunction
 
   // Flip bit 0 of the line, the parity bit of op 0, in column 0 of a bank
   for (genvar b = 0; b < 2; b++) begin : g_data
@@ -105,28 +121,35 @@ module lvf_tb_uop_parity
     $display("uop_parity: %s flips into set %0d, counters at %0d and %0d", kind, set_index, uop_before, all_before);
     while (flips_made < flips && errors == 0) begin
       longint start;
+      logic original;
       wait_lines(way);
       if (way < 0) return;
 
       // Flip at a random point of the loop
       repeat (pick(0, 12)) @(posedge clk);
       if (!valid[way]) continue;
-      if (kind == "tag") begin
-        flip_word = set_index;
-        flip_bit = 64 * way;
-        flip_tag = 1;
-      end else begin
-        flip_word = 4 * set_index + way % 4;
-        flip_data[way / 4] = 1;
-      end
+      // Aim at the parity bit, note its value, then flip it
+      flip_way = way;
+      flip_word = kind == "tag" ? set_index : 4 * set_index + way % 4;
+      flip_bit = kind == "tag" ? 64 * way : 0;
+      @(posedge clk);
+      original = target_bit();
+      if (kind == "tag") flip_tag = 1;
+      else flip_data[way / 4] = 1;
       flips_made++;
       if (tb.verbosity > 0) $display("uop_parity: flip %0d in way %0d at cycle %0d", flips_made, way, tb.cycle);
 
-      // The next lookup must find the error and drop the line
+      // The next lookup must find the error and drop the line. A fill that
+      // writes the word first undoes the flip, which is then made again.
       start = tb.cycle;
       @(posedge clk);
       @(posedge clk);
-      while (valid[way] && tb.cycle - start < timeout) @(posedge clk);
+      while (valid[way] && target_bit() != original && tb.cycle - start < timeout) @(posedge clk);
+      if (valid[way] && target_bit() == original) begin
+        rewrites++;
+        flips_made--;
+        continue;
+      end
       if (valid[way]) begin
         tb_error($sformatf("uop_parity: flipped line in way %0d still valid after %0d cycles", way, timeout));
         return;
@@ -135,8 +158,8 @@ module lvf_tb_uop_parity
     end
     repeat (8) @(posedge clk);
     read_parity(uop_after, all_after);
-    $display("uop_parity: %0d flips, %0d lines dropped, UOP_PARITY_ERRORS +%0d, PARITY_ERRORS +%0d", flips_made,
-             drops_seen, uop_after - uop_before, all_after - all_before);
+    $display("uop_parity: %0d flips, %0d undone by a fill and made again, %0d lines dropped, UOP_PARITY_ERRORS +%0d, PARITY_ERRORS +%0d",
+             flips_made, rewrites, drops_seen, uop_after - uop_before, all_after - all_before);
     if (flips_made != flips) tb_error($sformatf("uop_parity: %0d of %0d flips made", flips_made, flips));
     if (uop_after - uop_before != drops_seen)
       tb_error($sformatf("uop_parity: UOP_PARITY_ERRORS rose by %0d, expected %0d, one per dropped line",
