@@ -41,17 +41,24 @@ module lvf_tb_uop_parity
   end
 
   // Current value of the targeted bit, to see a fill write over a flip
-  logic [1:0]            data_bit;
-  logic [TagColumns-1:0] tag_bit;
-  for (genvar b = 0; b < 2; b++) begin : g_data_probe
-    assign data_bit[b] = `LVF_TB_UOP_DATA(b, 0).mem[flip_word][0];
-  end
-  for (genvar c = 0; c < TagColumns; c++) begin : g_tag_probe
-    assign tag_bit[c] = `LVF_TB_UOP_TAG(c).mem[flip_word][flip_bit % TagColumnBits];
-  end
-
   function automatic logic target_bit();
-    return kind == "tag" ? tag_bit[flip_bit / TagColumnBits] : data_bit[flip_way / 4];
+    if (kind != "tag") return flip_way / 4 == 0 ? `LVF_TB_UOP_DATA(0, 0).mem[flip_word][0] :
+                                                  `LVF_TB_UOP_DATA(1, 0).mem[flip_word][0];
+    case (flip_bit / TagColumnBits)
+        0: return `LVF_TB_UOP_TAG(0).mem[flip_word][flip_bit % TagColumnBits];
+        1: return `LVF_TB_UOP_TAG(1).mem[flip_word][flip_bit % TagColumnBits];
+        2: return `LVF_TB_UOP_TAG(2).mem[flip_word][flip_bit % TagColumnBits];
+        3: return `LVF_TB_UOP_TAG(3).mem[flip_word][flip_bit % TagColumnBits];
+        4: return `LVF_TB_UOP_TAG(4).mem[flip_word][flip_bit % TagColumnBits];
+        5: return `LVF_TB_UOP_TAG(5).mem[flip_word][flip_bit % TagColumnBits];
+        6: return `LVF_TB_UOP_TAG(6).mem[flip_word][flip_bit % TagColumnBits];
+        7: return `LVF_TB_UOP_TAG(7).mem[flip_word][flip_bit % TagColumnBits];
+        8: return `LVF_TB_UOP_TAG(8).mem[flip_word][flip_bit % TagColumnBits];
+        9: return `LVF_TB_UOP_TAG(9).mem[flip_word][flip_bit % TagColumnBits];
+        10: return `LVF_TB_UOP_TAG(10).mem[flip_word][flip_bit % TagColumnBits];
+        11: return `LVF_TB_UOP_TAG(11).mem[flip_word][flip_bit % TagColumnBits];
+      default: return 1'bx;
+    endcase
   endfunction
 
   // Flip bit 0 of the line, the parity bit of op 0, in column 0 of a bank
