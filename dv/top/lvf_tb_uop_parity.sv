@@ -32,6 +32,7 @@ module lvf_tb_uop_parity
   int          flips_made = 0;
   int          drops_seen = 0;
   int          rewrites = 0;
+  int          attempts = 0;
   int          flip_way;
   bit          checked = 0;
 
@@ -126,7 +127,7 @@ module lvf_tb_uop_parity
     if (way < 0) return;
     read_parity(uop_before, all_before);
     $display("uop_parity: %s flips into set %0d, counters at %0d and %0d", kind, set_index, uop_before, all_before);
-    while (flips_made < flips && errors == 0) begin
+    while (flips_made < flips && attempts < 10 * flips && errors == 0) begin
       longint start;
       logic original;
       wait_lines(way);
@@ -141,6 +142,7 @@ module lvf_tb_uop_parity
       flip_bit = kind == "tag" ? 64 * way : 0;
       @(posedge clk);
       original = target_bit();
+      attempts++;
       if (kind == "tag") flip_tag = 1;
       else flip_data[way / 4] = 1;
       flips_made++;
@@ -167,12 +169,16 @@ module lvf_tb_uop_parity
     read_parity(uop_after, all_after);
     $display("uop_parity: %0d flips, %0d undone by a fill and made again, %0d lines dropped, UOP_PARITY_ERRORS +%0d, PARITY_ERRORS +%0d",
              flips_made, rewrites, drops_seen, uop_after - uop_before, all_after - all_before);
-    if (flips_made != flips) tb_error($sformatf("uop_parity: %0d of %0d flips made", flips_made, flips));
-    if (uop_after - uop_before != drops_seen)
-      tb_error($sformatf("uop_parity: UOP_PARITY_ERRORS rose by %0d, expected %0d, one per dropped line",
-                         uop_after - uop_before, drops_seen));
-    if (all_after - all_before != drops_seen)
-      tb_error($sformatf("uop_parity: PARITY_ERRORS rose by %0d, expected %0d", all_after - all_before, drops_seen));
+    if (flips_made != flips) tb_error($sformatf("uop_parity: %0d of %0d flips dropped a line in %0d attempts", flips_made, flips, attempts));
+
+    // A flip undone by a fill may or may not have been found first, so the
+    // count lies between the lines dropped and the flips made
+    if (uop_after - uop_before < drops_seen || uop_after - uop_before > attempts)
+      tb_error($sformatf("uop_parity: UOP_PARITY_ERRORS rose by %0d, expected %0d to %0d",
+                         uop_after - uop_before, drops_seen, attempts));
+    if (all_after - all_before != uop_after - uop_before)
+      tb_error($sformatf("uop_parity: PARITY_ERRORS rose by %0d, UOP_PARITY_ERRORS by %0d, with no instruction cache flip",
+                         all_after - all_before, uop_after - uop_before));
     checked = 1;
   endtask
 

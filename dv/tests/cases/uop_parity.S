@@ -9,9 +9,18 @@ main:
 
   // Start from an empty micro-op cache, so set 31 holds only the routine
   fence.i
-  li s0, 600
+  li s0, 400
 1:
   call hot
+
+  // Eight more blocks, so that the loop is long enough that a refill of
+  // the hot block never lands on its next lookup
+  .rept 8
+  c.addi a0, 1
+  j 2f
+  .align 5
+2:
+  .endr
   addi s0, s0, -1
   bnez s0, 1b
   mv ra, s10
