@@ -475,6 +475,16 @@ access of a run must come from one process at a time.
    * - ``uop_absent``
      - Skip these checks, for a build without the micro-op cache.
 
+The parity monitor ``lvf_tb_uop_parity`` writes the micro-op cache's tag
+and data macro models at the instance paths and bit positions that the
+micro-op cache's part of this document gives, and reads its valid flops to
+find the hot block's ways. It flips one bit, waits until the line is dropped,
+and makes the flip again if a fill rewrote the word first. Every flip that
+dropped a line must count exactly once, and with a rewritten flip the count
+may also include it. It is bound into the testbench from its own file list,
+``dv/top/tb_uop_parity.f``, so only ``top_uop_parity_*`` depend on those
+paths, and they do not build without the micro-op cache.
+
 The tests fail on a build without the micro-op cache and its counters,
 because the counter reads answer with PSLVERR. ``make test-NAME
 LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
@@ -525,6 +535,12 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
        a call of it
      - lines cleared by a redirect that changes ``rd_pmpcfg`` or
        ``rd_pmpaddr``, with the access fault of the trace
+   * - ``top_uop_parity_data``, ``top_uop_parity_tag``
+     - a hot two-line block alone in set 31, 10 flips of the parity bit of
+       its op 0 or of its tag entry, one at a time
+     - a parity error drops the lines, the block is served by the cache
+       path and refilled, and ``UOP_PARITY_ERRORS`` and ``PARITY_ERRORS``
+       rise by one per dropped line
    * - ``top_uop_full_stall``
      - the ``top_full_stall`` program and knobs. After its first pass the
        program fits in the micro-op cache, so the redirect targets are hot.
@@ -532,9 +548,9 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
 
 These tests do not cover the following.
 
-* Parity errors in the micro-op cache. The specification names no way to
-  corrupt its arrays from a testbench, so no test flips their bits and
-  ``UOP_PARITY_ERRORS`` is not checked.
+* The parity tests use a routine whose loop is 11 blocks long. In a loop
+  of 3 blocks at one block per cycle the refills of the hot block kept
+  writing its way (see the known issues below), which undid most flips.
 * The counters give hits per window, not per block. That a given block
   hit, that a two-line block lost only its line 1 (a partial hit), or that
   a flush fell between the two line writes of a fill is sought by the

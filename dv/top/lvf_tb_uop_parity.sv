@@ -171,9 +171,13 @@ module lvf_tb_uop_parity
              flips_made, rewrites, drops_seen, uop_after - uop_before, all_after - all_before);
     if (flips_made != flips) tb_error($sformatf("uop_parity: %0d of %0d flips dropped a line in %0d attempts", flips_made, flips, attempts));
 
-    // A flip undone by a fill may or may not have been found first, so the
-    // count lies between the lines dropped and the flips made
-    if (uop_after - uop_before < drops_seen || uop_after - uop_before > attempts)
+    // Every flip that dropped a line counts once. A flip undone by a fill
+    // may or may not have been found first, so with one the count lies
+    // between the lines dropped and the flips made.
+    if (rewrites == 0 && uop_after - uop_before != drops_seen)
+      tb_error($sformatf("uop_parity: UOP_PARITY_ERRORS rose by %0d, expected %0d, one per dropped line",
+                         uop_after - uop_before, drops_seen));
+    else if (uop_after - uop_before < drops_seen || uop_after - uop_before > attempts)
       tb_error($sformatf("uop_parity: UOP_PARITY_ERRORS rose by %0d, expected %0d to %0d",
                          uop_after - uop_before, drops_seen, attempts));
     if (all_after - all_before != uop_after - uop_before)
