@@ -472,6 +472,9 @@ access of a run must come from one process at a time.
        write that cleared it to the cycle before the write that sets it.
    * - ``uop_fusion_cycles``
      - Flip ``CTRL.FUSION`` every N to 2N cycles.
+   * - ``uop_parity``, ``uop_parity_flips``, ``uop_parity_set``, ``uop_parity_timeout``
+     - Parity flips (``data`` or ``tag``), how many must drop a line, the
+       set of the hot block, and the cycles allowed for each drop.
    * - ``uop_absent``
      - Skip these checks, for a build without the micro-op cache.
 
