@@ -551,23 +551,21 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
 
 These tests do not cover the following.
 
-* The parity tests use a routine whose loop is 11 blocks long. In a loop
-  of 3 blocks at one block per cycle the refills of the hot block kept
-  writing its way (see the known issues below), which undid most flips.
+* The parity tests run a loop of 11 blocks, so that a lookup reads a flip
+  before a refill of the hot block can write the word again. No test aims a
+  flip at a lookup that meets a fill of the same way, or flips two bits of
+  one word, which parity cannot detect.
 * The counters give hits per window, not per block. That a given block
-  hit, that a two-line block lost only its line 1 (a partial hit), or that
-  a flush fell between the two line writes of a fill is sought by the
-  stimulus and not observed.
+  hit, that a two-line block lost only its line 1 (a partial hit), that
+  a flush fell between the two line writes of a fill, or that a fill was
+  written in the cycle of a ``fence.i`` is sought by the stimulus and not
+  observed.
 * The windows' bounds are one hit per iteration of the hot loop, which
   shows that the cache served the loop, not that it served every block.
-* ``top_uop_smc`` seed 5 and ``top_uop_pmp`` fail and are listed as known
-  issues. A hot loop of 3 or 7 blocks that runs at one block per cycle
-  misses on every lookup for a whole window, because each block's refill
-  writes its set in the cycle of, or just after, the tag read of the
-  block's next lookup, and that miss refills the line again.
 * The monitor's APB reads cannot be combined with ``ctrl_toggle_permille``,
-  the parity monitor or windows across resets, so ``top_uop_reset`` only
-  counts the hits after its last reset.
+  ``parity_inject`` or windows across resets, so ``top_uop_reset`` only
+  counts the hits after its last reset. In the parity tests the reach
+  monitor reads only at the end, after the parity monitor's last read.
 
 Running under Verilator
 -----------------------
