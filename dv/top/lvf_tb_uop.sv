@@ -53,7 +53,7 @@ module lvf_tb_uop
   sample_t     final_count;
   bit          read_failed = 0;
 
-  // Read one counter's low word; the windows are far shorter than 2^32 events
+  // Read the low word of a counter, since a window is far shorter than 2^32 events
   task automatic read_counter(input logic [11:0] addr, output longint value);
     logic [31:0] data;
     bit slverr;
@@ -119,7 +119,7 @@ module lvf_tb_uop
     if (window_min != 0) begin
       sym_begin = lvf_symbol("uop_begin");
       sym_end = lvf_symbol("uop_end");
-      if (sym_begin < 0 || sym_end < 0) tb_error("uop: the program has no uop_begin or uop_end symbol");
+      if (sym_begin <= 0 || sym_end <= 0) tb_error("uop: the program has no uop_begin or uop_end symbol");
     end
     next_toggle = now + pick(toggle_cycles, 2 * toggle_cycles);
     next_fusion = now + pick(fusion_cycles, 2 * fusion_cycles);
