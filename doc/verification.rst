@@ -446,7 +446,7 @@ Micro-op cache tests
 
 The directed ``top_uop_*`` tests set up the cases of the micro-op cache's
 review rows, and the model checks every op against the trace as in every
-other test. What they add is the proof that the micro-op cache served the
+other test. What they add is evidence that the micro-op cache served the
 code they aim at. The monitor ``lvf_tb_uop`` reads the low words of
 ``UOP_LOOKUPS`` and ``UOP_HITS`` over APB. When the op at the program symbol
 ``uop_begin`` commits, it opens a window and reads both counters, and it
@@ -502,7 +502,8 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
      - compressed windows of 15 and 16 ops whose 32-bit adds start at
        parcel 15, a branch in a two-line window whose direction changes
        from pass to pass, two-line windows with fusible pairs, and 12
-       blocks in one set with them, walked in one pass of four
+       blocks in sets 0 and 1 with their first two windows, walked in one
+       pass of four
      - spill bit across paths (R3), direction change between fill and
        hit, two-line blocks that lose lines (R4), blocks alternating
        between hit and miss, fused pairs served from lines
