@@ -521,6 +521,11 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
        two-line block, then ``fence.i``, and rewrites right after a call
      - ``fence.i`` after self-modifying stores while the old lines are hot
        (review U5)
+   * - ``top_uop_loops``
+     - loops of 1 to 8 blocks, each run 40 times after a ``fence.i``, with
+       a back end that never stalls
+     - refills that meet the next lookup of their own block at one block
+       per cycle
    * - ``top_uop_reset``
      - the same program with three resets in mid-traffic. The memory image
        is restored at reset, so a line kept across it holds other code.

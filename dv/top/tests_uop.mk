@@ -46,3 +46,7 @@ $(foreach s,$2,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/uop_parity.trace
 endef
 $(eval $(call lvf_uop_parity_test,top_uop_parity_data,1 2,+uop_parity=data +uop_parity_flips=10 +uop_hits_min=100 $(LVF_UOP_ARGS)))
 $(eval $(call lvf_uop_parity_test,top_uop_parity_tag,1 2,+uop_parity=tag +uop_parity_flips=10 +uop_hits_min=100 $(LVF_UOP_ARGS)))
+
+# Loops of 1 to 8 blocks started from an empty micro-op cache, which must
+# hit after their first passes whatever their length
+$(call lvf_top_test,top_uop_loops,uop_loops,1 2 3,+uop_window_min=20 +uop_windows_min=8 +commit_full=1 $(LVF_UOP_ARGS))
