@@ -524,8 +524,9 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
    * - ``top_uop_loops``
      - loops of 1 to 8 blocks, each run 40 times after a ``fence.i``, with
        a back end that never stalls
-     - refills that meet the next lookup of their own block at one block
-       per cycle
+     - hits in loops of every length up to one line's worth of blocks.
+       It also passes on the design before the fix of the refill miss loop,
+       which ``top_uop_smc`` seed 5 and ``top_uop_pmp`` reached there.
    * - ``top_uop_reset``
      - the same program with three resets in mid-traffic. The memory image
        is restored at reset, so a line kept across it holds other code.
