@@ -524,7 +524,7 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
    * - ``top_uop_loops``
      - loops of 1 to 8 blocks, each run 40 times after a ``fence.i``, with
        a back end that never stalls
-     - hits in loops of every length up to one line's worth of blocks.
+     - hits in loops of 1 to 8 blocks.
        It also passes on the design before the fix of the refill miss loop,
        which ``top_uop_smc`` seed 5 and ``top_uop_pmp`` reached there.
    * - ``top_uop_reset``
