@@ -486,7 +486,7 @@ and makes the flip again if a fill rewrote the word first. Every flip that
 dropped a line must count exactly once, and with a rewritten flip the count
 may also include it. It is bound into the testbench from its own file list,
 ``dv/top/tb_uop_parity.f``, so only ``top_uop_parity_*`` depend on those
-paths, and they do not build without the micro-op cache.
+paths. With ``+uop_absent`` in ``LVF_UOP_ARGS`` the list is left out.
 
 The tests fail on a build without the micro-op cache and its counters,
 because the counter reads answer with PSLVERR. ``make test-NAME

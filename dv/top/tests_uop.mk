@@ -39,9 +39,10 @@ $(call lvf_top_test,top_uop_pmp,uop_pmp,1 2,+uop_window_min=15 +uop_windows_min=
 
 # Parity flips in the micro-op tag and data arrays. The monitor reaches
 # into the micro-op cache's macro models, so it is compiled for these tests
-# alone, and they do not build without the micro-op cache.
+# alone, and left out with +uop_absent.
+LVF_UOP_PARITY_LIST := $(if $(findstring uop_absent,$(LVF_UOP_ARGS)),,dv/top/tb_uop_parity.f)
 define lvf_uop_parity_test
-$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/tb_uop_parity.f,tb,$(TOP_MODEL),$2,+elf=$(abspath $(TOP_CASES)/uop_parity.elf) +trace=$(abspath $(TOP_CASES)/uop_parity.trace) $3)
+$$(call lvf_sim_test,$1,$(TOP_LISTS) $(LVF_UOP_PARITY_LIST),tb,$(TOP_MODEL),$2,+elf=$(abspath $(TOP_CASES)/uop_parity.elf) +trace=$(abspath $(TOP_CASES)/uop_parity.trace) $3)
 $(foreach s,$2,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/uop_parity.trace
 endef
 $(eval $(call lvf_uop_parity_test,top_uop_parity_data,1 2,+uop_parity=data +uop_parity_flips=10 +uop_hits_min=100 $(LVF_UOP_ARGS)))
