@@ -441,6 +441,139 @@ in which the op at the target is valid, for every redirect after 3,000
 committed instructions of a hot loop. Direction accuracy counts mispredicted
 conditional branches after 20,000 committed instructions.
 
+Micro-op cache tests
+~~~~~~~~~~~~~~~~~~~~
+
+The directed ``top_uop_*`` tests set up the cases of the micro-op cache's
+review rows, and the model checks every op against the trace as in every
+other test. What they add is evidence that the micro-op cache served the
+code they aim at. The monitor ``lvf_tb_uop`` reads the low words of
+``UOP_LOOKUPS`` and ``UOP_HITS`` over APB. When the op at the program symbol
+``uop_begin`` commits, it opens a window and reads both counters, and it
+closes the window at the next commit of the op at ``uop_end``. A window
+counts the hits whose events fall between its two reads, so fetch running
+ahead of commit moves some hits into the neighbouring window. The monitor
+also flips ``CTRL.UOP_CACHE`` and ``CTRL.FUSION`` itself, because every APB
+access of a run must come from one process at a time.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Plusarg
+     - Effect
+   * - ``uop_window_min``, ``uop_window_warmup``, ``uop_windows_min``
+     - Hits that every window after the first ``uop_window_warmup`` must
+       reach, and how many such windows must close.
+   * - ``uop_hits_min``
+     - Hits since the last reset, read at the end of the run.
+   * - ``uop_toggle_cycles``
+     - Flip ``CTRL.UOP_CACHE`` every N to 2N cycles. ``UOP_LOOKUPS`` must
+       not move while the enable is 0, read from the fourth cycle after the
+       write that cleared it to the cycle before the write that sets it.
+   * - ``uop_fusion_cycles``
+     - Flip ``CTRL.FUSION`` every N to 2N cycles.
+   * - ``uop_parity``, ``uop_parity_flips``, ``uop_parity_set``, ``uop_parity_timeout``
+     - Parity flips (``data`` or ``tag``), how many must drop a line, the
+       set of the hot block, and the cycles allowed for each drop.
+   * - ``uop_absent``
+     - Skip these checks, for a build without the micro-op cache.
+
+The parity monitor ``lvf_tb_uop_parity`` writes the micro-op cache's tag
+and data macro models at the instance paths and bit positions that the
+micro-op cache's part of this document gives, and reads its valid flops to
+find the hot block's ways. It flips one bit, waits until the line is dropped,
+and makes the flip again if a fill rewrote the word first. Every flip that
+dropped a line must count exactly once, and with a rewritten flip the count
+may also include it. It is bound into the testbench from its own file list,
+``dv/top/tb_uop_parity.f``, so only ``top_uop_parity_*`` depend on those
+paths. With ``+uop_absent`` in ``LVF_UOP_ARGS`` the list is left out.
+
+The tests fail on a build without the micro-op cache and its counters,
+because the counter reads answer with PSLVERR. ``make test-NAME
+LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and conditions
+     - Aimed at
+   * - ``top_uop_paths``
+     - compressed windows of 15 and 16 ops whose 32-bit adds start at
+       parcel 15, a branch in a two-line window whose direction changes
+       from pass to pass, two-line windows with fusible pairs, and 12
+       blocks in sets 0 and 1 with their first two windows, walked in one
+       pass of four
+     - spill bit across paths (R3), direction change between fill and
+       hit, two-line blocks that lose lines (R4), blocks alternating
+       between hit and miss, fused pairs served from lines
+   * - ``top_uop_toggle``
+     - the same program with the enable flipped every 120 to 240 cycles
+     - path switches at spilling boundaries (R3), the enable in mid-run
+   * - ``top_uop_fusion``
+     - the same program with ``CTRL.FUSION`` flipped every 60 to 120
+       cycles, a branch over one op on a random bit at the end of the
+       fused block's line 0 window, resolution within 3 cycles and replays
+     - fusion changed between fills of a two-line block, back-end flushes
+       while its fill is written (review U1)
+   * - ``top_uop_smc``
+     - a routine made hot, rewritten in line 0 and in line 1 of a
+       two-line block, then ``fence.i``, and rewrites right after a call
+     - ``fence.i`` after self-modifying stores while the old lines are hot
+       (review U5)
+   * - ``top_uop_loops``
+     - loops of 1 to 8 blocks, each run 40 times after a ``fence.i``, with
+       a back end that never stalls
+     - hits in loops of 1 to 8 blocks.
+       It also passes on the design before the fix of the refill miss loop,
+       which ``top_uop_smc`` seed 5 and ``top_uop_pmp`` reached there.
+   * - ``top_uop_reset``
+     - the same program with three resets in mid-traffic. The memory image
+       is restored at reset, so a line kept across it holds other code.
+     - reset in mid-traffic, the first fetches after it
+   * - ``top_uop_sfence``
+     - one window address mapped to other code in ASIDs 1 and 2, a global
+       page beside it, 12 remaps of the hot window each followed by
+       ``sfence.vma`` by ASID and an immediate fetch, and a hot megapage
+       that loses X, cleared by an address in another of its 4 KiB pages,
+       with and without the ASID, then a remap cleared by an
+       ``sfence.vma`` with neither
+     - R12, and R8 with the page fault of the trace
+   * - ``top_uop_pmp``
+     - a routine made hot in supervisor mode, then PMP denies its region
+       from machine mode with no ``sfence.vma``, and ``mret`` goes back to
+       a call of it
+     - lines cleared by a redirect that changes ``rd_pmpcfg`` or
+       ``rd_pmpaddr``, with the access fault of the trace
+   * - ``top_uop_parity_data``, ``top_uop_parity_tag``
+     - a hot two-line block alone in set 31, 10 flips of the parity bit of
+       its op 0 or of its tag entry, one at a time
+     - a parity error drops the lines, the block is served by the cache
+       path and refilled, and ``UOP_PARITY_ERRORS`` and ``PARITY_ERRORS``
+       rise by one per dropped line
+   * - ``top_uop_full_stall``
+     - the ``top_full_stall`` program and knobs. After its first pass the
+       program fits in the micro-op cache, so the redirect targets are hot.
+     - redirect into a full queue with a stalled back end (review U6)
+
+These tests do not cover the following.
+
+* The parity tests run a loop of 11 blocks, so that a lookup reads a flip
+  before a refill of the hot block can write the word again. No test aims a
+  flip at a lookup that meets a fill of the same way, or flips two bits of
+  one word, which parity cannot detect.
+* The counters give hits per window, not per block. That a given block
+  hit, that a two-line block lost only its line 1 (a partial hit), that
+  a flush fell between the two line writes of a fill, or that a fill was
+  written in the cycle of a ``fence.i`` is sought by the stimulus and not
+  observed.
+* The windows' bounds are one hit per iteration of the hot loop, which
+  shows that the cache served the loop, not that it served every block.
+* The monitor's APB reads cannot be combined with ``ctrl_toggle_permille``,
+  ``parity_inject`` or windows across resets, so ``top_uop_reset`` only
+  counts the hits after its last reset. In the parity tests the reach
+  monitor reads only at the end, after the parity monitor's last read.
+
 Running under Verilator
 -----------------------
 
