@@ -4,9 +4,10 @@ Fetch unit and instruction buffer
 The fetch unit (IFU, ``lvf_ifu``) takes fetch blocks from the FTQ in order,
 reads their 34-byte windows through the memory side, predecodes and expands
 them, fuses adjacent pairs, checks each block against its prediction and
-writes the result back to the FTQ. The kept ops go to the instruction buffer
-(``lvf_ibuf``), which holds 48 ops and delivers up to eight per cycle from a
-registered delivery stage.
+writes the result back to the FTQ. The micro-op cache (``lvf_uop_cache``)
+keeps the placed ops of recent blocks and serves a block that hits two cycles
+earlier. The kept ops go to the instruction buffer (``lvf_ibuf``), which holds
+48 ops and delivers up to eight per cycle from a registered delivery stage.
 
 With no stall, the IFU starts one block per cycle and finishes one block per
 cycle, six cycles after it starts it. The instruction buffer takes up to 16
@@ -38,6 +39,13 @@ Modules
    * - ``lvf_ifu_check``
      - F5
      - block end, IFU redirect, predecode results, lanes kept
+   * - ``lvf_fetch_merge``
+     - U3, F5 entry
+     - micro-op block view, skip and seq checks, choice of the copy that
+       enters F5, ``next_ptr``
+   * - ``lvf_uop_cache``
+     - U0 to U3, fill
+     - micro-op cache arrays, lookup, fill, invalidation, parity, events
    * - ``lvf_ibuf``
      - after F5
      - 48-entry buffer and delivery register
@@ -62,7 +70,14 @@ Ports
      - clock, synchronous reset, active low
    * - ``cfg``
      - ``cfg_enable_t``, in
-     - only ``cfg.fusion`` is read, by F4
+     - ``cfg.fusion`` is read by F4, ``cfg.uop_cache`` by the micro-op cache
+   * - ``be_redirect``
+     - ``be_redirect_t``, in
+     - the back-end redirect port, for the context, ``fence.i`` and
+       ``sfence.vma`` of the micro-op cache
+   * - ``uop_events``
+     - ``uop_events_t``, out
+     - micro-op cache events
    * - ``ftq``
      - ``lvf_ftq_ifu_if.ifu``
      - fetch request, flush, check read and writeback
@@ -130,7 +145,8 @@ Pipeline
      - 4
      - Choose the boundary chain from the spill of the block ahead, fuse,
        place the ops in lanes 0 to 15 in order, and add the direct targets.
-       The FTQ prediction of the block is read here and registered into F5.
+       The FTQ prediction of the block is read in the cycle it enters F5 and
+       registered with it.
    * - F5
      - 5
      - Check the block against its prediction, write it back, raise an IFU
@@ -138,7 +154,9 @@ Pipeline
 
 The first op of a block can be valid at the delivery port in cycle 6, when
 the buffer was empty. Every stage holds its block while the stage after it is
-full, and ``mem.resp_ready`` is low while F3 cannot take a window.
+full, and ``mem.resp_ready`` is low while F3 cannot take a window. A block
+that the micro-op cache served is dropped from F3 or F4 as soon as its
+pointer is older than ``next_ptr``, and such a stage counts as free.
 
 Block selection
 ---------------
@@ -181,7 +199,8 @@ Kills
      - Memory side
      - Buffer
    * - back-end flush (``valid``, ``backend``)
-     - all stages, held redirect fetch, spill bit
+     - all stages (U1 to U3 and the fill included), held redirect fetch,
+       spill bit
      - ``kill_all``
      - every entry and the delivery register
    * - IFU redirect for entry ``j``
@@ -298,6 +317,9 @@ of the block that produced it. A back-end or IFU redirect clears the register,
 and an override of entry ``N`` clears it only when it was produced by an
 entry younger than ``N``. Because the spill depends on the final prediction
 of the block ahead, the chain is chosen in F4, where that block sits in F5.
+F4 compares its start PC with the sequential PC of the block ahead (in F5,
+or the last one to leave it) in that same cycle, so a block ahead that came
+from the micro-op cache is seen like any other.
 
 Check stage
 -----------
@@ -305,8 +327,10 @@ Check stage
 Prediction read
 ~~~~~~~~~~~~~~~
 
-``ftq.chk_ptr`` names the block in F4, or the block in F5 while its
-registered prediction is not final. The FTQ must answer in the same cycle.
+``ftq.chk_ptr`` names the block in F5 while its registered prediction is not
+final, and ``next_ptr`` otherwise, which is the block that enters F5 from F4
+or U3. A block enters F5 only in a cycle in which ``chk_ptr`` names it, so
+it never registers the prediction of the block ahead. The FTQ must answer in the same cycle.
 F5 works from the registered ``chk_pred``, ``chk_written`` and ``chk_final``
 and reads them again every cycle until ``chk_final`` is 1.
 
@@ -321,7 +345,9 @@ written its entry.
 
 Every op of a block leaves F5 when the block completes, together with its
 writeback, so the back end never sees an op of an entry that has not been
-written back. The ops are not released before the prediction is final.
+written back. The one exception is the early release of the first op of a
+micro-op hit (see Micro-op cache), which is held from the delivery port
+until its block completes.
 
 You must keep two rules on the FTQ side for this to hold. Once ``chk_final``
 is 1, the prediction of the entry does not change until a redirect names it.
@@ -391,6 +417,382 @@ marks the offsets of the ops enqueued, a fused op at its first offset only.
 ``jal_valid``, ``jal_offset`` and ``jal_target`` set when the last kept
 instruction is a jal.
 
+Micro-op cache
+--------------
+
+The micro-op cache (``lvf_uop_cache``, in ``rtl/uop``) is the second fetch
+path. It keeps the ops of fetch blocks as F4 placed them, so a block that
+hits skips predecode, expansion and fusion and reaches F5 in cycle 3 after
+its request instead of cycle 5. Every block is still fetched on the cache
+path as well. The two copies of a block meet at the entry of F5, which takes
+exactly one of them, in FTQ order. The cache path is therefore always there
+to fall back on, and the micro-op cache can drop a lookup, a line or a fill
+at any point without a refetch.
+
+Structure
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - Capacity
+     - 2,048 ops, 256 lines of 8 ops
+   * - Organization
+     - 32 sets of 8 ways, pseudo-LRU replacement (7-bit tree per set)
+   * - Set index
+     - block start PC bits 9:5
+   * - Lines per block
+     - 1, or 2 when the window holds more than 8 ops. Both lines of a block
+       sit in the same set.
+
+.. list-table:: Storage
+   :header-rows: 1
+
+   * - Array
+     - Kind
+     - Content
+   * - tags
+     - SRAM, 32 x (8 x 59) bits, one read and one write port
+     - the tag entry of every way of a set
+   * - data
+     - SRAM, 256 x 1,080 bits, one read and one write port, row
+       ``{set, way}``
+     - 8 ops of one line
+   * - valid, G, ASID
+     - flops, one per line
+     - whether the line is valid, the page's G bit, and the ASID of the
+       context that filled it
+   * - fill key
+     - flops, 8 bits per line
+     - a fold of the tag fields other than the ASID, used only by fills
+   * - pseudo-LRU
+     - flops, 7 bits per set
+     - replacement state
+
+.. list-table:: Tag entry
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``pc``
+     - 44
+     - start PC bits 49:10 and 4:1
+   * - ``skip``
+     - 1
+     - the block skipped its first parcel
+   * - ``line``
+     - 1
+     - line number within the block
+   * - ``mode``
+     - 2
+     - translation in force: 0 off (bare, or machine mode), 1 Sv39, 2 Sv48
+   * - ``priv``
+     - 2
+     - privilege of the fetch
+   * - ``end``
+     - 5
+     - parcel after the line's last op. 17 means the last op spills into the
+       next window, which is the line's spill bit. A line 0 with ``end``
+       below 16 has a line 1.
+   * - ``count``
+     - 3
+     - number of ops in the line, minus one
+   * - parity
+     - 1
+     - even parity over the other 58 bits
+
+Each op of a line is stored in 135 bits: the expanded instruction, the low
+16 bits of the raw instruction, the compressed flag, the fusion kind and the
+same three fields of the second instruction of a fused pair, the offset,
+the control-flow kind and call and return flags of its first instruction
+and of the second instruction of a fused pair, the 22-bit direct target
+offset from the block start, and a parity bit. A line holds no exception,
+because a block with one is never filled.
+
+The valid, G and ASID bits are flops, so that an ``sfence.vma`` clears the
+lines of an ASID in one cycle without reading the tag SRAM.
+
+Fill
+~~~~
+
+A block fills the cache when it completes F5 from the cache path and
+``CTRL.UOP_CACHE`` is 1, unless one of these holds:
+
+* a line of its window had an exception, or it is a faulting redirect
+  target,
+* its window crosses a 4 KiB page (start PC bits 11:5 all ones),
+* a back-end flush arrives before the fill is written.
+
+The fill takes every op of the window as F4 placed it, from the first parcel
+(or the second, when the block skipped) to parcel 15, before the check trims
+it to the predicted end. Fused pairs are stored fused, as F4 built them, and
+are split again in F5 when the block's end falls between them. Ops 0 to 7
+form line 0, and ops 8 to 15 form line 1. The tag takes the context in force
+(privilege, translation mode and ASID), and G is the G bit of the page that
+the memory side reported with the window. It is 1 when translation is off.
+
+The fill is registered at the end of the completion cycle and writes one
+line per cycle, line 0 first. A fill that completes while line 1 of the
+previous one is still waiting is dropped. The way is chosen from the flops
+in the write cycle:
+
+1. the valid way of the set whose fill key matches, so that a block never
+   has two copies in a set,
+2. otherwise the first invalid way,
+3. otherwise the pseudo-LRU victim.
+
+The fill sets the line's valid, G, ASID and fill key, and touches the way in
+the pseudo-LRU state.
+
+Lookup
+~~~~~~
+
+A lookup starts with every window request that the memory side accepts while
+``CTRL.UOP_CACHE`` is 1 and U1 can take it, except the fetch that an IFU
+redirect starts, whose late target is kept off the SRAM address. A request
+that finds U1 busy is served by the cache path alone. The lookup never holds
+F0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycle after the request
+     - Work
+   * - U0
+     - 0
+     - Tag SRAM read of the set, beside the window request.
+   * - U1
+     - 1
+     - Compare the 8 ways for line 0 and line 1, each with skip 0 and 1,
+       and check the parity of every valid way. Read line 0 from the data
+       SRAM.
+   * - U2
+     - 2 (and 3)
+     - Register line 0. For a two-line block, read line 1 and register it
+       in the next cycle.
+   * - U3
+     - 3
+     - Check the data parity, build the F5 view of the block (lanes,
+       per-parcel classes, direct targets) and decide.
+
+A way matches when it is valid, was not written by a fill in the cycle of
+the tag read, and its ``pc``, ``line``, ``skip``, ``mode`` and ``priv`` equal
+the block's, with G set or its ASID equal to the current one. The skip that
+the block needs is known only in F4 or U3, so U1 picks skip 0 when it
+matches and skip 1 otherwise.
+
+The lookup finds the block when line 0 matches and, if its ``end`` is below
+16, line 1 matches with the same skip, and no valid way of the set has a
+tag parity error. Both lines hold every op of the window, so a found block
+reaches the block's predicted end whatever the prediction is or becomes. A
+block with line 0 but not line 1 is a miss, and the cache path serves it.
+
+A fill that writes the set of a lookup after its tag read and before its last
+data read makes the lookup a miss.
+
+Hit rule and merge
+~~~~~~~~~~~~~~~~~~
+
+F5 keeps the pointer of the next block it must take (``next_ptr``). It is
+set to ``flush.ptr + 1`` by a back-end flush and advances when a block
+enters F5. A block in F4 or U3 may enter only when its pointer equals
+``next_ptr`` and ``chk_ptr`` names it in that cycle. A copy whose pointer is
+older than ``next_ptr`` was served by the other path and is dropped, which
+frees its stage at once.
+
+U3 decides the lookup in the cycle its block leaves:
+
+.. list-table::
+   :header-rows: 1
+
+   * - U3 block
+     - Decision
+     - Result
+   * - not found in U1, or older than ``next_ptr``
+     - miss, at once
+     - dropped, the cache path serves it
+   * - found, its pointer is ``next_ptr``, F5 can take it, a data parity
+     error in one of its ops
+     - miss
+     - dropped, its lines invalidated
+   * - the same, and the line's ``skip`` differs from the skip that the
+     block ahead hands on
+     - miss
+     - dropped
+   * - the same, otherwise
+     - hit
+     - enters F5, and its cache-path copy is dropped when it arrives
+   * - found, but not yet its turn
+     - none
+     - waits in U3, and U1 and U2 wait behind it
+
+The skip is worked out exactly as in F4: the block ahead is in F5, and its
+spill bit (from its final prediction) and start PC decide, or it has left F5
+and the spill register decides. Both F4 and U3 compare their start PC with
+the sequential PC of the block ahead in the cycle they enter F5. The hit
+therefore passes through the same check, writeback, IFU redirect and spill
+logic as a cache-path block, and the spill bit of every block reaches the
+next one whichever path serves either.
+
+When both copies of ``next_ptr`` are ready in one cycle, U3's is taken.
+
+Early release
+~~~~~~~~~~~~~
+
+The first block after a back-end redirect cannot complete F5 before cycle 5,
+because its prediction is final only from cycle 5. So that a hit reaches the
+delivery port in cycle 5, F5 releases the first op of a block early when all
+of these hold in one cycle:
+
+* the block came from U3 and its prediction is not final yet,
+* ``f5_written`` is 1, so s1 wrote the entry at least two cycles before and
+  s3 writes it in this cycle at the latest,
+* it did not skip its first parcel, and its lane 0 op is not fused,
+* the instruction buffer and the delivery register are empty, and no
+  back-end flush arrives.
+
+The op at the block's first parcel belongs to the block whatever s2 or s3
+decide, because every prediction keeps the first instruction of a block that
+starts on its first parcel, and an unfused op cannot be split. It is
+enqueued alone. When the block completes, the remaining kept ops are
+enqueued shifted down by one lane, and the writeback is made as usual.
+
+Two checks keep this safe:
+
+* The released op is not valid at the delivery port before the cycle in
+  which its block completes. While a released block waits in F5, the IFU
+  holds ``dlv_valid`` low (``dlv_hold``). The buffer held nothing else, so
+  this never removes a bundle already shown. In the normal case the block
+  completes in the cycle after the release and the hold is not seen. When
+  s3 overrides the block in the release cycle, F5 reads the new prediction
+  and completes one cycle later, and the op waits with it. So the back end
+  never names an op whose entry has not been written back, and the
+  prediction it reads for the op is final.
+* At completion, the check keeps the first parcel and does not split lane 0.
+  A prediction can never end the block before an op that was released, so
+  the second form of the stale fall-through case (ops delivered twice)
+  cannot occur. The checker asserts both.
+
+Invalidation
+~~~~~~~~~~~~
+
+Invalidation acts on the flops in the cycle of the back-end redirect, so a
+lookup started in that cycle already sees it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Redirect
+     - Lines cleared
+   * - ``rd_fence_i``
+     - every line
+   * - ``sfence.vma`` with ASID, without address
+     - valid lines with G clear and that ASID
+   * - ``sfence.vma`` with ASID and address
+     - the same. The address is not compared, because a line does not
+       record its page size.
+   * - ``sfence.vma`` with address, without ASID
+     - every line
+   * - ``sfence.vma`` with neither
+     - every line
+   * - any redirect whose ``rd_pmpcfg`` or ``rd_pmpaddr`` differ from the
+       context in force
+     - every line, because lines are not checked against PMP when they hit
+
+Every back-end flush also drops the fill in flight and every lookup in U0
+to U3. A reset clears the valid, G, ASID and fill key flops and the
+pseudo-LRU state, and the SRAMs are not walked, so the micro-op cache adds
+nothing to the initialization time. A tag or data word that was never
+written is never compared, because its valid bit is 0.
+
+Parity
+~~~~~~
+
+U1 checks the parity of the tag entry of every valid way, and U3 the parity
+of every op of the lines it found. A block with an error is a miss, and the
+cache path serves it. When U3 decides such a lookup, it invalidates the ways
+whose tag was bad, or both lines of the block for a data error, and if one
+of them was still valid it raises ``uop_events.parity_error`` in the next
+cycle. A fill into the same way in the decision cycle wins over the
+invalidation.
+
+Enable
+~~~~~~
+
+``cfg.uop_cache`` is read by U0 and by the fill. When it is 0, no lookup
+starts, no fill is written, and U1 to U3 are emptied in that cycle, so the
+blocks in them are served by the cache path. Lines are kept, and
+invalidations apply while the cache is disabled.
+
+Events
+~~~~~~
+
+``uop_events`` follows the event bundle of the interface specification.
+``lookup`` is high in the cycle in which U3 decides a block while
+``cfg.uop_cache`` is 1, ``hit`` in the same cycle when the block enters F5
+from U3, and ``parity_error`` in the cycle after a decision that invalidated
+a valid line for a parity error. A lookup that a kill or the enable removes
+before U3 decides it is not counted, and one that a kill removes in the cycle
+U3 decides it counts without a hit. ``lvf_top`` also adds the parity events
+to ``PARITY_ERRORS``.
+
+Redirect latency
+~~~~~~~~~~~~~~~~
+
+Cycle 0 is the cycle of the back-end redirect, with the target's lines in
+both caches.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - BPU and FTQ
+     - Micro-op hit
+     - Cache path
+   * - 0
+     - flush with the target
+     - U0: tag read
+     - F0: window request
+   * - 1
+     - restart, s0
+     - U1: compare, line 0 read
+     - F1
+   * - 2
+     - s1 writes the entry
+     - U2: line 0 registered
+     - F2: response
+   * - 3
+     - s2
+     - U3: decide, enter F5, ``chk_written`` 1
+     - F3
+   * - 4
+     - s3 writes the entry
+     - F5: early release of the first op into the delivery register
+     - F4
+   * - 5
+     - the entry is final
+     - first op valid at the port, F5 completes and writes back
+     - F5 completes
+   * - 6
+     -
+     - the other ops of the block at the port
+     - first op valid at the port
+
+A hit therefore takes 5 cycles and the cache path 6. Without the early
+release, a hit would take 6 cycles too, because a block can leave F5 only
+once its prediction is final, which is cycle 5. A hit whose first op is a
+fused pair, or that s3 overrides in cycle 4, takes 6, and so does a hit on
+a two-line block, whose line 1 is read in cycle 2 and reaches U3 in cycle 4.
+A miss is served by the cache path in 6 cycles.
+
+On the benchmark loop, every block is one line and hits after the first
+iteration, so the micro-op path enters one block per cycle into F5 and the
+buffer delivers 8 ops per cycle.
+
 Instruction buffer
 ------------------
 
@@ -401,7 +803,12 @@ The mask must run from lane 0 and may be empty. ``enq_ready`` is high while at
 most 32 entries are held, so the 16 entries are always free. The IFU raises
 ``enq_valid`` only while ``enq_ready`` is high.
 
-The ops of a block reach the buffer in one enqueue.
+The ops of a block reach the buffer in one enqueue, except that the first op
+of an early release comes one or more cycles before the others. The buffer
+reports ``empty`` (no entry held and the delivery register empty), and the
+IFU drives ``dlv_hold``, which keeps every ``dlv_valid`` lane low and stops
+the delivery register from loading while it is high. The IFU raises
+``dlv_hold`` only while the buffer holds the released op alone.
 
 The delivery register holds up to eight ops, valid from lane 0. When it is
 empty or its bundle transfers, it loads the next eight ops of the buffer. If
@@ -422,15 +829,17 @@ Reset
 While ``rst_n`` is low, ``ftq.req_ready``, ``ftq.wb_valid``,
 ``mem.req_valid``, ``mem.resp_ready``, ``ibuf.enq_valid`` and ``dlv_valid``
 are low, and ``ibuf.enq_ready`` is low. Every stage valid bit, the held
-redirect fetch, the spill bit, the buffer pointers and count, and the delivery
+redirect fetch, the spill bit, ``next_ptr`` (to entry 0), the early release
+state, the micro-op stages, the fill, the micro-op cache's valid, G, ASID,
+fill key and pseudo-LRU flops, the buffer pointers and count, and the delivery
 valid bits are reset. The IFU takes an FTQ request in the first cycle after
-reset.
+reset, and the micro-op cache can look it up.
 
 Checkers
 --------
 
-``lvf_ifu_checker`` and ``lvf_ibuf_checker`` are bound by
-``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
+``lvf_ifu_checker``, ``lvf_ibuf_checker`` and ``lvf_uop_checker`` are bound
+by ``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
 
 .. list-table::
    :header-rows: 1
@@ -468,14 +877,40 @@ Checkers
      - a back-end flush empties the buffer, delivered ops are in FTQ order
    * - ``a_pc_from_port``
      - ``dlv_pc`` is the sign-extended PC unless ``pc_from_redirect`` is set
+   * - ``a_merge_next``, ``a_merge_one_copy``
+     - a block enters F5 only at ``next_ptr`` and while ``chk_ptr`` names it,
+       and never from F4 and U3 at once
+   * - ``a_early_conditions``, ``a_early_kept``
+     - an early release meets its conditions, and its op is kept unsplit at
+       completion
+   * - ``a_early_held``
+     - ``dlv_hold`` is high only while the buffer holds the released op
+       alone, and no released op is valid at the port before its block
+       completes
+   * - ``a_uop_one_match``
+     - at most one valid way of a set matches a lookup for each line and
+       skip
+   * - ``a_uop_fill_key_unique``
+     - no two valid ways of a set share a fill key
+   * - ``a_uop_events``
+     - ``hit`` only with ``lookup``, and no event while ``cfg.uop_cache``
+       is 0
+   * - ``a_uop_no_hit_after_clear``
+     - the cycle after a ``fence.i`` every line is invalid, and after an
+       ``sfence.vma`` with an ASID no valid non-global line has that ASID
 
 Limitations
 -----------
 
-* The micro-op path and its merge into F5 are not part of ``lvf_ifu``, so the
-  spill bit of a block served by the micro-op cache does not reach it.
 * A return that was not predicted ends the block without an IFU redirect,
   because the return stack does not exist yet.
+* Every block is fetched on the cache path as well, so an instruction cache
+  miss on a block that the micro-op cache serves still holds the memory
+  side until its fill returns, and the lookups that depend on the memory
+  side accepting a request wait with it.
+* The fetch that an IFU redirect starts is not looked up, and U1 picks skip
+  0 when both skip forms of a start PC are cached, so such blocks take the
+  cache path.
 * The FTQ must not drive ``flush.backend`` from the writeback of the same
   cycle. The IFU does not gate its writeback with the flush, to keep the
   path from the writeback to the FTQ flush free of a loop, and relies on the

@@ -25,7 +25,8 @@ You must hold ``boot_pc`` stable while ``rst_n`` is low. The block registers it
 during reset and fetches from it when initialization ends.
 
 After ``rst_n`` rises, the block clears its predictor and cache arrays. This
-initialization takes at most 2,048 cycles. During it, the APB port answers
+initialization takes at most 2,048 cycles. The micro-op cache is empty from
+the first cycle after reset and adds nothing to it. During it, the APB port answers
 normally and ``STATUS.INIT_DONE`` reads 0. The first op is delivered after
 initialization. Every other port is idle.
 
@@ -153,7 +154,8 @@ redirect removes it. Lane 0 holds the oldest op.
 
 The front end delivers ops along the predicted path in program order. After a
 redirect, the first op delivered is the op at the redirect target. The ops of
-one FTQ entry are delivered together and in order, and the next entry starts
+one FTQ entry are delivered in order with no op of another entry between
+them, though not always in one bundle, and the next entry starts
 at the predicted next PC that the PC read ports show for the entry before it.
 Its first op is at its start PC, or two bytes later when the previous entry's
 last instruction ran into it.
@@ -527,8 +529,10 @@ software.
      - ``PARITY_ERRORS``
      - RO
      - 0
-     - Parity errors found on instruction cache tag and data reads. The
-       count saturates at 0xFFFFFFFF.
+     - Parity errors found on instruction cache and micro-op cache tag and
+       data reads. An instruction cache error and a micro-op cache error
+       reported in the same cycle count once. The count saturates at
+       0xFFFFFFFF.
 
 A ``CTRL`` enable takes effect on predictions, lookups and fusions that start
 in the cycle after the write. Disabling a predictor or a cache changes timing
@@ -569,6 +573,14 @@ Where requests meet
        A response to a walk requested before the ``sfence.vma`` is dropped,
        and the lookup that needs it walks again. Global entries survive an
        ``sfence.vma`` that names an ASID.
+   * - ``sfence.vma`` and micro-op cache lines
+     - From the cycle after the redirect, no line filled under the named
+       ASID from a non-global page is used. One that names an address but
+       no ASID, or neither, leaves no line in use.
+   * - A redirect with different ``rd_pmpcfg`` or ``rd_pmpaddr`` and
+       micro-op cache lines
+     - Every line is invalid from the cycle after the redirect, so a fetch
+       is checked against the new PMP settings.
    * - A change of ``satp`` and walks in flight
      - Each walk carries its own root and ASID, so a response fills the
        ITLB for the address space that requested it.

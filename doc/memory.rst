@@ -111,7 +111,9 @@ holds when the request that follows a ``kill_valid`` is younger than
        window rotation. ``resp_valid`` on a hit.
 
 ``resp_data`` holds the window with byte 0 (the byte at ``resp_vaddr``) in
-bits 7:0. A request that hits in both lines, or whose lines are resolved by
+bits 7:0. ``resp_global`` is the G bit of the ITLB entry that translated the
+page of the window start, and 0 when the fetch is not translated. A request
+that hits in both lines, or whose lines are resolved by
 exceptions, and that is the oldest unanswered request, is answered in cycle
 t+2 from logic that you register at the end of that cycle.
 

@@ -39,8 +39,12 @@ Units
      - translation, protection, 64 KiB cache, four MSHRs, AXI reads
    * - IFU
      - ``lvf_ifu``, ``lvf_predecode``, ``lvf_rvc_expand``, ``lvf_fusion``,
-       ``lvf_ifu_check``
-     - F0 to F5, predecode, expansion, fusion, check, IFU redirects
+       ``lvf_ifu_check``, ``lvf_fetch_merge``
+     - F0 to F5, predecode, expansion, fusion, check, IFU redirects, merge
+       of the two fetch paths
+   * - Micro-op cache
+     - ``lvf_uop_cache`` and its pieces
+     - 2,048 ops in 256 lines, lookup U0 to U3, fill, invalidation
    * - IBuffer
      - ``lvf_ibuf``
      - 48 entries, 16 in, 8 out, delivery register
@@ -323,8 +327,10 @@ which is the ``jalr``'s when it is the second half of a fused pair.
 
 A block leaves F5, with its ops and its writeback in the same cycle, only once
 its prediction is final: ``chk_final`` is high and no override has named the
-entry since its prediction was read. No op is released early, so the back end
-never sees an op whose entry can still change. On the cache path the final
+entry since its prediction was read. Only the first op of a micro-op hit
+after a redirect is released one cycle early, and it is held from the
+delivery port until its block completes (see the micro-op cache in the IFU
+document), so the back end never sees an op whose entry can still change. On the cache path the final
 prediction is always there before the block reaches F5, so this costs no
 cycle. The FTQ keeps two rules for it: a final prediction changes only with a
 redirect that names the entry, and every change that s2 or s3 makes to the
