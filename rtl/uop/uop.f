@@ -1,0 +1,3 @@
+rtl/uop/lvf_uop_pkg.sv
+rtl/uop/lvf_uop_state.sv
+rtl/uop/lvf_uop_cache.sv
