@@ -4,7 +4,8 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked from the requirements and the plan alone. They worked
 concrete cases through the plan and kept only faults they could show. A second
-review of the plan, done the same way, added five cases. The table gives each
+review of the plan, done the same way, added five cases, and a review of the
+micro-op cache's plan, by a reviewer who had no part in it, added six. The table gives each
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. A case marked "not yet run" belongs to a unit that is not
 built yet, and its rule is already in the specification.
@@ -46,16 +47,19 @@ First review
        op.
      - critical
      - Every block passes its spill bit on in FTQ order, whichever path
-       serves it, and micro-op lines store it.
-     - ``top_rvc_dense``, ``top_review_s2``
+       serves it, and micro-op lines store it. Both paths enter the same
+       check stage, which hands the bit on.
+     - ``top_rvc_dense``, ``top_review_s2``; not yet run (directed micro-op
+       test)
    * - R4
      - A micro-op line filled while a branch was predicted taken hit after
        the prediction changed, and the ops after the branch were never
        fetched.
      - critical
      - Lines record their end, fills take the whole window, and only a hit
-       that reaches the predicted end kills the cache-path copy.
-     - not yet run (micro-op cache)
+       that reaches the predicted end kills the cache-path copy. A lookup
+       hits only with every line of the window, so it reaches any end.
+     - not yet run (directed micro-op test)
    * - R5
      - A mispredict on a fused ``auipc``/``jalr`` was applied at the
        ``auipc``, so the return stack missed the call and the jump slot was
@@ -85,7 +89,7 @@ First review
      - critical
      - An address-specific ``sfence.vma`` clears every non-global micro-op
        line of its ASID, or every line when it names no ASID.
-     - not yet run (micro-op cache)
+     - ``a_uop_no_hit_after_clear``; not yet run (directed micro-op test)
    * - R9
      - A call chain deeper than the return stack overwrote an uncommitted
        push, and a later redirect restored a wrong return address.
@@ -121,7 +125,7 @@ First review
      - ``sfence.vma`` had to search the micro-op tag SRAM.
      - major
      - Valid, G and ASID bits of micro-op lines are flops.
-     - not yet run (micro-op cache)
+     - ``a_uop_no_hit_after_clear``; not yet run (directed micro-op test)
    * - R13
      - A 256-bit history buffer let a restore read bits that younger blocks
        had overwritten.
@@ -179,3 +183,83 @@ Second review
      - The full 64-bit redirect target is kept in a register and delivered
        as the faulting op's PC.
      - ``ftq_noncanonical``, ``top_review_s5``
+
+Micro-op cache review
+---------------------
+
+The reviewer worked from the micro-op cache section of the IFU document and
+its changes to the other documents, without the RTL. Cases U1 to U6 were all
+accepted, U4 in part.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U1
+     - A line 1 filled with fusion on stayed valid after its block was
+       refilled with fusion off and a flush dropped the new line 1, so the
+       new line 0 and the old line 1 hit together and one op was never
+       delivered.
+     - critical
+     - Each tag records the parcel of its line's first op, and a lookup
+       joins the lines only when line 1 starts where line 0 ends.
+     - not yet run (fusion toggled between two-line fills, with a flush
+       between the two line writes)
+   * - U2
+     - One micro-op miss made the hits behind it wait in U3, so U1 refused
+       later lookups and about two blocks in five went to the cache path
+       for as long as the stream ran.
+     - major
+     - F0 holds a request while U1 cannot take its lookup. Before the fix
+       ``make test-top_perf_uop_aligned`` measured 6.39 ops per cycle with
+       74.8% of the window's blocks from the micro-op cache, and after it
+       7.97 with 99.6%.
+     - ``top_perf_uop_aligned``, ``top_perf_uop_cross8k``, which print the
+       share of blocks that entered F5 from U3
+   * - U3
+     - The delivery port's valid depended on the same cycle's F5
+       completion, through the FTQ's final flag read, and the port has an
+       output delay.
+     - major
+     - ``dlv_hold`` is a flop, set when an override names the released
+       block before its prediction is final, which is known one cycle
+       ahead.
+     - ``a_early_held``, ``top_latency_uop``, ``make synth``
+   * - U4
+     - Hits on two-line blocks and on blocks whose first op is fused took 6
+       cycles.
+     - major
+     - Two-line blocks: the data array is split into two banks by way bit
+       2, line 1 is always filled into the other bank than line 0, and U1
+       reads both lines at once, so such hits take 5 cycles. Fused first
+       op: not changed. Releasing the pair fused is unsafe while a stale
+       prediction can still end the block between its instructions, and
+       releasing the first instruction unfused would deliver a fusible pair
+       unfused, against the interface. Such hits take 6 cycles, and this is
+       listed as a known issue.
+     - ``top_latency_uop`` (its loop-end target is a two-line block);
+       not yet run (a fused first op at a hot target)
+   * - U5
+     - A fill's line write in the cycle of a ``fence.i`` could set a valid
+       bit that the ``fence.i`` clears in the same cycle.
+     - minor
+     - A back-end redirect blocks the line write of its cycle and drops
+       the rest of the fill. The specification says so, and the checker
+       asserts that every line is invalid after a ``fence.i``.
+     - ``a_uop_no_hit_after_clear``, ``top_smc``, ``top_fence_inflight``;
+       not yet run (a fill timed into the ``fence.i`` cycle)
+   * - U6
+     - With 64 entries live at a redirect, the early release might read
+       ``chk_written`` for the slot that still holds the old entry.
+     - minor
+     - The specification states that ``chk_written`` describes only the
+       allocation that s1 wrote, so no release happens while the write is
+       held. The checker asserts that a released block completes within
+       two cycles.
+     - ``a_early_completes``, ``top_review_s4``, ``top_full_queue``, run
+       with the micro-op cache on

@@ -454,11 +454,11 @@ Structure
      - Kind
      - Content
    * - tags
-     - SRAM, 32 x (8 x 59) bits, one read and one write port
+     - SRAM, 32 x (8 x 64) bits, one read and one write port
      - the tag entry of every way of a set
    * - data
-     - SRAM, 256 x 1,080 bits, one read and one write port, row
-       ``{set, way}``
+     - two SRAM banks of 128 x 1,080 bits, each with one read and one write
+       port. Way bit 2 selects the bank and the row is ``{set, way[1:0]}``.
      - 8 ops of one line
    * - valid, G, ASID
      - flops, one per line
@@ -492,6 +492,10 @@ Structure
    * - ``priv``
      - 2
      - privilege of the fetch
+   * - ``start``
+     - 5
+     - parcel of the line's first op: the skip bit for line 0, line 0's
+       ``end`` for line 1
    * - ``end``
      - 5
      - parcel after the line's last op. 17 means the last op spills into the
@@ -502,7 +506,7 @@ Structure
      - number of ops in the line, minus one
    * - parity
      - 1
-     - even parity over the other 58 bits
+     - even parity over the other 63 bits
 
 Each op of a line is stored in 135 bits: the expanded instruction, the low
 16 bits of the raw instruction, the compressed flag, the fusion kind and the
@@ -544,17 +548,24 @@ in the write cycle:
 2. otherwise the first invalid way,
 3. otherwise the pseudo-LRU victim.
 
-The fill sets the line's valid, G, ASID and fill key, and touches the way in
-the pseudo-LRU state.
+Line 1 is placed in the bank that line 0 of the same fill is not in. The
+choice above is then made among the four ways of that bank, the pseudo-LRU
+victim being taken from the bank's half of the tree, and a valid way with the
+same fill key in the other bank is invalidated by the same write. The fill
+sets the line's valid, G, ASID and fill key, and touches the way in the
+pseudo-LRU state. A back-end redirect in the cycle of a line write blocks
+that write and drops the rest of the fill, so a ``fence.i`` or
+``sfence.vma`` never meets a line written in its own cycle.
 
 Lookup
 ~~~~~~
 
 A lookup starts with every window request that the memory side accepts while
-``CTRL.UOP_CACHE`` is 1 and U1 can take it, except the fetch that an IFU
-redirect starts, whose late target is kept off the SRAM address. A request
-that finds U1 busy is served by the cache path alone. The lookup never holds
-F0.
+``CTRL.UOP_CACHE`` is 1, except the fetch that an IFU redirect starts, whose
+late target is kept off the SRAM address. While U1 cannot take a lookup
+(because U3 waits for a cache-path block ahead of it), F0 holds the FTQ
+request and a held redirect fetch, so that no hot block is pushed to the
+cache path. A back-end flush empties U1, so its fetch is never held.
 
 .. list-table::
    :header-rows: 1
@@ -568,12 +579,11 @@ F0.
    * - U1
      - 1
      - Compare the 8 ways for line 0 and line 1, each with skip 0 and 1,
-       and check the parity of every valid way. Read line 0 from the data
-       SRAM.
+       and check the parity of every valid way. Read line 0 and line 1 from
+       their data banks.
    * - U2
-     - 2 (and 3)
-     - Register line 0. For a two-line block, read line 1 and register it
-       in the next cycle.
+     - 2
+     - Register both lines.
    * - U3
      - 3
      - Check the data parity, build the F5 view of the block (lanes,
@@ -586,8 +596,11 @@ the block needs is known only in F4 or U3, so U1 picks skip 0 when it
 matches and skip 1 otherwise.
 
 The lookup finds the block when line 0 matches and, if its ``end`` is below
-16, line 1 matches with the same skip, and no valid way of the set has a
-tag parity error. Both lines hold every op of the window, so a found block
+16, line 1 matches with the same skip, its ``start`` equals line 0's
+``end`` and it sits in the other bank, and no valid way of the set has a tag
+parity error. The ``start`` check keeps a line 1 from one fill from joining
+a line 0 from another (for example one filled with other fusion settings, or
+a fill cut short by a flush). Both lines hold every op of the window, so a found block
 reaches the block's predicted end whatever the prediction is or becomes. A
 block with line 0 but not line 1 is a miss, and the cache path serves it.
 
@@ -661,13 +674,20 @@ starts on its first parcel, and an unfused op cannot be split. It is
 enqueued alone. When the block completes, the remaining kept ops are
 enqueued shifted down by one lane, and the writeback is made as usual.
 
+``f5_written`` comes from ``chk_written``, which describes only the
+allocation that s1 has written, so no release happens while a full FTQ holds
+the write of the block's entry.
+
 Two checks keep this safe:
 
 * The released op is not valid at the delivery port before the cycle in
-  which its block completes. While a released block waits in F5, the IFU
-  holds ``dlv_valid`` low (``dlv_hold``). The buffer held nothing else, so
-  this never removes a bundle already shown. In the normal case the block
-  completes in the cycle after the release and the hold is not seen. When
+  which its block completes. The release condition makes s3 write the entry
+  by the release cycle, so the block completes in the next cycle unless an
+  override names it in a cycle in which ``chk_final`` is still 0. The IFU
+  registers exactly that condition as ``dlv_hold``, which keeps
+  ``dlv_valid`` low in the next cycle. The buffer held nothing else, so the
+  hold never removes a bundle already shown, and the delivery port is
+  still driven from flops. In the normal case the hold is not raised. When
   s3 overrides the block in the release cycle, F5 reads the new prediction
   and completes one cycle later, and the op waits with it. So the back end
   never names an op whose entry has not been written back, and the
@@ -737,8 +757,8 @@ Events
 from U3, and ``parity_error`` in the cycle after a decision that invalidated
 a valid line for a parity error. A lookup that a kill or the enable removes
 before U3 decides it is not counted, and one that a kill removes in the cycle
-U3 decides it counts without a hit. ``lvf_top`` also adds the parity events
-to ``PARITY_ERRORS``.
+U3 decides it counts without a hit. ``lvf_top`` drives them to the
+performance counters as ``uop_events``.
 
 Redirect latency
 ~~~~~~~~~~~~~~~~
@@ -759,11 +779,11 @@ both caches.
      - F0: window request
    * - 1
      - restart, s0
-     - U1: compare, line 0 read
+     - U1: compare, data read of both lines
      - F1
    * - 2
      - s1 writes the entry
-     - U2: line 0 registered
+     - U2: lines registered
      - F2: response
    * - 3
      - s2
@@ -784,10 +804,13 @@ both caches.
 
 A hit therefore takes 5 cycles and the cache path 6. Without the early
 release, a hit would take 6 cycles too, because a block can leave F5 only
-once its prediction is final, which is cycle 5. A hit whose first op is a
-fused pair, or that s3 overrides in cycle 4, takes 6, and so does a hit on
-a two-line block, whose line 1 is read in cycle 2 and reaches U3 in cycle 4.
-A miss is served by the cache path in 6 cycles.
+once its prediction is final, which is cycle 5. A hit that s3 overrides in
+cycle 4 takes 6, because the entry's prediction really changes in that
+cycle. A hit whose first op is a fused pair also takes 6, because the pair
+cannot be released fused while a stale prediction could still end the block
+between its instructions, and releasing its first instruction unfused would
+deliver a fusible pair unfused. A miss is served by the cache path in 6
+cycles.
 
 On the benchmark loop, every block is one line and hits after the first
 iteration, so the micro-op path enters one block per cycle into F5 and the
@@ -883,18 +906,23 @@ by ``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
    * - ``a_early_conditions``, ``a_early_kept``
      - an early release meets its conditions, and its op is kept unsplit at
        completion
-   * - ``a_early_held``
-     - ``dlv_hold`` is high only while the buffer holds the released op
-       alone, and no released op is valid at the port before its block
-       completes
+   * - ``a_early_completes``
+     - a block with a released op completes, or is flushed, within two
+       cycles of the release
+   * - ``a_early_held``, ``a_hold_alone``
+     - ``dlv_hold`` is high only while the released block waits and the
+       buffer holds its op alone, and a released op is not valid at the port
+       in a cycle in which its block does not complete
    * - ``a_uop_one_match``
      - at most one valid way of a set matches a lookup for each line and
        skip
    * - ``a_uop_fill_key_unique``
      - no two valid ways of a set share a fill key
-   * - ``a_uop_events``
-     - ``hit`` only with ``lookup``, and no event while ``cfg.uop_cache``
-       is 0
+   * - ``a_uop_events``, ``a_uop_hit_decides``,
+       ``a_uop_parity_after_decision``
+     - ``hit`` only with ``lookup`` for a found block, no event while
+       ``cfg.uop_cache`` is 0, and ``parity_error`` only in the cycle after a
+       decision
    * - ``a_uop_no_hit_after_clear``
      - the cycle after a ``fence.i`` every line is invalid, and after an
        ``sfence.vma`` with an ASID no valid non-global line has that ASID

@@ -529,10 +529,8 @@ software.
      - ``PARITY_ERRORS``
      - RO
      - 0
-     - Parity errors found on instruction cache and micro-op cache tag and
-       data reads. An instruction cache error and a micro-op cache error
-       reported in the same cycle count once. The count saturates at
-       0xFFFFFFFF.
+     - Parity errors found on instruction cache tag and data reads. The
+       count saturates at 0xFFFFFFFF.
 
 A ``CTRL`` enable takes effect on predictions, lookups and fusions that start
 in the cycle after the write. Disabling a predictor or a cache changes timing
