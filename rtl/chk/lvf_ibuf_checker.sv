@@ -11,6 +11,8 @@ module lvf_ibuf_checker
     input logic                                      enq_ready,
     input logic   [           IFU_OPS_MAX-1:0]       enq_mask,
     input logic   [$clog2(IBUF_ENTRIES+1)-1:0]       count,
+    input logic                                      dlv_hold,
+    input logic   [         DELIVER_LANES-1:0]       dlv_valid_q,
     input logic   [         DELIVER_LANES-1:0]       dlv_valid,
     input logic                                      dlv_ready,
     input fe_op_t [         DELIVER_LANES-1:0]       dlv_op,
@@ -90,6 +92,12 @@ module lvf_ibuf_checker
     enq_ready |-> count <= COUNT_W'(IBUF_ENTRIES - IFU_OPS_MAX));
 
   // Delivery port
+  // The hold covers only an early released op that waits alone
+  a_hold_alone :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dlv_hold && !(flush_valid && flush_backend) |->
+      count == '0 && dlv_valid_q == DELIVER_LANES'(1));
+
   a_lanes_contiguous :
   assert property (@(posedge clk) disable iff (!rst_n) (dlv_valid & (dlv_valid + 1'b1)) == '0);
 

@@ -28,12 +28,26 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .enq_ops           (ibuf.enq_ops),
     .f3_load           (fault_load || resp_take),
     .f3_load_ptr       (fault_load ? fault_ptr : mem.resp_ptr),
-    .f5_load           (f4_move),
-    .f5_load_ptr       (f4_block.ptr),
+    .f5_load           (f5_load),
+    .f5_load_ptr       (u3_take ? u3_ptr : f4_block.ptr),
     .f5_valid          (f5_valid),
     .f5_ptr            (f5_block.ptr),
     .f5_written        (f5_written),
-    .f5_start_pc       (f5_block.start_pc)
+    .f5_start_pc       (f5_block.start_pc),
+    .f4_move           (f4_move),
+    .u3_take           (u3_take),
+    .next_ptr          (next_ptr),
+    .chk_ptr           (ftq.chk_ptr),
+    .f5_done           (f5_done),
+    .f5_final          (f5_final),
+    .f5_from_uop       (f5_from_uop),
+    .f5_skip           (f5_skip),
+    .lane0_fused       (f5_lanes[0].fusion != lvf_pkg::FUSE_NONE),
+    .ibuf_empty        (ibuf.empty),
+    .early_release     (early_release),
+    .early_sent        (early_sent),
+    .early_kept        (keep_parcels[f5_lanes[0].offset] && !unfuse_lanes[0]),
+    .dlv_hold          (ibuf.dlv_hold)
 );
 
 bind lvf_ibuf lvf_ibuf_checker u_ibuf_checker (
@@ -45,6 +59,8 @@ bind lvf_ibuf lvf_ibuf_checker u_ibuf_checker (
     .enq_ready    (ifu.enq_ready),
     .enq_mask     (ifu.enq_mask),
     .count        (count),
+    .dlv_hold     (ifu.dlv_hold),
+    .dlv_valid_q  (dlv_valid_q),
     .dlv_valid    (dlv_valid),
     .dlv_ready    (dlv_ready),
     .dlv_op       (dlv_op),

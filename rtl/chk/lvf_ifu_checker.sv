@@ -43,7 +43,23 @@ module lvf_ifu_checker
     input logic     f5_valid,
     input ftq_ptr_t f5_ptr,
     input logic     f5_written,
-    input vaddr_t   f5_start_pc
+    input vaddr_t   f5_start_pc,
+
+    // Merge of the two paths and the early release
+    input logic     f4_move,
+    input logic     u3_take,
+    input ftq_ptr_t next_ptr,
+    input ftq_ptr_t chk_ptr,
+    input logic     f5_done,
+    input logic     f5_final,
+    input logic     f5_from_uop,
+    input logic     f5_skip,
+    input logic     lane0_fused,
+    input logic     ibuf_empty,
+    input logic     early_release,
+    input logic     early_sent,
+    input logic     early_kept,
+    input logic     dlv_hold
 );
 
   logic be_flush;
@@ -207,6 +223,32 @@ module lvf_ifu_checker
 
   a_enq_from_check :
   assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> f5_valid && &enq_ptr_ok);
+
+  // Merge: one copy, at the next pointer, while the F5 read names it
+  a_merge_next :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f5_load |-> f5_load_ptr == next_ptr && chk_ptr == next_ptr);
+
+  a_merge_one_copy :
+  assert property (@(posedge clk) disable iff (!rst_n) !(f4_move && u3_take));
+
+  // Early release: its conditions, the kept op, and completion within two cycles
+  a_early_conditions :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    early_release |-> f5_valid && f5_from_uop && !f5_final && f5_written && !f5_skip &&
+      !lane0_fused && ibuf_empty && !be_flush);
+
+  a_early_kept :
+  assert property (@(posedge clk) disable iff (!rst_n) f5_done && early_sent |-> early_kept);
+
+  a_early_completes :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    early_release |=> ##[0:1] (f5_done || be_flush));
+
+  a_early_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (dlv_hold |-> early_sent && !f5_done) and
+    (early_sent && !dlv_hold |-> f5_done || be_flush));
 
   // Quiet in reset
   a_quiet_in_reset :

@@ -18,6 +18,7 @@ interface lvf_fetch_mem_if;
   logic [WINDOW_BITS-1:0] resp_data;
   logic [1:0]             resp_exc_valid;
   exc_cause_e [1:0]       resp_exc_cause;
+  logic                   resp_global;
 
   // Kill of requests not yet answered
   logic                   kill_valid;
@@ -36,6 +37,7 @@ interface lvf_fetch_mem_if;
       input resp_data,
       input resp_exc_valid,
       input resp_exc_cause,
+      input resp_global,
       output kill_valid,
       output kill_all,
       output kill_ptr
@@ -53,6 +55,7 @@ interface lvf_fetch_mem_if;
       output resp_data,
       output resp_exc_valid,
       output resp_exc_cause,
+      output resp_global,
       input kill_valid,
       input kill_all,
       input kill_ptr

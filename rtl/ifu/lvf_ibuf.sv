@@ -43,6 +43,7 @@ module lvf_ibuf
   row_t                 rd_row;
   logic   [COUNT_W-1:0] count;
   logic   [       63:0] redirect_pc;
+  logic   [DELIVER_LANES-1:0] dlv_valid_q;
 
   logic                 flush_now;
 
@@ -90,7 +91,7 @@ module lvf_ibuf
   logic               out_free;
   fe_op_t [BANKS-1:0] bank_op;
 
-  assign out_free = !dlv_valid[0] || dlv_ready;
+  assign out_free = !dlv_valid_q[0] || (dlv_ready && !ifu.dlv_hold);
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
@@ -195,11 +196,14 @@ module lvf_ibuf
   // Delivery register
   always_ff @(posedge clk) begin
     if (!rst_n || flush_now) begin
-      dlv_valid <= '0;
+      dlv_valid_q <= '0;
     end else if (out_free) begin
-      dlv_valid <= valid_next;
+      dlv_valid_q <= valid_next;
     end
   end
+
+  // Keep an early released op off the port until its block completes
+  assign dlv_valid = ifu.dlv_hold ? '0 : dlv_valid_q;
 
   fe_op_t [DELIVER_LANES-1:0] out_op;
 
@@ -226,5 +230,6 @@ module lvf_ibuf
   end
 
   assign ifu.enq_ready = rst_n && count <= COUNT_W'(READY_LIMIT);
+  assign ifu.empty     = rst_n && count == '0 && !dlv_valid_q[0];
 
 endmodule

@@ -3,16 +3,19 @@
 module lvf_ifu
   import lvf_pkg::*;
   import lvf_ifu_pkg::*;
+  import lvf_uop_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    // The IFU reads only the fusion enable
+    input  logic                  clk,
+    input  logic                  rst_n,
+    // The IFU reads only the fusion and micro-op cache enables
     /* verilator lint_off UNUSEDSIGNAL */
-    input lvf_pkg::cfg_enable_t cfg,
+    input  lvf_pkg::cfg_enable_t  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
-          lvf_ftq_ifu_if.ifu    ftq,
-          lvf_fetch_mem_if.ifu  mem,
-          lvf_ifu_ibuf_if.ifu   ibuf
+    input  lvf_pkg::be_redirect_t be_redirect,
+           lvf_ftq_ifu_if.ifu     ftq,
+           lvf_fetch_mem_if.ifu   mem,
+           lvf_ifu_ibuf_if.ifu    ibuf,
+    output lvf_pkg::uop_events_t  uop_events
 );
 
   // Split of a direct target into the bits summed and the bits selected
@@ -26,6 +29,11 @@ module lvf_ifu
   logic f5_done;
   logic complete;
   logic ifu_redirect;
+
+  // Merge of the two paths into F5
+  logic     f5_load;
+  logic     u3_take;
+  ftq_ptr_t next_ptr;
 
   function automatic logic killed(ftq_ptr_t ptr, logic be_flush_now, logic ifu_redirect_now,
                                   ftq_ptr_t ifu_ptr, logic override_now, ftq_ptr_t override_ptr);
@@ -54,6 +62,7 @@ module lvf_ifu
   logic          [              1:0] f3_exc_valid;
   exc_cause_e    [              1:0] f3_exc_cause;
   logic                              f3_fault_block;
+  logic                              f3_global;
 
   // F4
   logic                              f4_valid;
@@ -62,7 +71,6 @@ module lvf_ifu
   parcel_info_t  [BLOCK_PARCELS-1:0] f4_info;
   logic          [BLOCK_PARCELS-1:0] f4_start_plain;
   logic          [BLOCK_PARCELS-1:0] f4_start_skip;
-  logic                              f4_seq_match;
   logic          [       HIGH_W-1:0] f4_high_inc;
   logic          [       HIGH_W-1:0] f4_high_dec;
 
@@ -78,6 +86,8 @@ module lvf_ifu
   logic                              f5_written;
   logic                              f5_final;
   logic                              f5_fresh;
+  logic                              f5_from_uop;
+  logic                              early_sent;
 
   // Spill bit of the last block that left F5, kept with its FTQ pointer
   logic                              spill_valid;
@@ -150,7 +160,7 @@ module lvf_ifu
   assign ifu_redirect     = complete && check_redirect;
   assign override         = ftq.flush.valid && !ftq.flush.backend && !ifu_redirect;
   assign override_f5      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f5_block.ptr;
-  assign override_f4      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f4_block.ptr;
+  assign override_f4      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == next_ptr;
 
   // Writeback
   assign ftq.wb_valid     = rst_n && f5_done;
@@ -164,9 +174,41 @@ module lvf_ifu
   assign ftq.wb_target    = check_target;
   assign ftq.wb_false_hit = check_false_hit;
 
+  // Release the first op of a micro-op hit early, when it belongs to the block whatever the
+  // final prediction says and the block will complete before the op can be taken
+  logic early_release;
+
+  assign early_release = f5_valid && f5_from_uop && !f5_final && !early_sent && f5_written &&
+      !f5_skip && f5_lanes[0].fusion == FUSE_NONE && f5_lane_count != '0 && ibuf.empty &&
+      !be_flush && !f5_done;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || be_flush || f5_done || f5_load) begin
+      early_sent <= 1'b0;
+    end else if (early_release) begin
+      early_sent <= 1'b1;
+    end
+  end
+
+  // Hold the released op off the port in the next cycle when the block cannot complete there.
+  // That happens only when an override names the block before its prediction is final, and
+  // is known a cycle ahead, so the port is driven from a flop.
+  logic dlv_hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || be_flush) begin
+      dlv_hold_q <= 1'b0;
+    end else begin
+      dlv_hold_q <= (early_release || (early_sent && !f5_done)) && override_f5 && !ftq.chk_final;
+    end
+  end
+
+  assign ibuf.dlv_hold = dlv_hold_q;
+
   // Enqueue the kept ops. The buffer takes every lane and the mask only counts them, so the
-  // late check result reaches nothing wide.
+  // late check result reaches nothing wide. After an early release the lanes move down by one.
   logic [IFU_OPS_MAX-1:0] keep_mask;
+  fe_op_t [IFU_OPS_MAX-1:0] lane_ops;
 
   always_comb begin
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
@@ -174,8 +216,21 @@ module lvf_ifu
     end
   end
 
-  assign ibuf.enq_valid = rst_n && f5_done;
-  assign ibuf.enq_mask  = keep_mask;
+  assign ibuf.enq_valid = rst_n && (f5_done || early_release);
+
+  always_comb begin
+    if (early_release) begin
+      ibuf.enq_mask = IFU_OPS_MAX'(1);
+    end else if (early_sent) begin
+      ibuf.enq_mask = keep_mask >> 1;
+    end else begin
+      ibuf.enq_mask = keep_mask;
+    end
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      ibuf.enq_ops[i] = (early_sent && i < IFU_OPS_MAX - 1) ? lane_ops[(i+1)%IFU_OPS_MAX] :
+          lane_ops[i];
+    end
+  end
 
   always_comb begin
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
@@ -209,19 +264,7 @@ module lvf_ifu
         op.raw2    = '0;
         op.is_rvc2 = 1'b0;
       end
-      ibuf.enq_ops[i] = op;
-    end
-  end
-
-  // Read the prediction of the block entering F5, or keep reading the one in F5
-  // until it is final
-  always_comb begin
-    if (f5_valid && !f5_final) begin
-      ftq.chk_ptr = f5_block.ptr;
-    end else if (f4_valid) begin
-      ftq.chk_ptr = f4_block.ptr;
-    end else begin
-      ftq.chk_ptr = '0;
+      lane_ops[i] = op;
     end
   end
 
@@ -229,16 +272,17 @@ module lvf_ifu
   // Stage movement
   // -------------------------------------------------------------------------
 
-  logic f5_free;
-  logic f4_free;
-  logic f3_free;
-  logic f4_killed;
-  logic f3_killed;
-  logic f4_move;
-  logic f3_move;
-  logic fault_load;
-  logic resp_killed;
-  logic resp_take;
+  logic     f4_free;
+  logic     f3_free;
+  logic     f4_killed;
+  logic     f3_killed;
+  logic     f4_dead;
+  logic     f3_dead;
+  logic     f4_move;
+  logic     f3_move;
+  logic     fault_load;
+  logic     resp_killed;
+  logic     resp_take;
 
   assign f4_killed = killed(
       f4_block.ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
@@ -248,11 +292,11 @@ module lvf_ifu
       mem.resp_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
   );
 
-  assign f5_free = !f5_valid || f5_done;
-  assign f4_free = !f4_valid || f5_free;
-  assign f3_free = !f3_valid || f4_free;
-  assign f4_move = f4_valid && f5_free && !f4_killed;
-  assign f3_move = f3_valid && f4_free && !f3_killed;
+  // A copy that the other path already served is dropped at once
+  assign f3_dead = f3_valid && ftq_younger(next_ptr, f3_ptr);
+  assign f4_free = !f4_valid || f4_dead || f4_move;
+  assign f3_free = !f3_valid || f3_dead || f4_free;
+  assign f3_move = f3_valid && f4_free && !f3_killed && !f3_dead;
 
   assign fault_load = fault_valid && f3_free && !be_flush;
   assign mem.resp_ready = rst_n && f3_free && !fault_valid;
@@ -267,6 +311,12 @@ module lvf_ifu
   logic     req_stale;
   logic     pend_killed;
   logic     take_ftq;
+  logic     lookup_ready;
+  logic     uop_hold;
+
+  // Hold a request while U1 cannot take its lookup. A back-end flush empties U1, and the
+  // fetch of an IFU redirect is not looked up, so no redirect fetch waits for it.
+  assign uop_hold = cfg.uop_cache && !lookup_ready;
 
   assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
   assign ifu_next_ptr = ftq_ptr_inc(f5_block.ptr);
@@ -288,16 +338,16 @@ module lvf_ifu
       mem.req_ptr   = be_next_ptr;
       mem.req_vaddr = ftq.flush.target;
     end else if (pend_valid) begin
-      mem.req_valid = !pend_killed;
+      mem.req_valid = !pend_killed && !uop_hold;
       mem.req_ptr   = pend_ptr;
       mem.req_vaddr = pend_vaddr;
     end else begin
-      mem.req_valid = ftq.req_valid && !req_stale;
+      mem.req_valid = ftq.req_valid && !req_stale && !uop_hold;
     end
     mem.req_valid = mem.req_valid && rst_n;
   end
 
-  assign ftq.req_ready  = rst_n && mem.req_ready && take_ftq;
+  assign ftq.req_ready  = rst_n && mem.req_ready && take_ftq && !uop_hold;
 
   // Kill requests that the memory side still holds
   assign mem.kill_all   = rst_n && be_flush;
@@ -312,7 +362,7 @@ module lvf_ifu
       pend_valid <= be_fetch && !ftq.flush.target_fault && !mem.req_ready;
     end else if (ifu_redirect) begin
       pend_valid <= !mem.req_ready;
-    end else if (pend_valid && (mem.req_ready || pend_killed)) begin
+    end else if (pend_valid && ((mem.req_ready && !uop_hold) || pend_killed)) begin
       pend_valid <= 1'b0;
     end
   end
@@ -355,7 +405,7 @@ module lvf_ifu
       f3_valid <= 1'b0;
     end else if (fault_load || resp_take) begin
       f3_valid <= 1'b1;
-    end else if (f3_move || f3_killed) begin
+    end else if (f3_move || f3_killed || f3_dead) begin
       f3_valid <= 1'b0;
     end
   end
@@ -368,6 +418,7 @@ module lvf_ifu
       f3_exc_valid   <= 2'b11;
       f3_exc_cause   <= {fault_cause, fault_cause};
       f3_fault_block <= 1'b1;
+      f3_global      <= 1'b0;
     end else if (resp_take) begin
       f3_ptr         <= mem.resp_ptr;
       f3_vaddr       <= mem.resp_vaddr;
@@ -375,6 +426,7 @@ module lvf_ifu
       f3_exc_valid   <= mem.resp_exc_valid;
       f3_exc_cause   <= mem.resp_exc_cause;
       f3_fault_block <= 1'b0;
+      f3_global      <= mem.resp_global;
     end
   end
 
@@ -394,25 +446,18 @@ module lvf_ifu
       .start_skip (f3_start_skip)
   );
 
-  // Compare the start with the end of the block ahead of it in FTQ order
+  // Prepare the upper bits of the start plus and minus one for the targets
   pc_upper_t              f3_upper_inc;
   logic      [HIGH_W-1:0] f3_high_inc;
   logic      [HIGH_W-1:0] f3_high_dec;
-  vaddr_t                 ahead_seq_pc;
+  logic                   f3_fill_ok;
 
   assign f3_upper_inc = f3_vaddr[VADDR_W-1:6] + pc_upper_t'(1);
   assign f3_high_inc  = f3_vaddr[VADDR_W-1:LOW_W] + HIGH_W'(1);
   assign f3_high_dec  = f3_vaddr[VADDR_W-1:LOW_W] - HIGH_W'(1);
 
-  always_comb begin
-    if (f4_valid) begin
-      ahead_seq_pc = seq_pc(f4_block.start_pc, f4_block.upper_inc);
-    end else if (f5_valid) begin
-      ahead_seq_pc = seq_pc(f5_block.start_pc, f5_block.upper_inc);
-    end else begin
-      ahead_seq_pc = last_seq_pc;
-    end
-  end
+  // Keep windows with an exception or a page crossing out of the micro-op cache
+  assign f3_fill_ok = !f3_fault_block && f3_exc_valid == '0 && !(&f3_vaddr[11:5]);
 
   // -------------------------------------------------------------------------
   // F4: fusion and placement
@@ -423,7 +468,7 @@ module lvf_ifu
       f4_valid <= 1'b0;
     end else if (f3_move) begin
       f4_valid <= 1'b1;
-    end else if (f4_move || f4_killed) begin
+    end else if (f4_move || f4_killed || f4_dead) begin
       f4_valid <= 1'b0;
     end
   end
@@ -434,32 +479,19 @@ module lvf_ifu
       f4_block.start_pc    <= f3_vaddr;
       f4_block.upper_inc   <= f3_upper_inc;
       f4_block.fault_block <= f3_fault_block;
+      f4_block.global_page <= f3_global;
+      f4_block.fill_ok     <= f3_fill_ok;
       f4_parcels           <= f3_parcels;
       f4_info              <= f3_info;
       f4_start_plain       <= f3_start_plain;
       f4_start_skip        <= f3_start_skip;
-      f4_seq_match         <= f3_vaddr == ahead_seq_pc;
       f4_high_inc          <= f3_high_inc;
       f4_high_dec          <= f3_high_dec;
     end
   end
 
-  // Skip the first parcel when the block ahead spilled into it
-  logic     ahead_spill;
-  logic     f4_skip;
-  ftq_ptr_t f5_next_ptr;
-
-  assign f5_next_ptr = ftq_ptr_inc(f5_block.ptr);
-
-  always_comb begin
-    if (f5_valid) begin
-      ahead_spill = check_spill && f5_next_ptr == f4_block.ptr;
-    end else begin
-      ahead_spill = spill_valid && ftq_ptr_inc(spill_ptr) == f4_block.ptr;
-    end
-  end
-
-  assign f4_skip = f4_seq_match && ahead_spill && !f4_block.fault_block;
+  // The merge skips the first parcel when the block ahead spilled into it
+  logic f4_skip;
 
   lane_op_t    [  IFU_OPS_MAX-1:0] f4_lanes;
   logic        [ LANE_COUNT_W-1:0] f4_lane_count;
@@ -502,20 +534,170 @@ module lvf_ifu
   end
 
   // -------------------------------------------------------------------------
+  // Micro-op path: lookup beside the window request, U3 view and merge
+  // -------------------------------------------------------------------------
+
+  // The late target of an IFU redirect stays off the tag SRAM address, so that fetch is not
+  // looked up
+  logic     lookup_valid;
+  ftq_ptr_t lookup_ptr;
+  vaddr_t   lookup_vaddr;
+
+  assign lookup_valid = mem.req_valid && mem.req_ready && cfg.uop_cache && !ifu_redirect;
+
+  always_comb begin
+    if (be_flush) begin
+      lookup_ptr   = be_next_ptr;
+      lookup_vaddr = ftq.flush.target;
+    end else if (pend_valid) begin
+      lookup_ptr   = pend_ptr;
+      lookup_vaddr = pend_vaddr;
+    end else begin
+      lookup_ptr   = ftq.req_ptr;
+      lookup_vaddr = ftq.req_start_pc;
+    end
+  end
+
+  logic                         u3_valid;
+  ftq_ptr_t                     u3_ptr;
+  vaddr_t                       u3_vaddr;
+  logic                         u3_found;
+  logic                         u3_skip;
+  logic                         u3_two_lines;
+  logic       [UOP_COUNT_W-1:0] u3_count0;
+  logic       [UOP_COUNT_W-1:0] u3_count1;
+  uop_line_t  [            1:0] u3_lines;
+  logic                         u3_data_bad;
+  logic                         u3_decide;
+  logic                         fill_valid;
+  uop_fill_t                    fill;
+
+  lvf_uop_cache u_uop_cache (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (cfg.uop_cache),
+      .be_redirect (be_redirect),
+      .lookup_valid(lookup_valid),
+      .lookup_ready(lookup_ready),
+      .lookup_ptr  (lookup_ptr),
+      .lookup_vaddr(lookup_vaddr),
+      .kill_all    (mem.kill_all),
+      .kill_valid  (mem.kill_valid),
+      .kill_ptr    (mem.kill_ptr),
+      .u3_valid    (u3_valid),
+      .u3_ptr      (u3_ptr),
+      .u3_vaddr    (u3_vaddr),
+      .u3_found    (u3_found),
+      .u3_skip     (u3_skip),
+      .u3_two_lines(u3_two_lines),
+      .u3_count0   (u3_count0),
+      .u3_count1   (u3_count1),
+      .u3_lines    (u3_lines),
+      .u3_data_bad (u3_data_bad),
+      .u3_decide   (u3_decide),
+      .u3_hit      (u3_take),
+      .fill_valid  (fill_valid),
+      .fill        (fill),
+      .events      (uop_events)
+  );
+
+  // Rebuild the F5 view of the block in U3
+  lane_op_t    [  IFU_OPS_MAX-1:0] u3_lanes;
+  logic        [ LANE_COUNT_W-1:0] u3_lane_count;
+  parcel_chk_t [BLOCK_PARCELS-1:0] u3_chk;
+  vaddr_t      [BLOCK_PARCELS-1:0] u3_target;
+  block_info_t                     u3_info;
+
+  lvf_uop_unpack u_unpack (
+      .start_pc  (u3_vaddr),
+      .two_lines (u3_two_lines),
+      .count0    (u3_count0),
+      .count1    (u3_count1),
+      .lines     (u3_lines),
+      .lanes     (u3_lanes),
+      .lane_count(u3_lane_count),
+      .chk       (u3_chk),
+      .target    (u3_target),
+      .upper_inc (u3_info.upper_inc)
+  );
+
+  assign u3_info.ptr         = u3_ptr;
+  assign u3_info.start_pc    = u3_vaddr;
+  assign u3_info.fault_block = 1'b0;
+  assign u3_info.global_page = 1'b0;
+  assign u3_info.fill_ok     = 1'b0;
+
+  // Take the next block in FTQ order from whichever path has it
+  lvf_fetch_merge u_merge (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .be_flush    (be_flush),
+      .flush_ptr   (ftq.flush.ptr),
+      .ifu_redirect(ifu_redirect),
+      .override    (override),
+      .override_ptr(ftq.flush.ptr),
+      .f5_valid    (f5_valid),
+      .f5_final    (f5_final),
+      .f5_done     (f5_done),
+      .f5_ptr      (f5_block.ptr),
+      .f5_start_pc (f5_block.start_pc),
+      .f5_upper_inc(f5_block.upper_inc),
+      .f5_spill    (check_spill),
+      .spill_valid (spill_valid),
+      .spill_ptr   (spill_ptr),
+      .last_seq_pc (last_seq_pc),
+      .f4_valid    (f4_valid),
+      .f4_killed   (f4_killed),
+      .f4_ptr      (f4_block.ptr),
+      .f4_start_pc (f4_block.start_pc),
+      .f4_fault    (f4_block.fault_block),
+      .f4_dead     (f4_dead),
+      .f4_skip     (f4_skip),
+      .f4_move     (f4_move),
+      .u3_valid    (u3_valid),
+      .u3_ptr      (u3_ptr),
+      .u3_start_pc (u3_vaddr),
+      .u3_found    (u3_found),
+      .u3_skip     (u3_skip),
+      .u3_data_bad (u3_data_bad),
+      .u3_decide   (u3_decide),
+      .u3_take     (u3_take),
+      .next_ptr    (next_ptr),
+      .f5_load     (f5_load),
+      .chk_ptr     (ftq.chk_ptr)
+  );
+
+  // Fill from cache-path blocks that complete unflushed
+  assign fill_valid = complete && !f5_from_uop && f5_block.fill_ok;
+
+  lvf_uop_pack u_pack (
+      .start_pc   (f5_block.start_pc),
+      .skip       (f5_skip),
+      .global_page(f5_block.global_page),
+      .lanes      (f5_lanes),
+      .lane_count (f5_lane_count),
+      .chk        (f5_chk),
+      .target     (f5_target),
+      .fill       (fill)
+  );
+
+  // -------------------------------------------------------------------------
   // F5 registers
   // -------------------------------------------------------------------------
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f5_valid   <= 1'b0;
-      f5_written <= 1'b0;
-      f5_final   <= 1'b0;
-      f5_fresh   <= 1'b0;
-    end else if (f4_move) begin
-      f5_valid   <= 1'b1;
-      f5_written <= ftq.chk_written;
-      f5_final   <= ftq.chk_final;
-      f5_fresh   <= !override_f4;
+      f5_valid    <= 1'b0;
+      f5_written  <= 1'b0;
+      f5_final    <= 1'b0;
+      f5_fresh    <= 1'b0;
+      f5_from_uop <= 1'b0;
+    end else if (f5_load) begin
+      f5_valid    <= 1'b1;
+      f5_written  <= ftq.chk_written;
+      f5_final    <= ftq.chk_final;
+      f5_fresh    <= !override_f4;
+      f5_from_uop <= u3_take;
     end else if (f5_done || be_flush) begin
       f5_valid <= 1'b0;
     end else if (f5_valid && !f5_final) begin
@@ -526,7 +708,15 @@ module lvf_ifu
   end
 
   always_ff @(posedge clk) begin
-    if (f4_move) begin
+    if (u3_take) begin
+      f5_block      <= u3_info;
+      f5_skip       <= u3_skip;
+      f5_chk        <= u3_chk;
+      f5_target     <= u3_target;
+      f5_lanes      <= u3_lanes;
+      f5_lane_count <= u3_lane_count;
+      f5_pred       <= ftq.chk_pred;
+    end else if (f4_move) begin
       f5_block      <= f4_block;
       f5_skip       <= f4_skip;
       f5_chk        <= f4_chk;

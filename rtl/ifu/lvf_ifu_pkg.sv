@@ -77,6 +77,8 @@ package lvf_ifu_pkg;
     vaddr_t    start_pc;
     pc_upper_t upper_inc;
     logic      fault_block;
+    logic      global_page;
+    logic      fill_ok;
   } block_info_t;
 
   // Return start_pc + 32 from the start PC and its upper bits plus one

@@ -287,6 +287,7 @@ module lvf_fetch_mem
   assign ifu.resp_exc_cause[0] = cause[0];
   assign ifu.resp_exc_valid[1] = f2_cross && (exc[0] || (line1_on && exc[1]));
   assign ifu.resp_exc_cause[1] = exc[0] ? cause[0] : cause[1];
+  assign ifu.resp_global = f2_tlb_q[0].global_page;
 
   // Send the misses of a request that waits
   logic             walk_want;

@@ -173,6 +173,7 @@ module lvf_itlb
       end else begin
         port_result[p].ppn = leaf_ppn(hit_entry.ppn, hit_entry.level, vpn[0+:3*LEVEL_BITS]);
         port_result[p].exc_valid = !hit_entry.exec || ((priv == PRIV_U) != hit_entry.user);
+        port_result[p].global_page = hit_entry.global_page;
       end
     end
   end

@@ -98,6 +98,7 @@ package lvf_mem_pkg;
     logic       exc_valid;
     exc_cause_e exc_cause;
     ppn_t       ppn;
+    logic       global_page;
   } itlb_result_t;
 
   // One ITLB entry

@@ -145,6 +145,7 @@ module lvf_top (
   logic        mem_init_done;
   logic        init_done;
   logic        parity_error;
+  uop_events_t uop_events;
 
   assign init_done = bpu_init_done & mem_init_done;
 
@@ -165,6 +166,10 @@ module lvf_top (
       .init_done   (init_done),
       .parity_error(parity_error)
   );
+
+  // The micro-op cache events are for the performance counters, which are not built yet
+  logic unused_uop_events;
+  assign unused_uop_events = ^uop_events;
 
   // Prediction
   lvf_bpu u_bpu (
@@ -271,12 +276,14 @@ module lvf_top (
 
   // Fetch pipeline
   lvf_ifu u_ifu (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .ftq  (ftq_ifu.ifu),
-      .mem  (fetch_mem.ifu),
-      .ibuf (ifu_ibuf.ifu)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .be_redirect(be_redirect),
+      .ftq        (ftq_ifu.ifu),
+      .mem        (fetch_mem.ifu),
+      .ibuf       (ifu_ibuf.ifu),
+      .uop_events (uop_events)
   );
 
   // Instruction buffer and delivery

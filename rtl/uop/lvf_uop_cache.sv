@@ -21,25 +21,39 @@ module lvf_uop_cache
     input ftq_ptr_t kill_ptr,
 
     // Block in U3 and its decision
-    output logic                  u3_valid,
-    output uop_block_t            u3_block,
-    output uop_line_t       [1:0] u3_lines,
-    output logic                  u3_data_bad,
-    input  logic                  u3_decide,
-    input  logic                  u3_hit,
+    output logic                         u3_valid,
+    output ftq_ptr_t                     u3_ptr,
+    output vaddr_t                       u3_vaddr,
+    output logic                         u3_found,
+    output logic                         u3_skip,
+    output logic                         u3_two_lines,
+    output logic       [UOP_COUNT_W-1:0] u3_count0,
+    output logic       [UOP_COUNT_W-1:0] u3_count1,
+    output uop_line_t  [            1:0] u3_lines,
+    output logic                         u3_data_bad,
+    input  logic                         u3_decide,
+    input  logic                         u3_hit,
 
     // Fill from F5
     input logic      fill_valid,
     input uop_fill_t fill,
 
-    output uop_events_t events,
-
-    // Checker view
-    output logic [UOP_LINES-1:0] valid_lines,
-    output logic                 fill_write,
-    output uop_set_t             fill_set,
-    output uop_way_t             fill_way
+    output uop_events_t events
 );
+
+  uop_block_t           u3_block;
+  logic [UOP_LINES-1:0] valid_lines;
+  logic                 fill_write;
+  uop_set_t             fill_set;
+  uop_way_t             fill_way;
+
+  assign u3_ptr       = u3_block.ptr;
+  assign u3_vaddr     = u3_block.vaddr;
+  assign u3_found     = u3_block.found;
+  assign u3_skip      = u3_block.skip;
+  assign u3_two_lines = u3_block.two_lines;
+  assign u3_count0    = u3_block.count0;
+  assign u3_count1    = u3_block.count1;
 
   function automatic logic stage_killed(ftq_ptr_t ptr, logic all, logic some, ftq_ptr_t some_ptr);
     return all || (some && ftq_younger(ptr, some_ptr));
@@ -108,9 +122,9 @@ module lvf_uop_cache
   uop_tag_t [UOP_WAYS-1:0]              tag_rdata;
   logic     [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wdata;
   logic     [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wmask;
-  logic                                 data_read;
-  logic     [UOP_ROW_W-1:0]             data_read_row;
-  uop_line_t                            data_rdata;
+  logic      [1:0]                      data_read;
+  logic      [1:0][UOP_BANK_ROW_W-1:0]  data_read_row;
+  uop_line_t [1:0]                      data_rdata;
   uop_line_t                            fill_line;
   uop_tag_t                             fill_tag;
 
@@ -128,19 +142,22 @@ module lvf_uop_cache
       .wmask(tag_wmask)
   );
 
-  lvf_sram_1r1w #(
-      .DEPTH(UOP_LINES),
-      .WIDTH(UOP_LINE_BITS)
-  ) u_data (
-      .clk  (clk),
-      .ren  (data_read),
-      .raddr(data_read_row),
-      .rdata(data_rdata),
-      .wen  (fill_write),
-      .waddr({fill_set, fill_way}),
-      .wdata(fill_line),
-      .wmask({UOP_LINE_BITS{1'b1}})
-  );
+  // Two data banks by the upper way bit, so that both lines of a block are read at once
+  for (genvar b = 0; b < 2; b++) begin : g_data_bank
+    lvf_sram_1r1w #(
+        .DEPTH(UOP_BANK_ROWS),
+        .WIDTH(UOP_LINE_BITS)
+    ) u_data (
+        .clk  (clk),
+        .ren  (data_read[b]),
+        .raddr(data_read_row[b]),
+        .rdata(data_rdata[b]),
+        .wen  (fill_write && fill_way[UOP_WAY_W-1] == b[0]),
+        .waddr({fill_set, fill_way[UOP_WAY_W-2:0]}),
+        .wdata(fill_line),
+        .wmask({UOP_LINE_BITS{1'b1}})
+    );
+  end
 
   always_comb begin
     for (int w = 0; w < UOP_WAYS; w++) begin
@@ -150,6 +167,8 @@ module lvf_uop_cache
   end
 
   // Line state in flops
+  logic                   fl_second;
+  logic                   fl_bank0;
   uop_set_t               u1_set;
   logic [UOP_WAYS-1:0]    way_valid;
   logic [UOP_WAYS-1:0]    way_global;
@@ -184,6 +203,8 @@ module lvf_uop_cache
       .fill_key        (fill_key),
       .fill_global     (fill_global),
       .fill_asid       (ctx_q.asid),
+      .fill_bank_valid (fl_second),
+      .fill_bank       (!fl_bank0),
       .fill_way        (fill_way),
       .valid_lines     (valid_lines)
   );
@@ -198,9 +219,7 @@ module lvf_uop_cache
   logic            u1_spoiled;
   logic            u2_valid;
   uop_block_t      u2_block;
-  logic            u2_second;
   logic            u2_spoiled;
-  uop_line_t       u2_line0;
   logic            u3_valid_q;
 
   logic u1_killed;
@@ -220,7 +239,7 @@ module lvf_uop_cache
   // A disabled cache empties its stages, and the cache path serves their blocks
   assign u3_leave = u3_valid_q && (u3_decide || u3_killed || !enable);
   assign u3_free = !u3_valid_q || u3_leave;
-  assign u2_done = u2_valid && (!(u2_block.two_lines && u2_block.found) || u2_second);
+  assign u2_done = u2_valid;
   assign u2_move = u2_done && u3_free && !u2_killed && enable;
   assign u2_free = !u2_valid || u2_move || u2_killed || !enable;
   assign u1_move = u1_valid && u2_free && !u1_killed && enable;
@@ -293,11 +312,17 @@ module lvf_uop_cache
   assign way1      = encode(hit1);
   assign two_lines = found0 && tag_rdata[way0].line_end < END_W'(BLOCK_PARCELS);
 
+  // Line 1 must start where line 0 ends and sit in the other data bank
+  logic lines_join;
+
+  assign lines_join = found1 && tag_rdata[way1].line_start == tag_rdata[way0].line_end &&
+      way1[UOP_WAY_W-1] != way0[UOP_WAY_W-1];
+
   always_comb begin
     u1_block           = '0;
     u1_block.ptr       = u1_ptr;
     u1_block.vaddr     = u1_vaddr;
-    u1_block.found     = found0 && (!two_lines || found1) && tag_bad == '0 && !u1_spoiled;
+    u1_block.found     = found0 && (!two_lines || lines_join) && tag_bad == '0 && !u1_spoiled;
     u1_block.skip      = skip_one;
     u1_block.two_lines = two_lines;
     u1_block.count0    = tag_rdata[way0].count;
@@ -307,14 +332,16 @@ module lvf_uop_cache
     u1_block.tag_bad   = tag_bad;
   end
 
-  // Read line 0 as the block moves on, or line 1 of a two-line block in U2
-  logic u2_second_read;
-
-  assign u2_second_read = u2_valid && !u2_second && u2_block.two_lines && u2_block.found &&
-      !u2_killed && enable;
-  assign data_read = u2_second_read || (u1_move && u1_block.found);
-  assign data_read_row = u2_second_read ? {uop_set(u2_block.vaddr), u2_block.way1} :
-      {u1_set, way0};
+  // Read both lines as the block moves on, each from its own bank
+  always_comb begin
+    for (int b = 0; b < 2; b++) begin
+      logic line1_here;
+      line1_here = u1_block.two_lines && way1[UOP_WAY_W-1] == b[0];
+      data_read[b] = u1_move && u1_block.found && (way0[UOP_WAY_W-1] == b[0] || line1_here);
+      data_read_row[b] = line1_here ? {u1_set, way1[UOP_WAY_W-2:0]} :
+          {u1_set, way0[UOP_WAY_W-2:0]};
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -329,11 +356,7 @@ module lvf_uop_cache
   always_ff @(posedge clk) begin
     if (u1_move) begin
       u2_block   <= u1_block;
-      u2_second  <= 1'b0;
       u2_spoiled <= fill_write && fill_set == u1_set;
-    end else if (u2_valid && !u2_second) begin
-      u2_second <= 1'b1;
-      u2_line0  <= data_rdata;
     end
   end
 
@@ -352,8 +375,8 @@ module lvf_uop_cache
     if (u2_move) begin
       u3_block       <= u2_block;
       u3_block.found <= u2_block.found && !u2_spoiled;
-      u3_lines[0]    <= (u2_block.two_lines && u2_block.found) ? u2_line0 : data_rdata;
-      u3_lines[1] <= data_rdata;
+      u3_lines[0]    <= data_rdata[u2_block.way0[UOP_WAY_W-1]];
+      u3_lines[1]    <= data_rdata[u2_block.way1[UOP_WAY_W-1]];
     end
   end
 
@@ -405,7 +428,6 @@ module lvf_uop_cache
   // -------------------------------------------------------------------------
 
   logic      fl_valid;
-  logic      fl_second;
   uop_fill_t fl;
   logic      fl_last;
   logic      fill_take;
@@ -429,6 +451,7 @@ module lvf_uop_cache
       fl_second <= 1'b0;
     end else if (fl_valid) begin
       fl_second <= 1'b1;
+      fl_bank0  <= fill_way[UOP_WAY_W-1];
     end
   end
 
@@ -446,6 +469,7 @@ module lvf_uop_cache
     fill_tag.line     = fl_second;
     fill_tag.mode     = ctx_q.mode;
     fill_tag.priv     = ctx_q.priv;
+    fill_tag.line_start = fl_second ? fl.end0 : block_end_t'(fl.skip);
     fill_tag.line_end = fl_second ? fl.end1 : fl.end0;
     fill_tag.count    = fl_second ? fl.count1 : fl.count0;
     fill_tag.parity   = uop_tag_parity(fill_tag);

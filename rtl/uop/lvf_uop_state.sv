@@ -34,6 +34,8 @@ module lvf_uop_state
     input  uop_key_t fill_key,
     input  logic     fill_global,
     input  asid_t    fill_asid,
+    input  logic     fill_bank_valid,
+    input  logic     fill_bank,
     output uop_way_t fill_way,
 
     // Checker view
@@ -78,25 +80,42 @@ module lvf_uop_state
     end
   end
 
-  // Choose the fill way: the line with the same key, else an invalid way, else the victim
-  logic [UOP_WAYS-1:0] fill_match;
-  logic [UOP_WAYS-1:0] fill_free;
-  uop_way_t            plru_victim;
+  // Choose the fill way: the line with the same key, else an invalid way, else the victim.
+  // Line 1 of a block must go to the bank that line 0 is not in, so a copy of it in the
+  // wrong bank is dropped by the same write.
+  logic [UOP_WAYS-1:0]   fill_match;
+  logic [UOP_WAYS-1:0]   fill_free;
+  logic [UOP_WAYS-1:0]   fill_allowed;
+  logic [UOP_WAYS-1:0]   fill_stray;
+  uop_way_t              plru_victim;
+  uop_way_t              bank_victim;
   logic [UOP_PLRU_W-1:0] fill_plru_next;
+  logic [UOP_PLRU_W-1:0] fill_base;
 
   always_comb begin
     for (int w = 0; w < UOP_WAYS; w++) begin
+      fill_allowed[w] = !fill_bank_valid || w[UOP_WAY_W-1] == fill_bank;
       fill_match[w] = valid_q[line_index(fill_set, UOP_WAY_W'(w))] &&
           key_q[line_index(fill_set, UOP_WAY_W'(w))] == fill_key;
       fill_free[w]  = !valid_q[line_index(fill_set, UOP_WAY_W'(w))];
     end
+    fill_stray = fill_match & ~fill_allowed;
+  end
+
+  // Walk the pseudo-LRU tree from the root of the bank's half
+  always_comb begin
+    logic sub;
+    sub = fill_base[1+int'(fill_bank)];
+    bank_victim = {fill_bank, sub, fill_base[3+2*int'(fill_bank)+int'(sub)]};
   end
 
   always_comb begin
-    if (fill_match != '0) begin
-      fill_way = first_one(fill_match);
-    end else if (fill_free != '0) begin
-      fill_way = first_one(fill_free);
+    if ((fill_match & fill_allowed) != '0) begin
+      fill_way = first_one(fill_match & fill_allowed);
+    end else if ((fill_free & fill_allowed) != '0) begin
+      fill_way = first_one(fill_free & fill_allowed);
+    end else if (fill_bank_valid) begin
+      fill_way = bank_victim;
     end else begin
       fill_way = plru_victim;
     end
@@ -133,6 +152,7 @@ module lvf_uop_state
   );
 
   assign fill_state = (hit_valid && hit_set == fill_set) ? hit_next1 : plru_q[fill_set];
+  assign fill_base  = plru_q[fill_set];
 
   lvf_plru #(
       .WAYS(UOP_WAYS)
@@ -166,6 +186,8 @@ module lvf_uop_state
         valid_q[i] <= 1'b0;
       end else if (fill_write && fill_set == set && fill_way == way) begin
         valid_q[i] <= 1'b1;
+      end else if (fill_write && fill_set == set && fill_stray[way]) begin
+        valid_q[i] <= 1'b0;
       end else if (drop_set == set && drop_ways[way]) begin
         valid_q[i] <= 1'b0;
       end

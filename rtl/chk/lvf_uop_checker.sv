@@ -1,0 +1,106 @@
+// Micro-op cache checker
+
+module lvf_uop_checker
+  import lvf_pkg::*;
+  import lvf_uop_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+    input logic enable,
+
+    // Redirect and lookup
+    input logic                           redirect_valid,
+    input logic                           fence_i,
+    input logic                           sfence_valid,
+    input logic                           sfence_asid_valid,
+    input asid_t                          sfence_asid,
+    input logic                           u1_valid,
+    input logic [1:0][1:0][UOP_WAYS-1:0]  match,
+
+    // Line state
+    input logic     [UOP_LINES-1:0] valid_lines,
+    input logic     [UOP_LINES-1:0] global_lines,
+    input asid_t    [UOP_LINES-1:0] asid_lines,
+    input uop_key_t [UOP_LINES-1:0] key_lines,
+
+    // Decisions and events
+    input logic        u3_valid,
+    input logic        u3_found,
+    input logic        u3_decide,
+    input logic        u3_hit,
+    input uop_events_t events
+);
+
+  // At most one way matches each line and skip form
+  logic [1:0][1:0] one_match;
+
+  always_comb begin
+    for (int l = 0; l < 2; l++) begin
+      for (int s = 0; s < 2; s++) begin
+        one_match[l][s] = $onehot0(match[l][s]);
+      end
+    end
+  end
+
+  a_uop_one_match :
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid |-> &one_match);
+
+  // Fills keep the keys of the valid ways of a set distinct
+  logic [UOP_SETS-1:0] keys_unique;
+
+  always_comb begin
+    for (int set = 0; set < UOP_SETS; set++) begin
+      keys_unique[set] = 1'b1;
+      for (int a = 0; a < UOP_WAYS; a++) begin
+        for (int b = a + 1; b < UOP_WAYS; b++) begin
+          if (valid_lines[set*UOP_WAYS+a] && valid_lines[set*UOP_WAYS+b] &&
+              key_lines[set*UOP_WAYS+a] == key_lines[set*UOP_WAYS+b]) begin
+            keys_unique[set] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
+  a_uop_fill_key_unique :
+  assert property (@(posedge clk) disable iff (!rst_n) &keys_unique);
+
+  // Events
+  a_uop_events :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (events.hit |-> events.lookup && u3_found) and
+    (!enable |-> !events.lookup && !events.hit));
+
+  a_uop_hit_decides :
+  assert property (@(posedge clk) disable iff (!rst_n) u3_hit && u3_valid |-> u3_decide);
+
+  logic decide_q;
+
+  always_ff @(posedge clk) begin
+    decide_q <= rst_n && u3_valid && u3_decide;
+  end
+
+  a_uop_parity_after_decision :
+  assert property (@(posedge clk) disable iff (!rst_n) events.parity_error |-> decide_q);
+
+  // Invalidations are complete in the next cycle
+  asid_t                sfence_asid_q;
+  logic [UOP_LINES-1:0] asid_left;
+
+  always_ff @(posedge clk) begin
+    sfence_asid_q <= sfence_asid;
+  end
+
+  always_comb begin
+    for (int i = 0; i < UOP_LINES; i++) begin
+      asid_left[i] = valid_lines[i] && !global_lines[i] && asid_lines[i] == sfence_asid_q;
+    end
+  end
+
+  a_uop_no_hit_after_clear :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    (redirect_valid && fence_i |=> valid_lines == '0) and
+    (redirect_valid && sfence_valid && !sfence_asid_valid |=> valid_lines == '0) and
+    (redirect_valid && sfence_valid && sfence_asid_valid |=> asid_left == '0));
+
+endmodule
