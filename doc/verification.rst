@@ -421,10 +421,18 @@ Tests
    * - ``top_perf_cache_*``, ``top_perf_uop_*``
      - benchmark loop at 0x8010_0000, across an 8 KiB boundary, and at
        0x8010_2A40
-     - throughput (R10)
+     - throughput (R10). ``top_perf_uop_*`` also count the blocks of the
+       window that entered the check stage from the micro-op cache (its hit
+       events) and from the cache path, and fail below 95% from the micro-op
+       cache
    * - ``top_latency_cache``, ``top_latency_uop``
      - hot loop with a branch on a pseudo-random bit
-     - redirect latency (R11)
+     - redirect latency (R11). ``top_latency_uop`` counts only redirects
+       whose target block the micro-op cache served (``+latency_uop_hits``),
+       and prints how many it left out
+   * - ``top_random_*_cache_path``
+     - the random programs with the micro-op cache disabled
+     - the cache path alone under the random tests' traffic
    * - ``top_direction``
      - periodic branches (periods 2 to 16) and globally correlated ones
      - direction accuracy

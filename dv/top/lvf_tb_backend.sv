@@ -143,6 +143,11 @@ module lvf_tb_backend
   longint      latency_count = 0;
   longint      latency_sum = 0;
   longint      latency_max = 0;
+  // With +latency_uop_hits=1 only redirects whose target block the micro-op cache served count
+  bit          latency_uop_hits = 0;
+  bit          latency_uop_hit;
+  int          latency_ptr;
+  longint      latency_not_hit = 0;
 
   // Throughput window on the benchmark loop
   longint      bench_start_pc = -1;
@@ -187,6 +192,7 @@ module lvf_tb_backend
     void'($value$plusargs("full_queue_second=%d", full_queue_second));
     void'($value$plusargs("full_queue_stall=%d", full_queue_stall));
     void'($value$plusargs("latency_after_items=%d", latency_after_items));
+    void'($value$plusargs("latency_uop_hits=%d", latency_uop_hits));
     void'($value$plusargs("verbose=%d", verbosity));
     full_next_at = full_queue_every;
     clear_ports();
@@ -530,6 +536,8 @@ module lvf_tb_backend
       latency_pending = 1;
       latency_start = now + 1;
       latency_target = target;
+      latency_uop_hit = 0;
+      latency_ptr = (entry.ptr + 1) % 128;
     end
   endtask
 
@@ -656,9 +664,13 @@ module lvf_tb_backend
       if (latency_pending && dlv_valid[0] && dlv_pc[0] == 64'(latency_target)) begin
         automatic longint latency = now - latency_start;
         latency_pending = 0;
-        latency_count++;
-        latency_sum += latency;
-        if (latency > latency_max) latency_max = latency;
+        if (latency_uop_hits && !latency_uop_hit) begin
+          latency_not_hit++;
+        end else begin
+          latency_count++;
+          latency_sum += latency;
+          if (latency > latency_max) latency_max = latency;
+        end
       end
       if (dlv_valid[0] && ready_now) begin
         if (redirect_now) begin

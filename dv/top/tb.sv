@@ -222,6 +222,23 @@ module tb;
 
   always @(posedge clk) cycle++;
 
+  // Note a redirect target that the micro-op cache serves, from its hit event
+  always @(posedge clk) begin
+    if (rst_n && backend.latency_pending && dut.uop_events.hit && int'(dut.u_ifu.u3_ptr) == backend.latency_ptr)
+      backend.latency_uop_hit = 1;
+  end
+
+  // Count the blocks that enter the check stage from each path in the benchmark window
+  longint bench_uop_blocks = 0;
+  longint bench_cache_blocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && backend.bench_first_cycle >= 0 && backend.bench_iteration <= 13) begin
+      if (dut.uop_events.hit) bench_uop_blocks++;
+      if (dut.u_ifu.f4_move) bench_cache_blocks++;
+    end
+  end
+
   // Peers are quiet in reset, and requests hold until accepted
   always @(posedge clk) begin
     if (!rst_n && cycle > 1 && !$past(rst_n)) begin
@@ -328,6 +345,12 @@ module tb;
                  path, ops_per_cycle, backend.bench_ops, backend.bench_last_cycle - backend.bench_first_cycle + 1,
                  bench_min);
         if (ops_per_cycle < bench_min) tb_error("measure: below target");
+        if (measure == "bench_uop") begin
+          real uop_share = real'(bench_uop_blocks) / real'(bench_uop_blocks + bench_cache_blocks + 1e-9);
+          $display("measure: blocks in the window from the micro-op cache %0d, from the cache path %0d (%.1f%% micro-op hits)",
+                   bench_uop_blocks, bench_cache_blocks, 100.0 * uop_share);
+          if (uop_share < 0.95) tb_error("measure: the window is not served by the micro-op cache");
+        end
       end
     end
     if (measure == "latency") begin
@@ -337,6 +360,9 @@ module tb;
         $display("measure: back-end redirect to first op: at most %0d cycles, mean %.2f, over %0d redirects, target at most %0d",
                  backend.latency_max, real'(backend.latency_sum) / real'(backend.latency_count),
                  backend.latency_count, latency_limit);
+        if (backend.latency_uop_hits)
+          $display("measure: only micro-op hits counted, %0d redirects to targets that missed left out",
+                   backend.latency_not_hit);
         if (backend.latency_max > latency_limit) tb_error("measure: above target");
       end
     end

@@ -48,6 +48,11 @@ $(call lvf_top_test,top_random_2,random_2,3,+replay_permille=20 +axi_error_permi
 $(call lvf_top_test,top_random_3,random_3,4,+resolve_max=40 +commit_width=2 +axi_latency_min=1 +axi_latency_max=4)
 $(call lvf_top_test,top_random_far,random_far,5,+stall_pct=10 +resolve_max=20)
 
+# The random programs again with the micro-op cache disabled
+$(call lvf_top_test,top_random_1_cache_path,random_1,6,+ctrl=1FE +stall_pct=25 +commit_stall_pct=25 +replay_permille=10 +axi_arready_pct=50 +axi_latency_max=60 $(TOP_RANDOM_INIT))
+$(call lvf_top_test,top_random_2_cache_path,random_2,7,+ctrl=1FE +replay_permille=20 +axi_error_permille=30)
+$(call lvf_top_test,top_random_3_cache_path,random_3,8,+ctrl=1FE +resolve_max=40 +commit_width=2 +axi_latency_min=1 +axi_latency_max=4)
+
 # Traps, privilege changes, self-modifying code and fence.i with fills in flight
 $(call lvf_top_test,top_traps,traps,1 2,+stall_pct=15 +commit_stall_pct=15)
 $(call lvf_top_test,top_smc,smc,1 2,+axi_latency_min=20 +axi_latency_max=120)
@@ -91,7 +96,7 @@ $(call lvf_top_test,top_perf_cache_shifted,bench_shifted,1,+ctrl=1FE +commit_ful
 $(call lvf_top_test,top_perf_uop_aligned,bench_aligned,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
 $(call lvf_top_test,top_perf_uop_cross8k,bench_cross8k,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
 $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
-$(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000)
+$(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 
 # Reference model checks that need no simulator
