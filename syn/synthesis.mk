@@ -6,7 +6,7 @@ SYN_SDC := syn/constraints.sdc
 SYN_RESET := rst_n
 
 # Unit tops
-SYN_UNITS := lvf_bpu lvf_ftq lvf_commit lvf_regs lvf_fetch_mem lvf_ifu lvf_ibuf
+SYN_UNITS := lvf_bpu lvf_ftq lvf_commit lvf_regs lvf_fetch_mem lvf_ifu lvf_ibuf lvf_uop_cache
 
 # File lists each top reads
 # The FTQ and commit unit store predictor state, so they read the BPU list
@@ -19,6 +19,7 @@ SYN_LISTS_lvf_regs      ?= rtl/common/common.f rtl/regs/regs.f
 SYN_LISTS_lvf_fetch_mem ?= rtl/common/common.f rtl/mem/mem.f
 SYN_LISTS_lvf_ifu       ?= rtl/common/common.f rtl/ifu/ifu.f
 SYN_LISTS_lvf_ibuf      ?= rtl/common/common.f rtl/ifu/ifu.f
+SYN_LISTS_lvf_uop_cache ?= rtl/common/common.f rtl/ifu/ifu.f
 
 # ASAP7 platform of the layout flow
 SYN_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
