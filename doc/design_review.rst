@@ -215,7 +215,8 @@ accepted, U4 in part.
        later lookups and about two blocks in five went to the cache path
        for as long as the stream ran.
      - major
-     - F0 holds a request while U1 cannot take its lookup. Before the fix
+     - A lookup that U1 cannot take waits in a one-entry skid register,
+       and F0 holds requests while it is full. Before the fix
        ``make test-top_perf_uop_aligned`` measured 6.39 ops per cycle with
        74.8% of the window's blocks from the micro-op cache, and after it
        7.97 with 99.6%.

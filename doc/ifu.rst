@@ -538,10 +538,12 @@ form line 0, and ops 8 to 15 form line 1. The tag takes the context in force
 (privilege, translation mode and ASID), and G is the G bit of the page that
 the memory side reported with the window. It is 1 when translation is off.
 
-The fill is registered at the end of the completion cycle and writes one
-line per cycle, line 0 first. A fill that completes while line 1 of the
-previous one is still waiting is dropped. The way is chosen from the flops
-in the write cycle:
+The fill is registered at the end of the completion cycle. It then chooses
+the way of one line per cycle, line 0 first, and writes that line in the
+next cycle from flops, so that the SRAM and flop writes are driven by
+registers. A fill that completes while line 1 of the previous one is still
+waiting is dropped. The way is chosen from the flops, with the line being
+written in the same cycle counted as valid:
 
 1. the valid way of the set whose fill key matches, so that a block never
    has two copies in a set,
@@ -562,10 +564,13 @@ Lookup
 
 A lookup starts with every window request that the memory side accepts while
 ``CTRL.UOP_CACHE`` is 1, except the fetch that an IFU redirect starts, whose
-late target is kept off the SRAM address. While U1 cannot take a lookup
-(because U3 waits for a cache-path block ahead of it), F0 holds the FTQ
-request and a held redirect fetch, so that no hot block is pushed to the
-cache path. A back-end flush empties U1, so its fetch is never held.
+late target is kept off the SRAM address. A lookup that U1 cannot take
+(because U3 waits for a cache-path block ahead of it) waits in a one-entry
+skid register and reads the tags when U1 frees, and F0 holds the FTQ request
+and a held redirect fetch while that register is full, so that no hot block
+is pushed to the cache path and the hold comes from a flop. A back-end flush
+empties U1 and the skid register, so its fetch is never held and is looked
+up at once.
 
 .. list-table::
    :header-rows: 1
@@ -700,8 +705,9 @@ Two checks keep this safe:
 Invalidation
 ~~~~~~~~~~~~
 
-Invalidation acts on the flops in the cycle of the back-end redirect, so a
-lookup started in that cycle already sees it.
+The invalidation is registered and lands on the flops at the end of the cycle
+after the back-end redirect. U1 applies it in that cycle to the ways it
+reads, so a lookup started in the redirect cycle already sees it.
 
 .. list-table::
    :header-rows: 1
@@ -735,10 +741,11 @@ Parity
 U1 checks the parity of the tag entry of every valid way, and U3 the parity
 of every op of the lines it found. A block with an error is a miss, and the
 cache path serves it. When U3 decides such a lookup, it invalidates the ways
-whose tag was bad, or both lines of the block for a data error, and if one
-of them was still valid it raises ``uop_events.parity_error`` in the next
-cycle. A fill into the same way in the decision cycle wins over the
-invalidation.
+whose tag was bad, or both lines of the block for a data error, at the end
+of the next cycle, and if one of them was still valid and not already being
+dropped it raises ``uop_events.parity_error`` in the next cycle. A fill
+write into the same way in that cycle wins over the invalidation. The
+pseudo-LRU touches of a hit are also made in the cycle after the decision.
 
 Enable
 ~~~~~~

@@ -10,6 +10,7 @@ bind lvf_uop_cache lvf_uop_checker u_uop_checker (
     .sfence_asid_valid(be_redirect.sfence.asid_valid),
     .sfence_asid      (be_redirect.sfence.asid),
     .u1_valid         (u1_valid),
+    .u1_spoiled       (u1_spoiled),
     .match            (match),
     .valid_lines      (valid_lines),
     .global_lines     (u_state.global_q),

@@ -15,6 +15,7 @@ module lvf_uop_checker
     input logic                           sfence_asid_valid,
     input asid_t                          sfence_asid,
     input logic                           u1_valid,
+    input logic                           u1_spoiled,
     input logic [1:0][1:0][UOP_WAYS-1:0]  match,
 
     // Line state
@@ -42,8 +43,9 @@ module lvf_uop_checker
     end
   end
 
+  // A lookup whose tag read met a fill of its set is not used, and may match twice
   a_uop_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) u1_valid |-> &one_match);
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid && !u1_spoiled |-> &one_match);
 
   // Fills keep the keys of the valid ways of a set distinct
   logic [UOP_SETS-1:0] keys_unique;
@@ -87,8 +89,11 @@ module lvf_uop_checker
   asid_t                sfence_asid_q;
   logic [UOP_LINES-1:0] asid_left;
 
+  asid_t sfence_asid_r;
+
   always_ff @(posedge clk) begin
-    sfence_asid_q <= sfence_asid;
+    sfence_asid_r <= sfence_asid;
+    sfence_asid_q <= sfence_asid_r;
   end
 
   always_comb begin
@@ -97,10 +102,12 @@ module lvf_uop_checker
     end
   end
 
+  // The clear is registered, so the flops show it two cycles after the redirect, and U1
+  // masks it in the cycle between
   a_uop_no_hit_after_clear :
   assert property (@(posedge clk) disable iff (!rst_n)
-    (redirect_valid && fence_i |=> valid_lines == '0) and
-    (redirect_valid && sfence_valid && !sfence_asid_valid |=> valid_lines == '0) and
-    (redirect_valid && sfence_valid && sfence_asid_valid |=> asid_left == '0));
+    (redirect_valid && fence_i |=> ##1 valid_lines == '0) and
+    (redirect_valid && sfence_valid && !sfence_asid_valid |=> ##1 valid_lines == '0) and
+    (redirect_valid && sfence_valid && sfence_asid_valid |=> ##1 asid_left == '0));
 
 endmodule

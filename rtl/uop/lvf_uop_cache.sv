@@ -41,11 +41,7 @@ module lvf_uop_cache
     output uop_events_t events
 );
 
-  uop_block_t           u3_block;
-  logic [UOP_LINES-1:0] valid_lines;
-  logic                 fill_write;
-  uop_set_t             fill_set;
-  uop_way_t             fill_way;
+  uop_block_t u3_block;
 
   assign u3_ptr       = u3_block.ptr;
   assign u3_vaddr     = u3_block.vaddr;
@@ -59,6 +55,15 @@ module lvf_uop_cache
     return all || (some && ftq_younger(ptr, some_ptr));
   endfunction
 
+  function automatic uop_way_t first_one(logic [UOP_WAYS-1:0] bits);
+    uop_way_t way;
+    way = '0;
+    for (int w = UOP_WAYS - 1; w >= 0; w--) begin
+      if (bits[w]) way = UOP_WAY_W'(w);
+    end
+    return way;
+  endfunction
+
   function automatic uop_way_t encode(logic [UOP_WAYS-1:0] one_hot);
     uop_way_t way;
     way = '0;
@@ -68,17 +73,22 @@ module lvf_uop_cache
     return way;
   endfunction
 
+  function automatic logic [UOP_SETS-1:0] set_hot(uop_set_t set);
+    return UOP_SETS'(1) << set;
+  endfunction
+
   // -------------------------------------------------------------------------
   // Context and invalidation
   // -------------------------------------------------------------------------
 
-  uop_ctx_t                               ctx_q;
-  logic     [PMP_ENTRIES-1:0][       7:0] pmpcfg_q;
+  uop_ctx_t                                   ctx_q;
+  logic     [PMP_ENTRIES-1:0][           7:0] pmpcfg_q;
   logic     [PMP_ENTRIES-1:0][PMP_ADDR_W-1:0] pmpaddr_q;
-  uop_ctx_t                               ctx_next;
-  logic                                   pmp_change;
-  logic                                   clear_all;
-  logic                                   clear_asid;
+  uop_ctx_t                                   ctx_next;
+  logic                                       pmp_change;
+  logic                                       clear_all_q;
+  logic                                       clear_asid_q;
+  asid_t                                      clear_asid_value_q;
 
   always_comb begin
     ctx_next.priv = be_redirect.ctx.priv;
@@ -106,27 +116,54 @@ module lvf_uop_cache
     end
   end
 
-  // Lines are not checked against PMP on a hit, so new PMP settings clear them all
+  // Lines are not checked against PMP on a hit, so new PMP settings clear them all. The clear
+  // is registered to keep the redirect port off the valid flops, and U1 masks it meanwhile.
   assign pmp_change = be_redirect.ctx.pmpcfg != pmpcfg_q || be_redirect.ctx.pmpaddr != pmpaddr_q;
-  assign clear_all = be_redirect.valid && (be_redirect.fence_i || pmp_change ||
-      (be_redirect.sfence.valid && !be_redirect.sfence.asid_valid));
-  assign clear_asid = be_redirect.valid && be_redirect.sfence.valid &&
-      be_redirect.sfence.asid_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      clear_all_q  <= 1'b0;
+      clear_asid_q <= 1'b0;
+    end else begin
+      clear_all_q <= be_redirect.valid && (be_redirect.fence_i || pmp_change ||
+          (be_redirect.sfence.valid && !be_redirect.sfence.asid_valid));
+      clear_asid_q <= be_redirect.valid && be_redirect.sfence.valid &&
+          be_redirect.sfence.asid_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    clear_asid_value_q <= be_redirect.sfence.asid;
+  end
 
   // -------------------------------------------------------------------------
   // Arrays
   // -------------------------------------------------------------------------
 
-  logic                                 tag_read;
-  uop_set_t                             tag_read_set;
-  uop_tag_t [UOP_WAYS-1:0]              tag_rdata;
-  logic     [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wdata;
-  logic     [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wmask;
-  logic      [1:0]                      data_read;
-  logic      [1:0][UOP_BANK_ROW_W-1:0]  data_read_row;
-  uop_line_t [1:0]                      data_rdata;
-  uop_line_t                            fill_line;
-  uop_tag_t                             fill_tag;
+  logic                                  tag_read;
+  uop_set_t                              tag_read_set;
+  uop_tag_t  [UOP_WAYS-1:0]              tag_rdata;
+  logic      [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wdata;
+  logic      [1:0]                       data_read;
+  logic      [1:0][UOP_BANK_ROW_W-1:0]   data_read_row;
+  uop_line_t [1:0]                       data_rdata;
+
+  // Fill write stage, all from flops
+  logic                                  w_valid;
+  uop_set_t                              w_set;
+  logic      [1:0]                       w_bank;
+  logic      [1:0][UOP_BANK_ROW_W-1:0]   w_row;
+  uop_tag_t                              w_tag;
+  logic      [UOP_WAYS*UOP_TAG_BITS-1:0] w_wmask;
+  uop_line_t                             w_line;
+  logic      [UOP_LINES-1:0]             w_line_hot;
+  logic      [UOP_LINES-1:0]             w_stray_hot;
+  logic      [UOP_SETS-1:0]              w_set_hot;
+  uop_way_t                              w_way;
+  uop_key_t                              w_key;
+  logic                                  w_global;
+  asid_t                                 w_asid;
+  logic      [UOP_PLRU_W-1:0]            w_plru;
 
   lvf_sram_1r1w #(
       .DEPTH(UOP_SETS),
@@ -136,11 +173,13 @@ module lvf_uop_cache
       .ren  (tag_read),
       .raddr(tag_read_set),
       .rdata(tag_rdata),
-      .wen  (fill_write),
-      .waddr(fill_set),
+      .wen  (w_valid),
+      .waddr(w_set),
       .wdata(tag_wdata),
-      .wmask(tag_wmask)
+      .wmask(w_wmask)
   );
+
+  assign tag_wdata = {UOP_WAYS{w_tag}};
 
   // Two data banks by the upper way bit, so that both lines of a block are read at once
   for (genvar b = 0; b < 2; b++) begin : g_data_bank
@@ -152,62 +191,64 @@ module lvf_uop_cache
         .ren  (data_read[b]),
         .raddr(data_read_row[b]),
         .rdata(data_rdata[b]),
-        .wen  (fill_write && fill_way[UOP_WAY_W-1] == b[0]),
-        .waddr({fill_set, fill_way[UOP_WAY_W-2:0]}),
-        .wdata(fill_line),
+        .wen  (w_bank[b]),
+        .waddr(w_row[b]),
+        .wdata(w_line),
         .wmask({UOP_LINE_BITS{1'b1}})
     );
   end
 
-  always_comb begin
-    for (int w = 0; w < UOP_WAYS; w++) begin
-      tag_wdata[w*UOP_TAG_BITS+:UOP_TAG_BITS] = fill_tag;
-      tag_wmask[w*UOP_TAG_BITS+:UOP_TAG_BITS] = {UOP_TAG_BITS{fill_way == UOP_WAY_W'(w)}};
-    end
-  end
-
   // Line state in flops
-  logic                   fl_second;
-  logic                   fl_bank0;
-  uop_set_t               u1_set;
-  logic [UOP_WAYS-1:0]    way_valid;
-  logic [UOP_WAYS-1:0]    way_global;
-  asid_t [UOP_WAYS-1:0]   way_asid;
-  logic                   hit_touch;
-  uop_set_t               decide_set;
-  logic [UOP_WAYS-1:0]    drop_ways;
-  logic                   drop_found;
-  uop_key_t               fill_key;
-  logic                   fill_global;
+  logic  [UOP_WAYS-1:0][UOP_SETS-1:0] u1_set_hot;
+  logic  [UOP_WAYS-1:0][UOP_SETS-1:0] u3_set_hot;
+  logic  [UOP_WAYS-1:0][UOP_SETS-1:0] fl_set_hot;
+  logic  [UOP_WAYS-1:0]               way_valid;
+  logic  [UOP_WAYS-1:0]               way_global;
+  asid_t [UOP_WAYS-1:0]               way_asid;
+  logic  [UOP_WAYS-1:0]               decide_valid;
+  logic  [UOP_WAYS-1:0]               choose_valid;
+  uop_key_t [UOP_WAYS-1:0]            choose_key;
+  logic  [UOP_PLRU_W-1:0]             choose_plru;
+  logic  [UOP_SETS-1:0]               touch_set_q;
+  logic  [UOP_PLRU_W-1:0]             touch_plru;
+  logic  [UOP_LINES-1:0]              drop_line;
+  logic  [UOP_SETS-1:0]               hit_plru_write;
+  logic  [UOP_PLRU_W-1:0]             hit_plru_value;
+  logic  [UOP_SETS-1:0]               fill_plru_write;
+  logic  [UOP_LINES-1:0]              valid_lines;
 
   lvf_uop_state u_state (
       .clk             (clk),
       .rst_n           (rst_n),
-      .clear_all       (clear_all),
-      .clear_asid      (clear_asid),
-      .clear_asid_value(be_redirect.sfence.asid),
-      .read_set        (u1_set),
+      .clear_all       (clear_all_q),
+      .clear_asid      (clear_asid_q),
+      .clear_asid_value(clear_asid_value_q),
+      .read_set        (u1_set_hot),
       .read_valid      (way_valid),
       .read_global     (way_global),
       .read_asid       (way_asid),
-      .hit_valid       (hit_touch),
-      .hit_set         (decide_set),
-      .hit_way0        (u3_block.way0),
-      .hit_two_lines   (u3_block.two_lines),
-      .hit_way1        (u3_block.way1),
-      .drop_set        (decide_set),
-      .drop_ways       (drop_ways),
-      .drop_found      (drop_found),
-      .fill_write      (fill_write),
-      .fill_set        (fill_set),
-      .fill_key        (fill_key),
-      .fill_global     (fill_global),
-      .fill_asid       (ctx_q.asid),
-      .fill_bank_valid (fl_second),
-      .fill_bank       (!fl_bank0),
-      .fill_way        (fill_way),
+      .decide_set      (u3_set_hot),
+      .decide_valid    (decide_valid),
+      .choose_set      (fl_set_hot),
+      .choose_valid    (choose_valid),
+      .choose_key      (choose_key),
+      .choose_plru     (choose_plru),
+      .touch_set       (touch_set_q),
+      .touch_plru      (touch_plru),
+      .write_line      (w_line_hot),
+      .stray_line      (w_stray_hot),
+      .write_global    (w_global),
+      .write_asid      (w_asid),
+      .write_key       (w_key),
+      .drop_line       (drop_line),
+      .hit_plru_write  (hit_plru_write),
+      .hit_plru_value  (hit_plru_value),
+      .fill_plru_write (fill_plru_write),
+      .fill_plru_value (w_plru),
       .valid_lines     (valid_lines)
   );
+
+  assign fill_plru_write = w_valid ? w_set_hot : '0;
 
   // -------------------------------------------------------------------------
   // Lookup pipeline
@@ -226,7 +267,6 @@ module lvf_uop_cache
   logic u2_killed;
   logic u3_killed;
   logic u1_move;
-  logic u2_done;
   logic u2_move;
   logic u2_free;
   logic u3_free;
@@ -239,15 +279,48 @@ module lvf_uop_cache
   // A disabled cache empties its stages, and the cache path serves their blocks
   assign u3_leave = u3_valid_q && (u3_decide || u3_killed || !enable);
   assign u3_free = !u3_valid_q || u3_leave;
-  assign u2_done = u2_valid;
-  assign u2_move = u2_done && u3_free && !u2_killed && enable;
+  assign u2_move = u2_valid && u3_free && !u2_killed && enable;
   assign u2_free = !u2_valid || u2_move || u2_killed || !enable;
   assign u1_move = u1_valid && u2_free && !u1_killed && enable;
-  assign lookup_ready = rst_n && enable && (!u1_valid || u1_move || u1_killed);
 
-  // U0: read the tags of the set
-  assign tag_read = lookup_valid && lookup_ready;
-  assign tag_read_set = uop_set(lookup_vaddr);
+  // U0: read the tags of the set. A lookup that U1 cannot take waits in a skid register,
+  // and F0 holds its requests while the register is full, so the hold comes from a flop.
+  logic     skid_valid;
+  ftq_ptr_t skid_ptr;
+  vaddr_t   skid_vaddr;
+  logic     skid_killed;
+  logic     u1_take;
+  logic     skid_read;
+  logic     new_read;
+  ftq_ptr_t read_ptr;
+  vaddr_t   read_vaddr;
+
+  assign skid_killed = skid_valid && stage_killed(skid_ptr, kill_all, kill_valid, kill_ptr);
+  assign u1_take = enable && (!u1_valid || u1_move || u1_killed);
+  assign skid_read = skid_valid && !skid_killed && u1_take;
+  assign new_read = lookup_valid && enable && u1_take && !(skid_valid && !skid_killed);
+  assign tag_read = skid_read || new_read;
+  assign read_ptr = skid_read ? skid_ptr : lookup_ptr;
+  assign read_vaddr = skid_read ? skid_vaddr : lookup_vaddr;
+  assign tag_read_set = uop_set(read_vaddr);
+  assign lookup_ready = rst_n && enable && !skid_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      skid_valid <= 1'b0;
+    end else if (lookup_valid && enable && !new_read) begin
+      skid_valid <= 1'b1;
+    end else if (skid_read || skid_killed || !enable) begin
+      skid_valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_valid && !new_read) begin
+      skid_ptr   <= lookup_ptr;
+      skid_vaddr <= lookup_vaddr;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -262,39 +335,43 @@ module lvf_uop_cache
   // A fill of the set after the tag read leaves the tags stale
   always_ff @(posedge clk) begin
     if (tag_read) begin
-      u1_ptr     <= lookup_ptr;
-      u1_vaddr   <= lookup_vaddr;
-      u1_spoiled <= fill_write && fill_set == tag_read_set;
-    end else if (fill_write && fill_set == u1_set) begin
+      u1_ptr     <= read_ptr;
+      u1_vaddr   <= read_vaddr;
+      u1_set_hot <= {UOP_WAYS{set_hot(tag_read_set)}};
+      u1_spoiled <= w_valid && w_set == tag_read_set;
+    end else if (w_valid && w_set == uop_set(u1_vaddr)) begin
       u1_spoiled <= 1'b1;
     end
   end
 
-  // U1: compare the ways for both lines and both skip forms
-  uop_pc_tag_t                  pc_tag;
-  logic        [UOP_WAYS-1:0]   base_match;
-  logic        [UOP_WAYS-1:0]   tag_bad;
+  // U1: compare the ways for both lines and both skip forms, with a clear that is still
+  // being written already applied
+  uop_pc_tag_t                          pc_tag;
+  logic        [UOP_WAYS-1:0]           way_live;
+  logic        [UOP_WAYS-1:0]           base_match;
+  logic        [UOP_WAYS-1:0]           tag_bad;
   logic        [1:0][1:0][UOP_WAYS-1:0] match;
-  logic                         skip_one;
-  logic        [UOP_WAYS-1:0]   hit0;
-  logic        [UOP_WAYS-1:0]   hit1;
-  logic                         found0;
-  logic                         found1;
-  uop_way_t                     way0;
-  uop_way_t                     way1;
-  logic                         two_lines;
-  uop_block_t                   u1_block;
+  logic                                 skip_one;
+  logic        [UOP_WAYS-1:0]           hit0;
+  logic        [UOP_WAYS-1:0]           hit1;
+  logic                                 found0;
+  logic                                 found1;
+  uop_way_t                             way0;
+  uop_way_t                             way1;
+  logic                                 two_lines;
+  uop_block_t                           u1_block;
 
-  assign u1_set = uop_set(u1_vaddr);
   assign pc_tag = uop_pc_tag(u1_vaddr);
 
   always_comb begin
     for (int w = 0; w < UOP_WAYS; w++) begin
       uop_tag_t tag;
       tag = tag_rdata[w];
-      base_match[w] = way_valid[w] && tag.pc == pc_tag && tag.mode == ctx_q.mode &&
+      way_live[w] = way_valid[w] && !clear_all_q &&
+          !(clear_asid_q && !way_global[w] && way_asid[w] == clear_asid_value_q);
+      base_match[w] = way_live[w] && tag.pc == pc_tag && tag.mode == ctx_q.mode &&
           tag.priv == ctx_q.priv && (way_global[w] || way_asid[w] == ctx_q.asid);
-      tag_bad[w] = way_valid[w] && uop_tag_parity(tag) != tag.parity;
+      tag_bad[w] = way_live[w] && uop_tag_parity(tag) != tag.parity;
       for (int l = 0; l < 2; l++) begin
         for (int s = 0; s < 2; s++) begin
           match[l][s][w] = base_match[w] && tag.line == l[0] && tag.skip == s[0];
@@ -337,9 +414,9 @@ module lvf_uop_cache
     for (int b = 0; b < 2; b++) begin
       logic line1_here;
       line1_here = u1_block.two_lines && way1[UOP_WAY_W-1] == b[0];
-      data_read[b] = u1_move && u1_block.found && (way0[UOP_WAY_W-1] == b[0] || line1_here);
-      data_read_row[b] = line1_here ? {u1_set, way1[UOP_WAY_W-2:0]} :
-          {u1_set, way0[UOP_WAY_W-2:0]};
+      data_read[b] = u1_move && found0 && (way0[UOP_WAY_W-1] == b[0] || line1_here);
+      data_read_row[b] = line1_here ? {uop_set(u1_vaddr), way1[UOP_WAY_W-2:0]} :
+          {uop_set(u1_vaddr), way0[UOP_WAY_W-2:0]};
     end
   end
 
@@ -356,7 +433,7 @@ module lvf_uop_cache
   always_ff @(posedge clk) begin
     if (u1_move) begin
       u2_block   <= u1_block;
-      u2_spoiled <= fill_write && fill_set == u1_set;
+      u2_spoiled <= w_valid && w_set == uop_set(u1_vaddr);
     end
   end
 
@@ -375,6 +452,7 @@ module lvf_uop_cache
     if (u2_move) begin
       u3_block       <= u2_block;
       u3_block.found <= u2_block.found && !u2_spoiled;
+      u3_set_hot     <= {UOP_WAYS{set_hot(uop_set(u2_block.vaddr))}};
       u3_lines[0]    <= data_rdata[u2_block.way0[UOP_WAY_W-1]];
       u3_lines[1]    <= data_rdata[u2_block.way1[UOP_WAY_W-1]];
     end
@@ -394,43 +472,97 @@ module lvf_uop_cache
   assign u3_data_bad = u3_block.found &&
       (op_bad[0] != '0 || (u3_block.two_lines && op_bad[1] != '0));
 
-  // Decide: touch the lines of a hit, and drop the ways with parity errors
-  logic parity_error_q;
-
-  assign decide_set = uop_set(u3_block.vaddr);
-  assign hit_touch = u3_valid && u3_hit;
+  // Decide: the touches of a hit and the drops for parity are registered and land in the
+  // next cycle. A decision there does not count a line that such a drop is removing.
+  logic [UOP_WAYS-1:0] drop_ways;
+  logic                drop_q;
+  logic [UOP_SETS-1:0] drop_set_q;
+  logic [UOP_WAYS-1:0] drop_ways_q;
+  logic [UOP_WAYS-1:0] dropping;
+  logic                parity_error_q;
+  logic                hit_q;
+  logic                hit_two_q;
+  uop_way_t            hit_way0_q;
+  uop_way_t            hit_way1_q;
 
   always_comb begin
-    drop_ways = '0;
-    if (u3_valid && u3_decide) begin
-      drop_ways = u3_block.tag_bad;
-      if (u3_data_bad) begin
-        drop_ways[u3_block.way0] = 1'b1;
-        if (u3_block.two_lines) drop_ways[u3_block.way1] = 1'b1;
-      end
+    drop_ways = u3_block.tag_bad;
+    if (u3_data_bad) begin
+      drop_ways[u3_block.way0] = 1'b1;
+      if (u3_block.two_lines) drop_ways[u3_block.way1] = 1'b1;
     end
+    dropping = (drop_q && drop_set_q == u3_set_hot[0]) ? drop_ways_q : '0;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      drop_q         <= 1'b0;
       parity_error_q <= 1'b0;
+      hit_q          <= 1'b0;
     end else begin
-      parity_error_q <= drop_ways != '0 && drop_found;
+      drop_q         <= u3_valid && u3_decide && drop_ways != '0;
+      parity_error_q <= u3_valid && u3_decide && (drop_ways & decide_valid & ~dropping) != '0;
+      hit_q          <= u3_valid && u3_hit;
     end
   end
+
+  always_ff @(posedge clk) begin
+    drop_set_q  <= u3_set_hot[0];
+    drop_ways_q <= drop_ways;
+    touch_set_q <= u3_set_hot[0];
+    hit_two_q   <= u3_block.two_lines;
+    hit_way0_q  <= u3_block.way0;
+    hit_way1_q  <= u3_block.way1;
+  end
+
+  always_comb begin
+    for (int i = 0; i < UOP_LINES; i++) begin
+      drop_line[i] = drop_q && drop_set_q[i/UOP_WAYS] && drop_ways_q[i%UOP_WAYS];
+    end
+  end
+
+  // Touch the lines of a hit in the cycle after it
+  logic [UOP_PLRU_W-1:0] touch_next0;
+  uop_way_t              unused_victim0;
+  uop_way_t              unused_victim1;
+
+  lvf_plru #(
+      .WAYS(UOP_WAYS)
+  ) u_plru_hit0 (
+      .state      (touch_plru),
+      .touch_valid(1'b1),
+      .touch_way  (hit_way0_q),
+      .next_state (touch_next0),
+      .victim     (unused_victim0)
+  );
+
+  lvf_plru #(
+      .WAYS(UOP_WAYS)
+  ) u_plru_hit1 (
+      .state      (touch_next0),
+      .touch_valid(hit_two_q),
+      .touch_way  (hit_way1_q),
+      .next_state (hit_plru_value),
+      .victim     (unused_victim1)
+  );
+
+  assign hit_plru_write = hit_q ? touch_set_q : '0;
 
   assign events.lookup       = u3_valid && u3_decide;
   assign events.hit          = u3_valid && u3_hit;
   assign events.parity_error = parity_error_q;
 
   // -------------------------------------------------------------------------
-  // Fill, one line per cycle
+  // Fill: choose the way of one line per cycle, then write it from flops
   // -------------------------------------------------------------------------
 
   logic      fl_valid;
+  logic      fl_second;
   uop_fill_t fl;
   logic      fl_last;
   logic      fill_take;
+  logic      fl_bank0;
+  uop_way_t  fill_way;
 
   assign fl_last   = fl_valid && (fl_second || !fl.two_lines);
   assign fill_take = fill_valid && enable && !be_redirect.valid && (!fl_valid || fl_last);
@@ -447,36 +579,142 @@ module lvf_uop_cache
 
   always_ff @(posedge clk) begin
     if (fill_take) begin
-      fl        <= fill;
-      fl_second <= 1'b0;
+      fl         <= fill;
+      fl_second  <= 1'b0;
+      fl_set_hot <= {UOP_WAYS{set_hot(uop_set(fill.start_pc))}};
     end else if (fl_valid) begin
       fl_second <= 1'b1;
       fl_bank0  <= fill_way[UOP_WAY_W-1];
     end
   end
 
-  // Drop the write in the cycle of any back-end redirect, so that fence.i and sfence.vma
-  // never meet a line that was fetched before them
-  assign fill_write = fl_valid && enable && !be_redirect.valid;
-  assign fill_set   = uop_set(fl.start_pc);
-  assign fill_line  = fl_second ? fl.line1 : fl.line0;
-  assign fill_global = fl.global_page || ctx_q.mode == UOP_MODE_OFF;
+  // Tag of the line being chosen
+  uop_tag_t fill_tag;
+  uop_key_t fill_key;
 
   always_comb begin
-    fill_tag          = '0;
-    fill_tag.pc       = uop_pc_tag(fl.start_pc);
-    fill_tag.skip     = fl.skip;
-    fill_tag.line     = fl_second;
-    fill_tag.mode     = ctx_q.mode;
-    fill_tag.priv     = ctx_q.priv;
+    fill_tag            = '0;
+    fill_tag.pc         = uop_pc_tag(fl.start_pc);
+    fill_tag.skip       = fl.skip;
+    fill_tag.line       = fl_second;
+    fill_tag.mode       = ctx_q.mode;
+    fill_tag.priv       = ctx_q.priv;
     fill_tag.line_start = fl_second ? fl.end0 : block_end_t'(fl.skip);
-    fill_tag.line_end = fl_second ? fl.end1 : fl.end0;
-    fill_tag.count    = fl_second ? fl.count1 : fl.count0;
-    fill_tag.parity   = uop_tag_parity(fill_tag);
+    fill_tag.line_end   = fl_second ? fl.end1 : fl.end0;
+    fill_tag.count      = fl_second ? fl.count1 : fl.count0;
+    fill_tag.parity     = uop_tag_parity(fill_tag);
   end
 
   assign fill_key = uop_key(fill_tag.pc, fill_tag.skip, fill_tag.line, fill_tag.mode,
                             fill_tag.priv);
+
+  // Choose the way: the line with the same key, else an invalid way, else the victim. The
+  // line being written in this cycle counts as valid. Line 1 of a block must go to the bank
+  // that line 0 is not in, so a copy of it in the other bank is dropped by the same write.
+  logic     [UOP_WAYS-1:0] same_set_write;
+  logic     [UOP_WAYS-1:0] set_valid;
+  uop_key_t [UOP_WAYS-1:0] set_key;
+  logic     [UOP_WAYS-1:0] allowed;
+  logic     [UOP_WAYS-1:0] key_match;
+  logic     [UOP_WAYS-1:0] stray;
+  uop_way_t                plru_victim;
+  uop_way_t                bank_victim;
+  logic [UOP_PLRU_W-1:0]   fill_plru;
+
+  always_comb begin
+    for (int w = 0; w < UOP_WAYS; w++) begin
+      same_set_write[w] = w_valid && w_set_hot == fl_set_hot[0] && w_way == UOP_WAY_W'(w);
+      set_valid[w] = choose_valid[w] || same_set_write[w];
+      set_key[w]   = same_set_write[w] ? w_key : choose_key[w];
+      allowed[w]   = !fl_second || w[UOP_WAY_W-1] == !fl_bank0;
+      key_match[w] = set_valid[w] && set_key[w] == fill_key;
+    end
+    stray = key_match & ~allowed;
+  end
+
+  lvf_plru #(
+      .WAYS(UOP_WAYS)
+  ) u_plru_fill (
+      .state      (choose_plru),
+      .touch_valid(1'b1),
+      .touch_way  (fill_way),
+      .next_state (fill_plru),
+      .victim     (plru_victim)
+  );
+
+  // Walk the pseudo-LRU tree from the root of the bank's half
+  always_comb begin
+    logic bank;
+    logic sub;
+    bank = !fl_bank0;
+    sub = choose_plru[1+int'(bank)];
+    bank_victim = {bank, sub, choose_plru[3+2*int'(bank)+int'(sub)]};
+  end
+
+  always_comb begin
+    if ((key_match & allowed) != '0) begin
+      fill_way = first_one(key_match & allowed);
+    end else if ((~set_valid & allowed) != '0) begin
+      fill_way = first_one(~set_valid & allowed);
+    end else if (fl_second) begin
+      fill_way = bank_victim;
+    end else begin
+      fill_way = plru_victim;
+    end
+  end
+
+  // Register the write. A back-end redirect drops it, so a fence.i or sfence.vma never meets
+  // a line chosen in its own cycle.
+  logic choose_write;
+
+  assign choose_write = fl_valid && enable && !be_redirect.valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_valid <= 1'b0;
+    end else begin
+      w_valid <= choose_write;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (choose_write) begin
+      w_set    <= uop_set(fl.start_pc);
+      w_tag    <= fill_tag;
+      w_line   <= fl_second ? fl.line1 : fl.line0;
+      w_way    <= fill_way;
+      w_key    <= fill_key;
+      w_global <= fl.global_page || ctx_q.mode == UOP_MODE_OFF;
+      w_asid   <= ctx_q.asid;
+      w_plru   <= fill_plru;
+      w_set_hot <= fl_set_hot[0];
+      for (int b = 0; b < 2; b++) begin
+        w_row[b] <= {uop_set(fl.start_pc), fill_way[UOP_WAY_W-2:0]};
+      end
+      for (int w = 0; w < UOP_WAYS; w++) begin
+        w_wmask[w*UOP_TAG_BITS+:UOP_TAG_BITS] <= {UOP_TAG_BITS{fill_way == UOP_WAY_W'(w)}};
+      end
+    end
+  end
+
+  // The line selects are zero in a cycle without a write
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      w_bank      <= '0;
+      w_line_hot  <= '0;
+      w_stray_hot <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        w_bank[b] <= choose_write && fill_way[UOP_WAY_W-1] == b[0];
+      end
+      for (int i = 0; i < UOP_LINES; i++) begin
+        w_line_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] &&
+            fill_way == UOP_WAY_W'(i % UOP_WAYS);
+        w_stray_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] &&
+            stray[i%UOP_WAYS];
+      end
+    end
+  end
 
   // The redirect is read only for its context and invalidations
   logic unused_inputs;

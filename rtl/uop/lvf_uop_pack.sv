@@ -21,14 +21,14 @@ module lvf_uop_pack
   // Gather each lane's classes and target from the parcels it starts on
   always_comb begin
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      logic        fused;
-      int unsigned first;
-      int unsigned second;
-      offset_t     second_index;
+      logic       fused;
+      offset_t    first;
+      block_end_t second;
+      offset_t    second_index;
       logic [UOP_TARGET_W-1:0] distance;
       fused  = lanes[i].fusion != FUSE_NONE;
-      first  = int'(lanes[i].offset);
-      second = first + (lanes[i].is_rvc ? 1 : 2);
+      first  = lanes[i].offset;
+      second = block_end_t'(first) + (lanes[i].is_rvc ? block_end_t'(1) : block_end_t'(2));
 
       ops[i]               = '0;
       ops[i].inst          = lanes[i].inst;
@@ -43,7 +43,7 @@ module lvf_uop_pack
       ops[i].cfi.is_call   = chk[first].is_call;
       ops[i].cfi.is_ret    = chk[first].is_ret;
       // A fused pair lies inside the block, so its second instruction starts before parcel 16
-      second_index = offset_t'(second);
+      second_index = second[OFFSET_W-1:0];
       if (fused) begin
         ops[i].cfi2.kind    = chk[second_index].cfi_kind;
         ops[i].cfi2.is_call = chk[second_index].is_call;
@@ -52,7 +52,7 @@ module lvf_uop_pack
       distance             = target[first][UOP_TARGET_W-1:0] - start_pc[UOP_TARGET_W-1:0];
       ops[i].target_offset = distance;
 
-      op_end[i] = block_end_t'(second);
+      op_end[i] = second;
       if (fused) begin
         op_end[i] = op_end[i] + (lanes[i].is_rvc2 ? block_end_t'(1) : block_end_t'(2));
       end
