@@ -332,17 +332,19 @@ module lvf_uop_cache
     end
   end
 
-  // A fill of the set after the tag read leaves the tags stale
+  // Load U1 whenever it can take a lookup, so that the late IFU redirect reaches only its
+  // valid bit. A fill of the set after the tag read leaves the tags stale.
   always_ff @(posedge clk) begin
-    if (tag_read) begin
+    if (u1_take) begin
       u1_ptr     <= read_ptr;
       u1_vaddr   <= read_vaddr;
-      u1_set_hot <= {UOP_WAYS{set_hot(tag_read_set)}};
       u1_spoiled <= w_valid && w_set == tag_read_set;
     end else if (w_valid && w_set == uop_set(u1_vaddr)) begin
       u1_spoiled <= 1'b1;
     end
   end
+
+  assign u1_set_hot = {UOP_WAYS{set_hot(uop_set(u1_vaddr))}};
 
   // U1: compare the ways for both lines and both skip forms, with a clear that is still
   // being written already applied
