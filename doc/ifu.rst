@@ -528,6 +528,9 @@ A block fills the cache when it completes F5 from the cache path and
 * a line of its window had an exception, or it is a faulting redirect
   target,
 * its window crosses a 4 KiB page (start PC bits 11:5 all ones),
+* its lookup found every line of the block and missed only because a fill
+  wrote the set during the lookup, so that the refill of a block in a tight
+  loop cannot spoil the next lookup of the same block again and again,
 * a back-end flush arrives before the fill is written.
 
 The fill takes every op of the window as F4 placed it, from the first parcel
@@ -618,9 +621,12 @@ Hit rule and merge
 F5 keeps the pointer of the next block it must take (``next_ptr``). It is
 set to ``flush.ptr + 1`` by a back-end flush and advances when a block
 enters F5. A block in F4 or U3 may enter only when its pointer equals
-``next_ptr`` and ``chk_ptr`` names it in that cycle. A copy whose pointer is
-older than ``next_ptr`` was served by the other path and is dropped, which
-frees its stage at once.
+``next_ptr`` and F5 is empty, or holds a final block that is written and
+completes because the buffer has room. ``chk_ptr`` then names the entering
+block, and no FTQ answer of that cycle is needed to decide the entry. A copy
+whose pointer is older than ``next_ptr`` was served by the other path and is
+dropped, which frees its stage at once, and F4 also empties when U3's copy
+of its block enters.
 
 U3 decides the lookup in the cycle its block leaves:
 

@@ -437,6 +437,18 @@ Tests
      - periodic branches (periods 2 to 16) and globally correlated ones
      - direction accuracy
 
+A testbench flips micro-op cache parity through the macro models, as for the
+instruction cache. The tag array of ``u_ifu.u_uop_cache`` is
+``u_tags.gen_macros.gen_row[0].gen_column[c].gen_32x46.u_macro`` (12
+columns), and word ``set`` holds the 64-bit tag entry of way ``w`` in word
+bits ``64w`` to ``64w+63``, with bit ``i`` of the word in column ``i / 46``.
+The parity bit is bit 0 of the entry. The data banks are
+``g_data_bank[b].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro``
+(17 columns), ``b`` is way bit 2, word ``{set, way[1:0]}`` holds the line, and
+op ``k`` takes line bits ``135k`` to ``135k+134``, with its parity bit at
+``135k``. ``u_state.valid_q[8 * set + way]`` tells whether a way holds a valid
+line.
+
 Measurements
 ~~~~~~~~~~~~
 

@@ -17,7 +17,8 @@ module lvf_fetch_merge
     // F5 and the block that left it last
     input logic      f5_valid,
     input logic      f5_final,
-    input logic      f5_done,
+    input logic      f5_written,
+    input logic      enq_ready,
     input ftq_ptr_t  f5_ptr,
     input vaddr_t    f5_start_pc,
     input pc_upper_t f5_upper_inc,
@@ -33,8 +34,9 @@ module lvf_fetch_merge
     input  vaddr_t   f4_start_pc,
     input  logic     f4_fault,
     output logic     f4_dead,
-    output logic        f4_skip,
-    output logic        f4_move,
+    output logic     f4_leave,
+    output logic     f4_skip,
+    output logic     f4_move,
 
     // Micro-op candidate in U3
     input  logic     u3_valid,
@@ -43,8 +45,9 @@ module lvf_fetch_merge
     input  logic     u3_found,
     input  logic     u3_skip,
     input  logic     u3_data_bad,
-    output logic       u3_decide,
-    output logic       u3_take,
+    output logic     u3_decide,
+    output logic     u3_take,
+    output logic     u3_pick,
 
     // Next block in FTQ order, and the F5 read
     output ftq_ptr_t next_ptr,
@@ -60,7 +63,9 @@ module lvf_fetch_merge
 
   // Read the prediction of the block in F5 until it is final, else of the block to enter
   assign chk_ptr  = (f5_valid && !f5_final) ? f5_ptr : next_ptr_q;
-  assign can_load = (!f5_valid || f5_done) && !(f5_valid && !f5_final) && !be_flush;
+  // A block enters only behind a final one, which completes whenever it is written back and
+  // the buffer has room, so the entry needs no FTQ read of this cycle
+  assign can_load = !f5_valid || (f5_final && f5_written && enq_ready);
 
   assign ahead_seq_pc = f5_valid ? seq_pc(f5_start_pc, f5_upper_inc) : last_seq_pc;
 
@@ -109,10 +114,15 @@ module lvf_fetch_merge
   );
 
   assign u3_decide = u3_valid && (!u3_found || u3_dead || u3_turn);
-  assign u3_take   = u3_valid && u3_found && u3_turn && u3_usable && !u3_killed;
+  assign u3_pick   = u3_valid && u3_found && u3_turn && u3_usable;
+  assign u3_take   = u3_pick && !u3_killed;
   assign f4_move   = f4_valid && !f4_killed && !f4_dead && f4_ptr == next_ptr_q &&
       can_load && !u3_take;
   assign f5_load   = f4_move || u3_take;
+
+  // F4 empties when its block enters F5 or when U3's copy does, so F3 need not wait for
+  // the choice between them
+  assign f4_leave  = f4_valid && !f4_killed && f4_ptr == next_ptr_q && can_load;
 
   // Step to the next block as one enters F5
   always_ff @(posedge clk) begin

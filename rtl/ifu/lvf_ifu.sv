@@ -33,6 +33,7 @@ module lvf_ifu
   // Merge of the two paths into F5
   logic     f5_load;
   logic     u3_take;
+  logic     u3_pick;
   ftq_ptr_t next_ptr;
 
   function automatic logic killed(ftq_ptr_t ptr, logic be_flush_now, logic ifu_redirect_now,
@@ -277,6 +278,7 @@ module lvf_ifu
   logic     f4_killed;
   logic     f3_killed;
   logic     f4_dead;
+  logic     f4_leave;
   logic     f3_dead;
   logic     f4_move;
   logic     f3_move;
@@ -294,7 +296,7 @@ module lvf_ifu
 
   // A copy that the other path already served is dropped at once
   assign f3_dead = f3_valid && ftq_younger(next_ptr, f3_ptr);
-  assign f4_free = !f4_valid || f4_dead || f4_move;
+  assign f4_free = !f4_valid || f4_dead || f4_leave;
   assign f3_free = !f3_valid || f3_dead || f4_free;
   assign f3_move = f3_valid && f4_free && !f3_killed && !f3_dead;
 
@@ -468,7 +470,7 @@ module lvf_ifu
       f4_valid <= 1'b0;
     end else if (f3_move) begin
       f4_valid <= 1'b1;
-    end else if (f4_move || f4_killed || f4_dead) begin
+    end else if (f4_leave || f4_killed || f4_dead) begin
       f4_valid <= 1'b0;
     end
   end
@@ -562,6 +564,7 @@ module lvf_ifu
   ftq_ptr_t                     u3_ptr;
   vaddr_t                       u3_vaddr;
   logic                         u3_found;
+  logic                         u3_present;
   logic                         u3_skip;
   logic                         u3_two_lines;
   logic       [UOP_COUNT_W-1:0] u3_count0;
@@ -588,6 +591,7 @@ module lvf_ifu
       .u3_ptr      (u3_ptr),
       .u3_vaddr    (u3_vaddr),
       .u3_found    (u3_found),
+      .u3_present  (u3_present),
       .u3_skip     (u3_skip),
       .u3_two_lines(u3_two_lines),
       .u3_count0   (u3_count0),
@@ -638,7 +642,8 @@ module lvf_ifu
       .override_ptr(ftq.flush.ptr),
       .f5_valid    (f5_valid),
       .f5_final    (f5_final),
-      .f5_done     (f5_done),
+      .f5_written  (f5_written),
+      .enq_ready   (ibuf.enq_ready),
       .f5_ptr      (f5_block.ptr),
       .f5_start_pc (f5_block.start_pc),
       .f5_upper_inc(f5_block.upper_inc),
@@ -652,6 +657,7 @@ module lvf_ifu
       .f4_start_pc (f4_block.start_pc),
       .f4_fault    (f4_block.fault_block),
       .f4_dead     (f4_dead),
+      .f4_leave    (f4_leave),
       .f4_skip     (f4_skip),
       .f4_move     (f4_move),
       .u3_valid    (u3_valid),
@@ -662,13 +668,34 @@ module lvf_ifu
       .u3_data_bad (u3_data_bad),
       .u3_decide   (u3_decide),
       .u3_take     (u3_take),
+      .u3_pick     (u3_pick),
       .next_ptr    (next_ptr),
       .f5_load     (f5_load),
       .chk_ptr     (ftq.chk_ptr)
   );
 
-  // Fill from cache-path blocks that complete unflushed
-  assign fill_valid = complete && !f5_from_uop && f5_block.fill_ok;
+  // Fill from cache-path blocks that complete unflushed. A block whose lookup found its lines
+  // but met a fill of its set is not filled again, because that refill would meet the next
+  // lookup of the same block in a tight loop the same way.
+  logic     no_refill_valid;
+  ftq_ptr_t no_refill_ptr;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || be_flush) begin
+      no_refill_valid <= 1'b0;
+    end else if (u3_valid && u3_decide && !u3_found && u3_present) begin
+      no_refill_valid <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u3_valid && u3_decide && !u3_found && u3_present) begin
+      no_refill_ptr <= u3_ptr;
+    end
+  end
+
+  assign fill_valid = complete && !f5_from_uop && f5_block.fill_ok &&
+      !(no_refill_valid && no_refill_ptr == f5_block.ptr);
 
   lvf_uop_pack u_pack (
       .start_pc   (f5_block.start_pc),
@@ -707,8 +734,9 @@ module lvf_ifu
     end
   end
 
+  // The path is chosen without the kills, which only gate the load
   always_ff @(posedge clk) begin
-    if (u3_take) begin
+    if (f5_load && u3_pick) begin
       f5_block      <= u3_info;
       f5_skip       <= u3_skip;
       f5_chk        <= u3_chk;
@@ -716,7 +744,7 @@ module lvf_ifu
       f5_lanes      <= u3_lanes;
       f5_lane_count <= u3_lane_count;
       f5_pred       <= ftq.chk_pred;
-    end else if (f4_move) begin
+    end else if (f5_load) begin
       f5_block      <= f4_block;
       f5_skip       <= f4_skip;
       f5_chk        <= f4_chk;

@@ -25,6 +25,7 @@ module lvf_uop_cache
     output ftq_ptr_t                     u3_ptr,
     output vaddr_t                       u3_vaddr,
     output logic                         u3_found,
+    output logic                         u3_present,
     output logic                         u3_skip,
     output logic                         u3_two_lines,
     output logic       [UOP_COUNT_W-1:0] u3_count0,
@@ -46,6 +47,7 @@ module lvf_uop_cache
   assign u3_ptr       = u3_block.ptr;
   assign u3_vaddr     = u3_block.vaddr;
   assign u3_found     = u3_block.found;
+  assign u3_present   = u3_block.present;
   assign u3_skip      = u3_block.skip;
   assign u3_two_lines = u3_block.two_lines;
   assign u3_count0    = u3_block.count0;
@@ -276,12 +278,14 @@ module lvf_uop_cache
   assign u2_killed = u2_valid && stage_killed(u2_block.ptr, kill_all, kill_valid, kill_ptr);
   assign u3_killed = u3_valid_q && stage_killed(u3_block.ptr, kill_all, kill_valid, kill_ptr);
 
-  // A disabled cache empties its stages, and the cache path serves their blocks
+  // A disabled cache empties its stages, and the cache path serves their blocks. Kills only
+  // clear valid bits, so that they stay off the stage enables, except that a back-end flush
+  // frees U1 for the lookup of its own fetch.
   assign u3_leave = u3_valid_q && (u3_decide || u3_killed || !enable);
-  assign u3_free = !u3_valid_q || u3_leave;
-  assign u2_move = u2_valid && u3_free && !u2_killed && enable;
-  assign u2_free = !u2_valid || u2_move || u2_killed || !enable;
-  assign u1_move = u1_valid && u2_free && !u1_killed && enable;
+  assign u3_free = !u3_valid_q || u3_decide || !enable;
+  assign u2_move = u2_valid && u3_free && enable;
+  assign u2_free = !u2_valid || u2_move || !enable;
+  assign u1_move = u1_valid && u2_free && enable;
 
   // U0: read the tags of the set. A lookup that U1 cannot take waits in a skid register,
   // and F0 holds its requests while the register is full, so the hold comes from a flop.
@@ -296,12 +300,17 @@ module lvf_uop_cache
   vaddr_t   read_vaddr;
 
   assign skid_killed = skid_valid && stage_killed(skid_ptr, kill_all, kill_valid, kill_ptr);
-  assign u1_take = enable && (!u1_valid || u1_move || u1_killed);
+  assign u1_take = enable && (!u1_valid || u1_move || kill_all);
   assign skid_read = skid_valid && !skid_killed && u1_take;
   assign new_read = lookup_valid && enable && u1_take && !(skid_valid && !skid_killed);
   assign tag_read = skid_read || new_read;
-  assign read_ptr = skid_read ? skid_ptr : lookup_ptr;
-  assign read_vaddr = skid_read ? skid_vaddr : lookup_vaddr;
+  // Pick the address without the late kills: a waiting lookup goes first unless a back-end
+  // flush removes it, and F0 sends no other request while one waits
+  logic skid_first;
+
+  assign skid_first = skid_valid && !kill_all;
+  assign read_ptr = skid_first ? skid_ptr : lookup_ptr;
+  assign read_vaddr = skid_first ? skid_vaddr : lookup_vaddr;
   assign tag_read_set = uop_set(read_vaddr);
   assign lookup_ready = rst_n && enable && !skid_valid;
 
@@ -338,13 +347,12 @@ module lvf_uop_cache
     if (u1_take) begin
       u1_ptr     <= read_ptr;
       u1_vaddr   <= read_vaddr;
+      u1_set_hot <= {UOP_WAYS{set_hot(tag_read_set)}};
       u1_spoiled <= w_valid && w_set == tag_read_set;
     end else if (w_valid && w_set == uop_set(u1_vaddr)) begin
       u1_spoiled <= 1'b1;
     end
   end
-
-  assign u1_set_hot = {UOP_WAYS{set_hot(uop_set(u1_vaddr))}};
 
   // U1: compare the ways for both lines and both skip forms, with a clear that is still
   // being written already applied
@@ -401,7 +409,8 @@ module lvf_uop_cache
     u1_block           = '0;
     u1_block.ptr       = u1_ptr;
     u1_block.vaddr     = u1_vaddr;
-    u1_block.found     = found0 && (!two_lines || lines_join) && tag_bad == '0 && !u1_spoiled;
+    u1_block.present   = found0 && (!two_lines || lines_join) && tag_bad == '0;
+    u1_block.found     = u1_block.present && !u1_spoiled;
     u1_block.skip      = skip_one;
     u1_block.two_lines = two_lines;
     u1_block.count0    = tag_rdata[way0].count;
@@ -426,7 +435,7 @@ module lvf_uop_cache
     if (!rst_n) begin
       u2_valid <= 1'b0;
     end else if (u1_move) begin
-      u2_valid <= 1'b1;
+      u2_valid <= !u1_killed;
     end else if (u2_move || u2_killed || !enable) begin
       u2_valid <= 1'b0;
     end
@@ -444,7 +453,7 @@ module lvf_uop_cache
     if (!rst_n) begin
       u3_valid_q <= 1'b0;
     end else if (u2_move) begin
-      u3_valid_q <= 1'b1;
+      u3_valid_q <= !u2_killed;
     end else if (u3_leave) begin
       u3_valid_q <= 1'b0;
     end

@@ -84,6 +84,7 @@ package lvf_uop_pkg;
     ftq_ptr_t                       ptr;
     vaddr_t                         vaddr;
     logic                           found;
+    logic                           present;
     logic                           skip;
     logic                           two_lines;
     logic [UOP_COUNT_W-1:0]         count0;

@@ -82,11 +82,13 @@ module lvf_uop_unpack
     end
   end
 
-  // Direct targets: sum the low bits and pick the high bits of the start, plus or minus one
-  logic [HIGH_W-1:0]                       start_high;
-  logic [HIGH_W-1:0]                       high_inc;
-  logic [HIGH_W-1:0]                       high_dec;
-  logic [BLOCK_PARCELS-1:0][UOP_TARGET_W-1:0] parcel_offset;
+  // Direct targets: add each lane's offset straight from the registers, then place the sums
+  // by parcel. The low bits are summed and the high bits picked from the start, plus or
+  // minus one.
+  logic   [HIGH_W-1:0]            start_high;
+  logic   [HIGH_W-1:0]            high_inc;
+  logic   [HIGH_W-1:0]            high_dec;
+  vaddr_t [IFU_OPS_MAX-1:0]       lane_target;
 
   assign start_high = start_pc[VADDR_W-1:LOW_W];
   assign high_inc   = start_high + HIGH_W'(1);
@@ -94,29 +96,29 @@ module lvf_uop_unpack
   assign upper_inc  = start_pc[VADDR_W-1:6] + pc_upper_t'(1);
 
   always_comb begin
-    parcel_offset = '0;
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      for (int p = 0; p < BLOCK_PARCELS; p++) begin
-        if (present[i] && int'(ops[i].offset) == p) begin
-          parcel_offset[p] = ops[i].target_offset;
-        end
+      logic [LOW_W:0] low_sum;
+      logic           negative;
+      low_sum  = {1'b0, start_pc[LOW_W-1:0]} + {1'b0, ops[i].target_offset};
+      negative = ops[i].target_offset[LOW_W-1];
+      lane_target[i][LOW_W-1:0] = low_sum[LOW_W-1:0];
+      if (low_sum[LOW_W] && !negative) begin
+        lane_target[i][VADDR_W-1:LOW_W] = high_inc;
+      end else if (!low_sum[LOW_W] && negative) begin
+        lane_target[i][VADDR_W-1:LOW_W] = high_dec;
+      end else begin
+        lane_target[i][VADDR_W-1:LOW_W] = start_high;
       end
     end
   end
 
   always_comb begin
-    for (int p = 0; p < BLOCK_PARCELS; p++) begin
-      logic [LOW_W:0] low_sum;
-      logic           negative;
-      low_sum  = {1'b0, start_pc[LOW_W-1:0]} + {1'b0, parcel_offset[p]};
-      negative = parcel_offset[p][LOW_W-1];
-      target[p][LOW_W-1:0] = low_sum[LOW_W-1:0];
-      if (low_sum[LOW_W] && !negative) begin
-        target[p][VADDR_W-1:LOW_W] = high_inc;
-      end else if (!low_sum[LOW_W] && negative) begin
-        target[p][VADDR_W-1:LOW_W] = high_dec;
-      end else begin
-        target[p][VADDR_W-1:LOW_W] = start_high;
+    target = '0;
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      for (int p = 0; p < BLOCK_PARCELS; p++) begin
+        if (present[i] && int'(ops[i].offset) == p) begin
+          target[p] = lane_target[i];
+        end
       end
     end
   end
