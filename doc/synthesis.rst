@@ -41,7 +41,8 @@ in full, or when the worst setup slack is negative.
        ``rtl/lvf_top.f``.
    * - ``make synth-TOP``
      - Synthesizes one unit top: ``lvf_bpu``, ``lvf_ftq``, ``lvf_commit``,
-       ``lvf_regs``, ``lvf_fetch_mem``, ``lvf_ifu`` or ``lvf_ibuf``.
+       ``lvf_regs``, ``lvf_fetch_mem``, ``lvf_ifu``, ``lvf_ibuf`` or
+       ``lvf_uop_cache``.
    * - ``make -j4 synth-units``
      - Synthesizes every unit top, four at a time, and writes the table of
        them all to ``build/syn/units.rst``.
@@ -55,7 +56,8 @@ tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
 threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
 runs of the results below (``make synth`` beside ``make -j3 synth-units``,
-two threads a run), a unit took up to 24 s and the whole block 114 s.
+two threads a run, on a machine that other jobs were loading), a unit took
+up to 214 s and the whole block 306 s.
 
 Unit tops
 ~~~~~~~~~
@@ -116,9 +118,12 @@ run of the whole block.
 Results
 -------
 
-The table lists the results per top. All rows come from ``make synth`` and
-``make synth-units``, started together on the same RTL, and each row names
-the target that produced it. ``make synth-table`` prints the same
+The table lists the results per top, and each row names the target that
+produced it. The rows of ``lvf_top``, ``lvf_ifu`` and ``lvf_uop_cache`` come
+from runs started at 18:15 UTC on the RTL of this commit. The other units come
+from ``make -j3 synth-units`` started at 18:02 UTC, on RTL that differed only
+in the micro-op cache and the merge of the fetch paths, which those units do
+not read. ``make synth-table`` prints the same
 table, from which these rows were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
@@ -132,7 +137,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 at 15:51 UTC
+.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 at 18:02 and 18:15 UTC
    :header-rows: 1
 
    * - Top
@@ -147,14 +152,14 @@ table, from which these rows were copied.
      - Worst path
    * - ``lvf_top``
      - ``make synth``
-     - met
-     - 430,415
-     - 81,023
-     - 68
-     - 93,322.7
-     - 70
-     - 4
-     - port ``rd_ftq_ptr[1]`` to ``u_fetch_mem.u_rq.line_wait_q[11]``
+     - missed
+     - 513,818
+     - 94,625
+     - 114
+     - 115,031.1
+     - -78
+     - 1
+     - ``u_ifu.f5_pred[21]`` to ``u_ftq.u_targets.entries[2821]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
@@ -198,33 +203,43 @@ table, from which these rows were copied.
    * - ``lvf_fetch_mem``
      - ``make synth-lvf_fetch_mem``
      - met
-     - 108,395
-     - 20,262
+     - 108,181
+     - 20,263
      - 40
-     - 38,809.1
-     - 150
-     - 99
-     - ``f2_vaddr_q[6]`` to ``u_mshr.state_q[11]``
+     - 38,859.8
+     - 254
+     - 108
+     - ``f2_vaddr_q[7]`` to ``u_mshr.state_q[4]``
    * - ``lvf_ifu``
      - ``make synth-lvf_ifu``
      - met
-     - 37,924
-     - 5,331
-     - 0
-     - 4,973.9
-     - 166
-     - 30
-     - ``f5_pred[18]`` to port ``mem.req_vaddr[14]``
+     - 121,259
+     - 19,900
+     - 46
+     - 27,138.0
+     - 214
+     - 21
+     - ``f5_lanes[149]`` to ``u_uop_cache.fl[1215]``
    * - ``lvf_ibuf``
      - ``make synth-lvf_ibuf``
      - met
-     - 71,017
+     - 70,429
      - 11,802
      - 0
-     - 9,310.8
-     - 685
-     - 126
-     - ``rd_bank[1]`` to ``dlv_pc[154]``
+     - 9,290.5
+     - 456
+     - 94
+     - ``rd_bank[2]`` to ``dlv_pc[76]``
+   * - ``lvf_uop_cache``
+     - ``make synth-lvf_uop_cache``
+     - met
+     - 58,966
+     - 14,694
+     - 46
+     - 19,147.7
+     - 459
+     - 729
+     - ``w_set[3]`` to ``u1_spoiled``
 
 Worst paths
 ~~~~~~~~~~~
@@ -241,62 +256,62 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 70
+   * - -78
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.line_wait_q[11]``
-     - 24
+     - ``u_ifu.f5_pred[21]``
+     - ``u_ftq.u_targets.entries[2821]``
+     - 335
+   * - -59
+     - ``lvf_top``
+     - ``u_bpu.s1_pc_q[48]``
+     - ``u_bpu.u_ubtb.plru_q[30]``
+     - 17
+   * - 5
+     - ``lvf_top``
+     - ``u_bpu.train_q[208]``
+     - ``u_bpu.u_ftb.g_bank[0].u_wbuf.entries[1][35]``
+     - 16
+   * - 45
+     - ``lvf_top``
+     - ``u_bpu.train_q[208]``
+     - ``u_bpu.u_ubtb.write_q[40]``
+     - 2
+   * - 49
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.error_q[1]``
+     - 1
+   * - 56
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.state_q[4]``
+     - 3
+   * - 61
+     - ``lvf_top``
+     - port ``rd_ftq_ptr[0]``
+     - ``u_ifu.f3_data[32]``
+     - 83
    * - 78
      - ``lvf_ftq``
-     - port ``be_redirect[1212]``
+     - ``be_redirect[1212]``
      - ``u_redirect.restart_data[47]``
      - 35
-   * - 95
+   * - 92
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_wait_q[1]``
-     - 2
-   * - 95
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_ifu.f3_data[102]``
+     - 117
+   * - 126
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.retry_q[1]``
-     - 4
-   * - 102
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.axi_error_q[2]``
-     - 8
-   * - 110
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.state_q[7]``
-     - 9
-   * - 124
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_fault_q[0]``
-     - 17
-   * - 128
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_ifu.f3_data[237]``
-     - 159
-   * - 138
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.error_q[3]``
-     - 3
-   * - 143
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.ptr_q[2]``
-     - 28
+     - ``u_bpu.train_q[230]``
+     - ``u_bpu.u_ubtb.plru_q[10]``
+     - 7
 
 Start and end points are registers unless they are named as ports.
 
 The s1 loop ends at the address pins of the FTB macros. Those paths are not
 among the thousand worst endpoints of ``make synth`` above, the last of which
-has 292 ps of slack. When one gate drove the address pins of all four ways of
+has 235 ps of slack. When one gate drove the address pins of all four ways of
 a bank, the same target missed the clock by 177 ps on them.
 
 The uBTB update path is not among those endpoints either. When training
@@ -308,8 +323,9 @@ victim still taken after the s1 touch, the same target missed the clock by
 16 ps, from ``u_ftq.u_control.ifu_ptr_q`` through ``enq_ready`` to
 ``u_bpu.u_ubtb.plru_q``. The uBTB now prepares its replacement state for
 both outcomes of the touch, as the Timing section of the branch prediction
-unit's document describes, and its worst endpoint is the write register
-(``u_bpu.u_ubtb.write_q``, 199 ps from ``u_bpu.train_q``).
+unit's document describes. In the runs of the table above its worst
+endpoint is the replacement state again (``u_bpu.u_ubtb.plru_q``, -59 ps
+from ``u_bpu.s1_pc_q``), with the BPU RTL unchanged (see Known issues).
 
 Known issues
 ------------
@@ -317,17 +333,21 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 70 ps, from the
-   back-end redirect port (``rd_ftq_ptr``) through the FTQ's kill of younger
-   requests to the fetch memory request queue
-   (``u_fetch_mem.u_rq.line_wait_q``). The fetch memory holds 505 of the
-   thousand worst endpoints, from the redirect port and from
-   ``u_fetch_mem.f2_vaddr_q``. The worst BPU endpoint (199 ps) is the
-   training path from ``u_bpu.train_q`` to the uBTB write register and the
-   FTB write buffers. In earlier runs with the same fetch memory and FTQ RTL,
-   the redirect port path had 146 ps, and the worst path was
-   ``u_fetch_mem.f2_vaddr_q`` to ``u_fetch_mem.u_mshr.older_q`` at 99 ps
-   (see item 2).
+1. ``make synth`` misses the clock by 78 ps with the micro-op cache in. 74
+   endpoints fail, on two paths that the micro-op cache does not contain:
+   the check stage's IFU redirect into the FTQ's fetch target queue
+   (``u_ifu.f5_pred`` to ``u_ftq.u_targets.entries``, -78 ps) and the s1
+   touch of the uBTB replacement state (``u_bpu.s1_pc_q`` to
+   ``u_bpu.u_ubtb.plru_q``, -59 ps). Before the micro-op cache was added,
+   neither was among the ten worst paths of ``make synth``, the last of which
+   had 143 ps. The check stage's
+   redirect now also kills the micro-op stages and gates their entry into
+   F5, which loads it further. Earlier runs of the micro-op cache failed on
+   its own paths (the fill's way choice driving the tag write masks, the set
+   index reads of the line state, and the late request decision reaching the
+   lookup registers), and these were pipelined or moved off the late
+   signals. The unit runs of ``lvf_ifu`` and ``lvf_uop_cache`` meet the
+   clock by 214 ps and 459 ps.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area
@@ -349,5 +369,5 @@ issue names another run.
 
 5. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
    removed, because nothing reads those columns of the meta yet. The unit run
-   of ``lvf_ftq`` keeps all 6, so the block has 68 macros where the units
-   have 72.
+   of ``lvf_ftq`` keeps all 6, so the block has 114 macros where the units
+   have 118.

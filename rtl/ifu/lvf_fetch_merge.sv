@@ -120,9 +120,9 @@ module lvf_fetch_merge
       can_load && !u3_take;
   assign f5_load   = f4_move || u3_take;
 
-  // F4 empties when its block enters F5 or when U3's copy does, so F3 need not wait for
-  // the choice between them
-  assign f4_leave  = f4_valid && !f4_killed && f4_ptr == next_ptr_q && can_load;
+  // F4 empties when its block enters F5, when U3's copy does, or when a kill removes it, so
+  // F3 waits neither for the choice between the copies nor for the kills
+  assign f4_leave  = f4_valid && f4_ptr == next_ptr_q && can_load;
 
   // Step to the next block as one enters F5
   always_ff @(posedge clk) begin

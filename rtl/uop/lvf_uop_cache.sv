@@ -146,6 +146,7 @@ module lvf_uop_cache
   uop_set_t                              tag_read_set;
   uop_tag_t  [UOP_WAYS-1:0]              tag_rdata;
   logic      [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wdata;
+  logic                                  u1_take;
   logic      [1:0]                       data_read;
   logic      [1:0][UOP_BANK_ROW_W-1:0]   data_read_row;
   uop_line_t [1:0]                       data_rdata;
@@ -172,7 +173,7 @@ module lvf_uop_cache
       .WIDTH(UOP_WAYS * UOP_TAG_BITS)
   ) u_tags (
       .clk  (clk),
-      .ren  (tag_read),
+      .ren  (u1_take),
       .raddr(tag_read_set),
       .rdata(tag_rdata),
       .wen  (w_valid),
@@ -293,13 +294,14 @@ module lvf_uop_cache
   ftq_ptr_t skid_ptr;
   vaddr_t   skid_vaddr;
   logic     skid_killed;
-  logic     u1_take;
   logic     skid_read;
   logic     new_read;
   ftq_ptr_t read_ptr;
   vaddr_t   read_vaddr;
 
   assign skid_killed = skid_valid && stage_killed(skid_ptr, kill_all, kill_valid, kill_ptr);
+  // The tags are read whenever U1 can take a lookup, so the late request decision reaches
+  // only U1's valid bit and not the SRAM enable
   assign u1_take = enable && (!u1_valid || u1_move || kill_all);
   assign skid_read = skid_valid && !skid_killed && u1_take;
   assign new_read = lookup_valid && enable && u1_take && !(skid_valid && !skid_killed);

@@ -47,11 +47,12 @@ and commits real programs, with every port of its final interface.
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block |
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
 | IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, check stage with IFU redirects |
+| Micro-op cache | 2,048 ops in 32 sets of 8 ways and 8-op lines, tags and ops in SRAM (data in two banks), valid, G and ASID bits in flops, pseudo-LRU, fill from the cache path, merge into the check stage in FTQ order, early release of a hit's first op, `fence.i`, `sfence.vma` and PMP invalidation, tag and data parity |
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
 | Registers | APB slave with ID, version, enables, status and a parity error counter; C header in `include/lvf_regs.h` |
 
-The micro-op cache, TAGE-SC, ITTAGE, the return stack, the prefetcher and the
-performance counters other than the parity error counter are not built yet.
+TAGE-SC, ITTAGE, the return stack, the prefetcher and the performance
+counters other than the parity error counter are not built yet.
 The known issues below list them.
 
 ## Measured results
@@ -62,14 +63,15 @@ named beside it, on the RTL of this commit.
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 8.00, but served by the cache path, because the micro-op cache is not built | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
+| Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.75 | `make test-top_latency_cache` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | not met: 6, from the cache path | `make test-top_latency_uop` |
+| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 190 redirects to hits | `make test-top_latency_uop` |
 | Direction mispredictions after warm-up | under 2% | not met: 30.4% with the bimodal base alone | `make test-top_direction` |
 | BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 70 ps before layout (`make synth`), and every unit meets it alone
+Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
+corner by 78 ps before layout (`make synth`), on the IFU redirect path into
+the FTQ and on the uBTB replacement path, and every unit meets it alone
 (`make synth-UNIT`). The tables are in `doc/synthesis.rst`. Place and route
 has not been run.
 
@@ -124,8 +126,6 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 
 Features not built yet:
 
-- The micro-op cache. `top_latency_uop` fails (6 cycles against 5), and the
-  `top_perf_uop_*` tests measure the cache path.
 - TAGE-SC and ITTAGE. `top_direction` fails (30.4% against under 2%), and an
   indirect jump whose target lies outside the FTB's 8 MiB target region
   mispredicts every time.
@@ -145,6 +145,20 @@ Features not built yet:
 
 Misses and weaknesses:
 
+- A micro-op hit whose first op is a fused pair, or whose block s3
+  overrides in cycle 4, reaches the delivery port in 6 cycles after a
+  back-end redirect, not 5 (`doc/ifu.rst`, Micro-op cache). No test
+  measures these cases yet.
+- Every block is also fetched on the cache path, so an instruction cache
+  miss on a block that the micro-op cache serves holds the fetch of later
+  blocks until its fill returns. The fetch that an IFU redirect starts is
+  not looked up in the micro-op cache, and a block whose start PC is cached
+  in both skip forms takes the cache path when it needs the skip form.
+- A micro-op fill that completes while line 1 of the previous fill waits is
+  dropped, and an `sfence.vma` that names an address clears every
+  non-global line of its ASID (or every line), because lines do not record
+  their page size.
+
 - The next-line predictor keeps its targets in 8 MiB regions, where the
   plan has 8 KiB regions, so far `jal` targets stay out of the micro-BTB
   (`doc/design_review.rst`, R10). A block whose target lies more than one
@@ -154,10 +168,11 @@ Misses and weaknesses:
 - The scattered benchmark placements close their loop with a `bne` farther
   away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
   an IFU redirect per iteration that a real program would not have.
-- The whole block's synthesis margin is 70 ps, on the path from the
-  back-end redirect port to the fetch memory's request queue, and synthesis
-  slack moves by tens of picoseconds between runs that differ only in
-  unrelated RTL (`doc/synthesis.rst`).
+- `make synth` misses 333 MHz by 78 ps with the micro-op cache in, from the
+  check stage's IFU redirect to the FTQ's fetch target queue, and by 59 ps
+  on the uBTB replacement path. Both paths met the clock before the micro-op
+  cache was added, and synthesis slack moves by tens of picoseconds between
+  runs that differ only in unrelated RTL (`doc/synthesis.rst`).
 - `PARITY_ERRORS` is checked against bounds, not an exact count, because a
   lookup that was already in flight when the first one found the error counts
   it again (`top_parity_*`, `doc/verification.rst`).
