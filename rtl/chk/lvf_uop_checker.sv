@@ -16,7 +16,7 @@ module lvf_uop_checker
     input asid_t                          sfence_asid,
     input logic                           u1_valid,
     input logic                           u1_spoiled,
-    input logic [1:0][1:0][UOP_WAYS-1:0]  match,
+    input logic  [1:0][1:0][UOP_WAYS-1:0] match,
 
     // Line state
     input logic     [UOP_LINES-1:0] valid_lines,
@@ -86,10 +86,10 @@ module lvf_uop_checker
   assert property (@(posedge clk) disable iff (!rst_n) events.parity_error |-> decide_q);
 
   // Invalidations are complete in the next cycle
-  asid_t                sfence_asid_q;
-  logic [UOP_LINES-1:0] asid_left;
+  asid_t                 sfence_asid_q;
+  logic  [UOP_LINES-1:0] asid_left;
 
-  asid_t sfence_asid_r;
+  asid_t                 sfence_asid_r;
 
   always_ff @(posedge clk) begin
     sfence_asid_r <= sfence_asid;

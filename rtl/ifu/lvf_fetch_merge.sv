@@ -23,9 +23,9 @@ module lvf_fetch_merge
     input vaddr_t    f5_start_pc,
     input pc_upper_t f5_upper_inc,
     input logic      f5_spill,
-    input logic        spill_valid,
-    input ftq_ptr_t    spill_ptr,
-    input vaddr_t      last_seq_pc,
+    input logic      spill_valid,
+    input ftq_ptr_t  spill_ptr,
+    input vaddr_t    last_seq_pc,
 
     // Cache-path candidate in F4
     input  logic     f4_valid,
@@ -62,7 +62,7 @@ module lvf_fetch_merge
   assign next_ptr = next_ptr_q;
 
   // Read the prediction of the block in F5 until it is final, else of the block to enter
-  assign chk_ptr  = (f5_valid && !f5_final) ? f5_ptr : next_ptr_q;
+  assign chk_ptr = (f5_valid && !f5_final) ? f5_ptr : next_ptr_q;
   // A block enters only behind a final one, which completes whenever it is written back and
   // the buffer has room, so the entry needs no FTQ read of this cycle
   assign can_load = !f5_valid || (f5_final && f5_written && enq_ready);
@@ -70,10 +70,9 @@ module lvf_fetch_merge
   assign ahead_seq_pc = f5_valid ? seq_pc(f5_start_pc, f5_upper_inc) : last_seq_pc;
 
   // Return whether the block ahead of ptr spilled into a block that starts at start
-  function automatic logic ahead_spilled(ftq_ptr_t ptr, vaddr_t start, logic f5_valid_now,
-                                         ftq_ptr_t ahead_ptr, logic f5_spill_now,
-                                         logic spill_valid_now, ftq_ptr_t spill_ptr_now,
-                                         vaddr_t ahead_seq);
+  function automatic logic ahead_spilled(
+      ftq_ptr_t ptr, vaddr_t start, logic f5_valid_now, ftq_ptr_t ahead_ptr, logic f5_spill_now,
+      logic spill_valid_now, ftq_ptr_t spill_ptr_now, vaddr_t ahead_seq);
     logic spill;
     if (f5_valid_now) begin
       spill = f5_spill_now && ftq_ptr_inc(ahead_ptr) == ptr;
@@ -93,8 +92,7 @@ module lvf_fetch_merge
   // Cache-path candidate
   assign f4_dead = f4_valid && ftq_younger(next_ptr_q, f4_ptr);
   assign f4_skip = !f4_fault && ahead_spilled(
-      f4_ptr, f4_start_pc, f5_valid, f5_ptr, f5_spill, spill_valid, spill_ptr,
-      ahead_seq_pc
+      f4_ptr, f4_start_pc, f5_valid, f5_ptr, f5_spill, spill_valid, spill_ptr, ahead_seq_pc
   );
 
   // Micro-op candidate: found lines whose skip agrees with the block ahead
@@ -103,26 +101,23 @@ module lvf_fetch_merge
   logic u3_turn;
   logic u3_usable;
 
-  assign u3_dead   = ftq_younger(next_ptr_q, u3_ptr);
-  assign u3_killed = stage_killed(
-      u3_ptr, be_flush, ifu_redirect, f5_ptr, override, override_ptr
-  );
-  assign u3_turn   = u3_ptr == next_ptr_q && can_load;
+  assign u3_dead = ftq_younger(next_ptr_q, u3_ptr);
+  assign u3_killed = stage_killed(u3_ptr, be_flush, ifu_redirect, f5_ptr, override, override_ptr);
+  assign u3_turn = u3_ptr == next_ptr_q && can_load;
   assign u3_usable = !u3_data_bad && u3_skip == ahead_spilled(
-      u3_ptr, u3_start_pc, f5_valid, f5_ptr, f5_spill, spill_valid, spill_ptr,
-      ahead_seq_pc
+      u3_ptr, u3_start_pc, f5_valid, f5_ptr, f5_spill, spill_valid, spill_ptr, ahead_seq_pc
   );
 
   assign u3_decide = u3_valid && (!u3_found || u3_dead || u3_turn);
-  assign u3_pick   = u3_valid && u3_found && u3_turn && u3_usable;
-  assign u3_take   = u3_pick && !u3_killed;
+  assign u3_pick = u3_valid && u3_found && u3_turn && u3_usable;
+  assign u3_take = u3_pick && !u3_killed;
   assign f4_move   = f4_valid && !f4_killed && !f4_dead && f4_ptr == next_ptr_q &&
       can_load && !u3_take;
-  assign f5_load   = f4_move || u3_take;
+  assign f5_load = f4_move || u3_take;
 
   // F4 empties when its block enters F5, when U3's copy does, or when a kill removes it, so
   // F3 waits neither for the choice between the copies nor for the kills
-  assign f4_leave  = f4_valid && f4_ptr == next_ptr_q && can_load;
+  assign f4_leave = f4_valid && f4_ptr == next_ptr_q && can_load;
 
   // Step to the next block as one enters F5
   always_ff @(posedge clk) begin

@@ -36,16 +36,16 @@ module lvf_ibuf
   endfunction
 
   // Registers
-  fe_op_t               entries     [ROWS][BANKS];
-  bank_t                wr_bank;
-  row_t                 wr_row;
-  bank_t                rd_bank;
-  row_t                 rd_row;
-  logic   [COUNT_W-1:0] count;
-  logic   [       63:0] redirect_pc;
+  fe_op_t                     entries     [ROWS][BANKS];
+  bank_t                      wr_bank;
+  row_t                       wr_row;
+  bank_t                      rd_bank;
+  row_t                       rd_row;
+  logic   [      COUNT_W-1:0] count;
+  logic   [             63:0] redirect_pc;
   logic   [DELIVER_LANES-1:0] dlv_valid_q;
 
-  logic                 flush_now;
+  logic                       flush_now;
 
   assign flush_now = flush.valid && flush.backend;
 

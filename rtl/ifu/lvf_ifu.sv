@@ -23,12 +23,12 @@ module lvf_ifu
   localparam int unsigned HIGH_W = VADDR_W - TARGET_OFFSET_W;
 
   // Redirects and kills of this cycle
-  logic be_flush;
-  logic be_fetch;
-  logic override;
-  logic f5_done;
-  logic complete;
-  logic ifu_redirect;
+  logic     be_flush;
+  logic     be_fetch;
+  logic     override;
+  logic     f5_done;
+  logic     complete;
+  logic     ifu_redirect;
 
   // Merge of the two paths into F5
   logic     f5_load;
@@ -208,7 +208,7 @@ module lvf_ifu
 
   // Enqueue the kept ops. The buffer takes every lane and the mask only counts them, so the
   // late check result reaches nothing wide. After an early release the lanes move down by one.
-  logic [IFU_OPS_MAX-1:0] keep_mask;
+  logic   [IFU_OPS_MAX-1:0] keep_mask;
   fe_op_t [IFU_OPS_MAX-1:0] lane_ops;
 
   always_comb begin
@@ -273,18 +273,18 @@ module lvf_ifu
   // Stage movement
   // -------------------------------------------------------------------------
 
-  logic     f4_free;
-  logic     f3_free;
-  logic     f4_killed;
-  logic     f3_killed;
-  logic     f4_dead;
-  logic     f4_leave;
-  logic     f3_dead;
-  logic     f4_move;
-  logic     f3_move;
-  logic     fault_load;
-  logic     resp_killed;
-  logic     resp_take;
+  logic f4_free;
+  logic f3_free;
+  logic f4_killed;
+  logic f3_killed;
+  logic f4_dead;
+  logic f4_leave;
+  logic f3_dead;
+  logic f4_move;
+  logic f3_move;
+  logic fault_load;
+  logic resp_killed;
+  logic resp_take;
 
   assign f4_killed = killed(
       f4_block.ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
@@ -318,7 +318,7 @@ module lvf_ifu
 
   // Hold a request while U1 cannot take its lookup. A back-end flush empties U1, and the
   // fetch of an IFU redirect is not looked up, so no redirect fetch waits for it.
-  assign uop_hold = cfg.uop_cache && !lookup_ready;
+  assign uop_hold     = cfg.uop_cache && !lookup_ready;
 
   assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
   assign ifu_next_ptr = ftq_ptr_inc(f5_block.ptr);
@@ -459,7 +459,7 @@ module lvf_ifu
   assign f3_high_dec  = f3_vaddr[VADDR_W-1:LOW_W] - HIGH_W'(1);
 
   // Keep windows with an exception or a page crossing out of the micro-op cache
-  assign f3_fill_ok = !f3_fault_block && f3_exc_valid == '0 && !(&f3_vaddr[11:5]);
+  assign f3_fill_ok   = !f3_fault_block && f3_exc_valid == '0 && !(&f3_vaddr[11:5]);
 
   // -------------------------------------------------------------------------
   // F4: fusion and placement
@@ -493,7 +493,7 @@ module lvf_ifu
   end
 
   // The merge skips the first parcel when the block ahead spilled into it
-  logic f4_skip;
+  logic                            f4_skip;
 
   lane_op_t    [  IFU_OPS_MAX-1:0] f4_lanes;
   logic        [ LANE_COUNT_W-1:0] f4_lane_count;
@@ -560,20 +560,20 @@ module lvf_ifu
     end
   end
 
-  logic                         u3_valid;
-  ftq_ptr_t                     u3_ptr;
-  vaddr_t                       u3_vaddr;
-  logic                         u3_found;
-  logic                         u3_present;
-  logic                         u3_skip;
-  logic                         u3_two_lines;
-  logic       [UOP_COUNT_W-1:0] u3_count0;
-  logic       [UOP_COUNT_W-1:0] u3_count1;
-  uop_line_t  [            1:0] u3_lines;
-  logic                         u3_data_bad;
-  logic                         u3_decide;
-  logic                         fill_valid;
-  uop_fill_t                    fill;
+  logic                        u3_valid;
+  ftq_ptr_t                    u3_ptr;
+  vaddr_t                      u3_vaddr;
+  logic                        u3_found;
+  logic                        u3_present;
+  logic                        u3_skip;
+  logic                        u3_two_lines;
+  logic      [UOP_COUNT_W-1:0] u3_count0;
+  logic      [UOP_COUNT_W-1:0] u3_count1;
+  uop_line_t [            1:0] u3_lines;
+  logic                        u3_data_bad;
+  logic                        u3_decide;
+  logic                        fill_valid;
+  uop_fill_t                   fill;
 
   lvf_uop_cache u_uop_cache (
       .clk         (clk),

@@ -21,19 +21,19 @@ module lvf_uop_cache
     input ftq_ptr_t kill_ptr,
 
     // Block in U3 and its decision
-    output logic                         u3_valid,
-    output ftq_ptr_t                     u3_ptr,
-    output vaddr_t                       u3_vaddr,
-    output logic                         u3_found,
-    output logic                         u3_present,
-    output logic                         u3_skip,
-    output logic                         u3_two_lines,
-    output logic       [UOP_COUNT_W-1:0] u3_count0,
-    output logic       [UOP_COUNT_W-1:0] u3_count1,
-    output uop_line_t  [            1:0] u3_lines,
-    output logic                         u3_data_bad,
-    input  logic                         u3_decide,
-    input  logic                         u3_hit,
+    output logic                        u3_valid,
+    output ftq_ptr_t                    u3_ptr,
+    output vaddr_t                      u3_vaddr,
+    output logic                        u3_found,
+    output logic                        u3_present,
+    output logic                        u3_skip,
+    output logic                        u3_two_lines,
+    output logic      [UOP_COUNT_W-1:0] u3_count0,
+    output logic      [UOP_COUNT_W-1:0] u3_count1,
+    output uop_line_t [            1:0] u3_lines,
+    output logic                        u3_data_bad,
+    input  logic                        u3_decide,
+    input  logic                        u3_hit,
 
     // Fill from F5
     input logic      fill_valid,
@@ -142,31 +142,31 @@ module lvf_uop_cache
   // Arrays
   // -------------------------------------------------------------------------
 
-  logic                                  tag_read;
-  uop_set_t                              tag_read_set;
-  uop_tag_t  [UOP_WAYS-1:0]              tag_rdata;
-  logic      [UOP_WAYS*UOP_TAG_BITS-1:0] tag_wdata;
-  logic                                  u1_take;
-  logic      [1:0]                       data_read;
-  logic      [1:0][UOP_BANK_ROW_W-1:0]   data_read_row;
-  uop_line_t [1:0]                       data_rdata;
+  logic                                                      tag_read;
+  uop_set_t                                                  tag_read_set;
+  uop_tag_t  [             UOP_WAYS-1:0]                     tag_rdata;
+  logic      [UOP_WAYS*UOP_TAG_BITS-1:0]                     tag_wdata;
+  logic                                                      u1_take;
+  logic      [                      1:0]                     data_read;
+  logic      [                      1:0][UOP_BANK_ROW_W-1:0] data_read_row;
+  uop_line_t [                      1:0]                     data_rdata;
 
   // Fill write stage, all from flops
-  logic                                  w_valid;
-  uop_set_t                              w_set;
-  logic      [1:0]                       w_bank;
-  logic      [1:0][UOP_BANK_ROW_W-1:0]   w_row;
-  uop_tag_t                              w_tag;
-  logic      [UOP_WAYS*UOP_TAG_BITS-1:0] w_wmask;
-  uop_line_t                             w_line;
-  logic      [UOP_LINES-1:0]             w_line_hot;
-  logic      [UOP_LINES-1:0]             w_stray_hot;
-  logic      [UOP_SETS-1:0]              w_set_hot;
-  uop_way_t                              w_way;
-  uop_key_t                              w_key;
-  logic                                  w_global;
-  asid_t                                 w_asid;
-  logic      [UOP_PLRU_W-1:0]            w_plru;
+  logic                                                      w_valid;
+  uop_set_t                                                  w_set;
+  logic      [                      1:0]                     w_bank;
+  logic      [                      1:0][UOP_BANK_ROW_W-1:0] w_row;
+  uop_tag_t                                                  w_tag;
+  logic      [UOP_WAYS*UOP_TAG_BITS-1:0]                     w_wmask;
+  uop_line_t                                                 w_line;
+  logic      [            UOP_LINES-1:0]                     w_line_hot;
+  logic      [            UOP_LINES-1:0]                     w_stray_hot;
+  logic      [             UOP_SETS-1:0]                     w_set_hot;
+  uop_way_t                                                  w_way;
+  uop_key_t                                                  w_key;
+  logic                                                      w_global;
+  asid_t                                                     w_asid;
+  logic      [           UOP_PLRU_W-1:0]                     w_plru;
 
   lvf_sram_1r1w #(
       .DEPTH(UOP_SETS),
@@ -202,23 +202,23 @@ module lvf_uop_cache
   end
 
   // Line state in flops
-  logic  [UOP_WAYS-1:0][UOP_SETS-1:0] u1_set_hot;
-  logic  [UOP_WAYS-1:0][UOP_SETS-1:0] u3_set_hot;
-  logic  [UOP_WAYS-1:0][UOP_SETS-1:0] fl_set_hot;
-  logic  [UOP_WAYS-1:0]               way_valid;
-  logic  [UOP_WAYS-1:0]               way_global;
-  asid_t [UOP_WAYS-1:0]               way_asid;
-  logic  [UOP_WAYS-1:0]               decide_valid;
-  logic  [UOP_WAYS-1:0]               choose_valid;
-  uop_key_t [UOP_WAYS-1:0]            choose_key;
-  logic  [UOP_PLRU_W-1:0]             choose_plru;
-  logic  [UOP_SETS-1:0]               touch_set_q;
-  logic  [UOP_PLRU_W-1:0]             touch_plru;
-  logic  [UOP_LINES-1:0]              drop_line;
-  logic  [UOP_SETS-1:0]               hit_plru_write;
-  logic  [UOP_PLRU_W-1:0]             hit_plru_value;
-  logic  [UOP_SETS-1:0]               fill_plru_write;
-  logic  [UOP_LINES-1:0]              valid_lines;
+  logic     [  UOP_WAYS-1:0][UOP_SETS-1:0] u1_set_hot;
+  logic     [  UOP_WAYS-1:0][UOP_SETS-1:0] u3_set_hot;
+  logic     [  UOP_WAYS-1:0][UOP_SETS-1:0] fl_set_hot;
+  logic     [  UOP_WAYS-1:0]               way_valid;
+  logic     [  UOP_WAYS-1:0]               way_global;
+  asid_t    [  UOP_WAYS-1:0]               way_asid;
+  logic     [  UOP_WAYS-1:0]               decide_valid;
+  logic     [  UOP_WAYS-1:0]               choose_valid;
+  uop_key_t [  UOP_WAYS-1:0]               choose_key;
+  logic     [UOP_PLRU_W-1:0]               choose_plru;
+  logic     [  UOP_SETS-1:0]               touch_set_q;
+  logic     [UOP_PLRU_W-1:0]               touch_plru;
+  logic     [ UOP_LINES-1:0]               drop_line;
+  logic     [  UOP_SETS-1:0]               hit_plru_write;
+  logic     [UOP_PLRU_W-1:0]               hit_plru_value;
+  logic     [  UOP_SETS-1:0]               fill_plru_write;
+  logic     [ UOP_LINES-1:0]               valid_lines;
 
   lvf_uop_state u_state (
       .clk             (clk),
@@ -257,23 +257,23 @@ module lvf_uop_cache
   // Lookup pipeline
   // -------------------------------------------------------------------------
 
-  logic            u1_valid;
-  ftq_ptr_t        u1_ptr;
-  vaddr_t          u1_vaddr;
-  logic            u1_spoiled;
-  logic            u2_valid;
-  uop_block_t      u2_block;
-  logic            u2_spoiled;
-  logic            u3_valid_q;
+  logic       u1_valid;
+  ftq_ptr_t   u1_ptr;
+  vaddr_t     u1_vaddr;
+  logic       u1_spoiled;
+  logic       u2_valid;
+  uop_block_t u2_block;
+  logic       u2_spoiled;
+  logic       u3_valid_q;
 
-  logic u1_killed;
-  logic u2_killed;
-  logic u3_killed;
-  logic u1_move;
-  logic u2_move;
-  logic u2_free;
-  logic u3_free;
-  logic u3_leave;
+  logic       u1_killed;
+  logic       u2_killed;
+  logic       u3_killed;
+  logic       u1_move;
+  logic       u2_move;
+  logic       u2_free;
+  logic       u3_free;
+  logic       u3_leave;
 
   assign u1_killed = u1_valid && stage_killed(u1_ptr, kill_all, kill_valid, kill_ptr);
   assign u2_killed = u2_valid && stage_killed(u2_block.ptr, kill_all, kill_valid, kill_ptr);
@@ -282,11 +282,11 @@ module lvf_uop_cache
   // A disabled cache empties its stages, and the cache path serves their blocks. Kills only
   // clear valid bits, so that they stay off the stage enables, except that a back-end flush
   // frees U1 for the lookup of its own fetch.
-  assign u3_leave = u3_valid_q && (u3_decide || u3_killed || !enable);
-  assign u3_free = !u3_valid_q || u3_decide || !enable;
-  assign u2_move = u2_valid && u3_free && enable;
-  assign u2_free = !u2_valid || u2_move || !enable;
-  assign u1_move = u1_valid && u2_free && enable;
+  assign u3_leave  = u3_valid_q && (u3_decide || u3_killed || !enable);
+  assign u3_free   = !u3_valid_q || u3_decide || !enable;
+  assign u2_move   = u2_valid && u3_free && enable;
+  assign u2_free   = !u2_valid || u2_move || !enable;
+  assign u1_move   = u1_valid && u2_free && enable;
 
   // U0: read the tags of the set. A lookup that U1 cannot take waits in a skid register,
   // and F0 holds its requests while the register is full, so the hold comes from a flop.
@@ -358,20 +358,20 @@ module lvf_uop_cache
 
   // U1: compare the ways for both lines and both skip forms, with a clear that is still
   // being written already applied
-  uop_pc_tag_t                          pc_tag;
-  logic        [UOP_WAYS-1:0]           way_live;
-  logic        [UOP_WAYS-1:0]           base_match;
-  logic        [UOP_WAYS-1:0]           tag_bad;
-  logic        [1:0][1:0][UOP_WAYS-1:0] match;
-  logic                                 skip_one;
-  logic        [UOP_WAYS-1:0]           hit0;
-  logic        [UOP_WAYS-1:0]           hit1;
-  logic                                 found0;
-  logic                                 found1;
-  uop_way_t                             way0;
-  uop_way_t                             way1;
-  logic                                 two_lines;
-  uop_block_t                           u1_block;
+  uop_pc_tag_t                                   pc_tag;
+  logic        [UOP_WAYS-1:0]                    way_live;
+  logic        [UOP_WAYS-1:0]                    base_match;
+  logic        [UOP_WAYS-1:0]                    tag_bad;
+  logic        [         1:0][1:0][UOP_WAYS-1:0] match;
+  logic                                          skip_one;
+  logic        [UOP_WAYS-1:0]                    hit0;
+  logic        [UOP_WAYS-1:0]                    hit1;
+  logic                                          found0;
+  logic                                          found1;
+  uop_way_t                                      way0;
+  uop_way_t                                      way1;
+  logic                                          two_lines;
+  uop_block_t                                    u1_block;
 
   assign pc_tag = uop_pc_tag(u1_vaddr);
 
@@ -428,8 +428,8 @@ module lvf_uop_cache
       logic line1_here;
       line1_here = u1_block.two_lines && way1[UOP_WAY_W-1] == b[0];
       data_read[b] = u1_move && found0 && (way0[UOP_WAY_W-1] == b[0] || line1_here);
-      data_read_row[b] = line1_here ? {uop_set(u1_vaddr), way1[UOP_WAY_W-2:0]} :
-          {uop_set(u1_vaddr), way0[UOP_WAY_W-2:0]};
+      data_read_row[b] = line1_here ?
+          {uop_set(u1_vaddr), way1[UOP_WAY_W-2:0]} : {uop_set(u1_vaddr), way0[UOP_WAY_W-2:0]};
     end
   end
 
@@ -487,16 +487,16 @@ module lvf_uop_cache
 
   // Decide: the touches of a hit and the drops for parity are registered and land in the
   // next cycle. A decision there does not count a line that such a drop is removing.
-  logic [UOP_WAYS-1:0] drop_ways;
-  logic                drop_q;
-  logic [UOP_SETS-1:0] drop_set_q;
-  logic [UOP_WAYS-1:0] drop_ways_q;
-  logic [UOP_WAYS-1:0] dropping;
-  logic                parity_error_q;
-  logic                hit_q;
-  logic                hit_two_q;
-  uop_way_t            hit_way0_q;
-  uop_way_t            hit_way1_q;
+  logic     [UOP_WAYS-1:0] drop_ways;
+  logic                    drop_q;
+  logic     [UOP_SETS-1:0] drop_set_q;
+  logic     [UOP_WAYS-1:0] drop_ways_q;
+  logic     [UOP_WAYS-1:0] dropping;
+  logic                    parity_error_q;
+  logic                    hit_q;
+  logic                    hit_two_q;
+  uop_way_t                hit_way0_q;
+  uop_way_t                hit_way1_q;
 
   always_comb begin
     drop_ways = u3_block.tag_bad;
@@ -535,9 +535,9 @@ module lvf_uop_cache
   end
 
   // Touch the lines of a hit in the cycle after it
-  logic [UOP_PLRU_W-1:0] touch_next0;
-  uop_way_t              unused_victim0;
-  uop_way_t              unused_victim1;
+  logic     [UOP_PLRU_W-1:0] touch_next0;
+  uop_way_t                  unused_victim0;
+  uop_way_t                  unused_victim1;
 
   lvf_plru #(
       .WAYS(UOP_WAYS)
@@ -559,7 +559,7 @@ module lvf_uop_cache
       .victim     (unused_victim1)
   );
 
-  assign hit_plru_write = hit_q ? touch_set_q : '0;
+  assign hit_plru_write      = hit_q ? touch_set_q : '0;
 
   assign events.lookup       = u3_valid && u3_decide;
   assign events.hit          = u3_valid && u3_hit;
@@ -618,28 +618,29 @@ module lvf_uop_cache
     fill_tag.parity     = uop_tag_parity(fill_tag);
   end
 
-  assign fill_key = uop_key(fill_tag.pc, fill_tag.skip, fill_tag.line, fill_tag.mode,
-                            fill_tag.priv);
+  assign fill_key = uop_key(
+      fill_tag.pc, fill_tag.skip, fill_tag.line, fill_tag.mode, fill_tag.priv
+  );
 
   // Choose the way: the line with the same key, else an invalid way, else the victim. The
   // line being written in this cycle counts as valid. Line 1 of a block must go to the bank
   // that line 0 is not in, so a copy of it in the other bank is dropped by the same write.
-  logic     [UOP_WAYS-1:0] same_set_write;
-  logic     [UOP_WAYS-1:0] set_valid;
-  uop_key_t [UOP_WAYS-1:0] set_key;
-  logic     [UOP_WAYS-1:0] allowed;
-  logic     [UOP_WAYS-1:0] key_match;
-  logic     [UOP_WAYS-1:0] stray;
-  uop_way_t                plru_victim;
-  uop_way_t                bank_victim;
-  logic [UOP_PLRU_W-1:0]   fill_plru;
+  logic     [  UOP_WAYS-1:0] same_set_write;
+  logic     [  UOP_WAYS-1:0] set_valid;
+  uop_key_t [  UOP_WAYS-1:0] set_key;
+  logic     [  UOP_WAYS-1:0] allowed;
+  logic     [  UOP_WAYS-1:0] key_match;
+  logic     [  UOP_WAYS-1:0] stray;
+  uop_way_t                  plru_victim;
+  uop_way_t                  bank_victim;
+  logic     [UOP_PLRU_W-1:0] fill_plru;
 
   always_comb begin
     for (int w = 0; w < UOP_WAYS; w++) begin
       same_set_write[w] = w_valid && w_set_hot == fl_set_hot[0] && w_way == UOP_WAY_W'(w);
       set_valid[w] = choose_valid[w] || same_set_write[w];
-      set_key[w]   = same_set_write[w] ? w_key : choose_key[w];
-      allowed[w]   = !fl_second || w[UOP_WAY_W-1] == !fl_bank0;
+      set_key[w] = same_set_write[w] ? w_key : choose_key[w];
+      allowed[w] = !fl_second || w[UOP_WAY_W-1] == !fl_bank0;
       key_match[w] = set_valid[w] && set_key[w] == fill_key;
     end
     stray = key_match & ~allowed;
@@ -723,8 +724,7 @@ module lvf_uop_cache
       for (int i = 0; i < UOP_LINES; i++) begin
         w_line_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] &&
             fill_way == UOP_WAY_W'(i % UOP_WAYS);
-        w_stray_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] &&
-            stray[i%UOP_WAYS];
+        w_stray_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] && stray[i%UOP_WAYS];
       end
     end
   end

@@ -21,27 +21,27 @@ module lvf_uop_pack
   // Gather each lane's classes and target from the parcels it starts on
   always_comb begin
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      logic       fused;
-      offset_t    first;
-      block_end_t second;
-      offset_t    second_index;
-      logic [UOP_TARGET_W-1:0] distance;
-      fused  = lanes[i].fusion != FUSE_NONE;
-      first  = lanes[i].offset;
+      logic                          fused;
+      offset_t                       first;
+      block_end_t                    second;
+      offset_t                       second_index;
+      logic       [UOP_TARGET_W-1:0] distance;
+      fused = lanes[i].fusion != FUSE_NONE;
+      first = lanes[i].offset;
       second = block_end_t'(first) + (lanes[i].is_rvc ? block_end_t'(1) : block_end_t'(2));
 
-      ops[i]               = '0;
-      ops[i].inst          = lanes[i].inst;
-      ops[i].raw_low       = lanes[i].raw[15:0];
-      ops[i].is_rvc        = lanes[i].is_rvc;
-      ops[i].fusion        = lanes[i].fusion;
-      ops[i].inst2         = lanes[i].inst2;
-      ops[i].raw2_low      = lanes[i].raw2[15:0];
-      ops[i].is_rvc2       = lanes[i].is_rvc2;
-      ops[i].offset        = lanes[i].offset;
-      ops[i].cfi.kind      = chk[first].cfi_kind;
-      ops[i].cfi.is_call   = chk[first].is_call;
-      ops[i].cfi.is_ret    = chk[first].is_ret;
+      ops[i] = '0;
+      ops[i].inst = lanes[i].inst;
+      ops[i].raw_low = lanes[i].raw[15:0];
+      ops[i].is_rvc = lanes[i].is_rvc;
+      ops[i].fusion = lanes[i].fusion;
+      ops[i].inst2 = lanes[i].inst2;
+      ops[i].raw2_low = lanes[i].raw2[15:0];
+      ops[i].is_rvc2 = lanes[i].is_rvc2;
+      ops[i].offset = lanes[i].offset;
+      ops[i].cfi.kind = chk[first].cfi_kind;
+      ops[i].cfi.is_call = chk[first].is_call;
+      ops[i].cfi.is_ret = chk[first].is_ret;
       // A fused pair lies inside the block, so its second instruction starts before parcel 16
       second_index = second[OFFSET_W-1:0];
       if (fused) begin
@@ -52,7 +52,7 @@ module lvf_uop_pack
       distance             = target[first][UOP_TARGET_W-1:0] - start_pc[UOP_TARGET_W-1:0];
       ops[i].target_offset = distance;
 
-      op_end[i] = second;
+      op_end[i]            = second;
       if (fused) begin
         op_end[i] = op_end[i] + (lanes[i].is_rvc2 ? block_end_t'(1) : block_end_t'(2));
       end
@@ -63,7 +63,7 @@ module lvf_uop_pack
   end
 
   // Split into lines of eight ops
-  logic                    two_lines;
+  logic              two_lines;
   logic [LANE_W-1:0] last;
 
   assign two_lines = lane_count > LANE_COUNT_W'(UOP_LINE_OPS);

@@ -81,17 +81,17 @@ package lvf_uop_pkg;
 
   // A block looked up, as it leaves U2 for U3
   typedef struct packed {
-    ftq_ptr_t                       ptr;
-    vaddr_t                         vaddr;
-    logic                           found;
-    logic                           present;
-    logic                           skip;
-    logic                           two_lines;
-    logic [UOP_COUNT_W-1:0]         count0;
-    logic [UOP_COUNT_W-1:0]         count1;
-    uop_way_t                       way0;
-    uop_way_t                       way1;
-    logic [UOP_WAYS-1:0]            tag_bad;
+    ftq_ptr_t               ptr;
+    vaddr_t                 vaddr;
+    logic                   found;
+    logic                   present;
+    logic                   skip;
+    logic                   two_lines;
+    logic [UOP_COUNT_W-1:0] count0;
+    logic [UOP_COUNT_W-1:0] count1;
+    uop_way_t               way0;
+    uop_way_t               way1;
+    logic [UOP_WAYS-1:0]    tag_bad;
   } uop_block_t;
 
   // A block to fill, one or two lines
@@ -122,8 +122,8 @@ package lvf_uop_pkg;
   // Fold the tag fields that a fill compares into the fill key
   function automatic uop_key_t uop_key(uop_pc_tag_t pc, logic skip, logic line, uop_mode_e mode,
                                        priv_e priv);
-    logic [UOP_PC_TAG_W+UOP_KEY_W-1:0] padded;
-    uop_key_t                          key;
+    logic     [UOP_PC_TAG_W+UOP_KEY_W-1:0] padded;
+    uop_key_t                              key;
     padded = {{UOP_KEY_W{1'b0}}, pc};
     key = {skip, line, mode, priv, 2'b00};
     for (int i = 0; i < (UOP_PC_TAG_W + UOP_KEY_W - 1) / UOP_KEY_W; i++) begin

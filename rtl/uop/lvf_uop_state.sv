@@ -23,25 +23,25 @@ module lvf_uop_state
     output logic [UOP_WAYS-1:0]               decide_valid,
 
     // Fill choice: the state of the set
-    input  logic     [UOP_WAYS-1:0][UOP_SETS-1:0] choose_set,
-    output logic     [UOP_WAYS-1:0]               choose_valid,
-    output uop_key_t [UOP_WAYS-1:0]               choose_key,
-    output logic     [UOP_PLRU_W-1:0]             choose_plru,
+    input  logic     [  UOP_WAYS-1:0][UOP_SETS-1:0] choose_set,
+    output logic     [  UOP_WAYS-1:0]               choose_valid,
+    output uop_key_t [  UOP_WAYS-1:0]               choose_key,
+    output logic     [UOP_PLRU_W-1:0]               choose_plru,
 
     // Replacement state of the set of a registered hit
     input  logic [  UOP_SETS-1:0] touch_set,
     output logic [UOP_PLRU_W-1:0] touch_plru,
 
     // Registered updates: a fill write, a parity drop and the touches of a hit
-    input logic     [UOP_LINES-1:0]  write_line,
-    input logic     [UOP_LINES-1:0]  stray_line,
+    input logic     [ UOP_LINES-1:0] write_line,
+    input logic     [ UOP_LINES-1:0] stray_line,
     input logic                      write_global,
     input asid_t                     write_asid,
     input uop_key_t                  write_key,
-    input logic     [UOP_LINES-1:0]  drop_line,
-    input logic     [ UOP_SETS-1:0]  hit_plru_write,
+    input logic     [ UOP_LINES-1:0] drop_line,
+    input logic     [  UOP_SETS-1:0] hit_plru_write,
     input logic     [UOP_PLRU_W-1:0] hit_plru_value,
-    input logic     [ UOP_SETS-1:0]  fill_plru_write,
+    input logic     [  UOP_SETS-1:0] fill_plru_write,
     input logic     [UOP_PLRU_W-1:0] fill_plru_value,
 
     // Checker view
@@ -66,12 +66,12 @@ module lvf_uop_state
     choose_key   = '0;
     for (int w = 0; w < UOP_WAYS; w++) begin
       for (int s = 0; s < UOP_SETS; s++) begin
-        read_valid[w]   |= read_set[w][s] && valid_q[s*UOP_WAYS+w];
-        read_global[w]  |= read_set[w][s] && global_q[s*UOP_WAYS+w];
-        read_asid[w]    |= read_set[w][s] ? asid_q[s*UOP_WAYS+w] : '0;
+        read_valid[w] |= read_set[w][s] && valid_q[s*UOP_WAYS+w];
+        read_global[w] |= read_set[w][s] && global_q[s*UOP_WAYS+w];
+        read_asid[w] |= read_set[w][s] ? asid_q[s*UOP_WAYS+w] : '0;
         decide_valid[w] |= decide_set[w][s] && valid_q[s*UOP_WAYS+w];
         choose_valid[w] |= choose_set[w][s] && valid_q[s*UOP_WAYS+w];
-        choose_key[w]   |= choose_set[w][s] ? key_q[s*UOP_WAYS+w] : '0;
+        choose_key[w] |= choose_set[w][s] ? key_q[s*UOP_WAYS+w] : '0;
       end
     end
   end
@@ -81,7 +81,7 @@ module lvf_uop_state
     touch_plru  = '0;
     for (int s = 0; s < UOP_SETS; s++) begin
       choose_plru |= choose_set[0][s] ? plru_q[s] : '0;
-      touch_plru  |= touch_set[s] ? plru_q[s] : '0;
+      touch_plru |= touch_set[s] ? plru_q[s] : '0;
     end
   end
 

@@ -37,17 +37,16 @@ module lvf_uop_unpack
   always_comb begin
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
       logic fused;
-      fused                    = ops[i].fusion != FUSE_NONE;
-      lanes[i]                 = '0;
-      lanes[i].inst            = ops[i].inst;
-      lanes[i].raw             = ops[i].is_rvc ? {16'h0000, ops[i].raw_low} : ops[i].inst;
-      lanes[i].is_rvc          = ops[i].is_rvc;
-      lanes[i].fusion          = ops[i].fusion;
-      lanes[i].inst2           = fused ? ops[i].inst2 : '0;
-      lanes[i].raw2            = !fused ? '0 :
-          ops[i].is_rvc2 ? {16'h0000, ops[i].raw2_low} : ops[i].inst2;
-      lanes[i].is_rvc2         = fused && ops[i].is_rvc2;
-      lanes[i].offset          = ops[i].offset;
+      fused            = ops[i].fusion != FUSE_NONE;
+      lanes[i]         = '0;
+      lanes[i].inst    = ops[i].inst;
+      lanes[i].raw     = ops[i].is_rvc ? {16'h0000, ops[i].raw_low} : ops[i].inst;
+      lanes[i].is_rvc  = ops[i].is_rvc;
+      lanes[i].fusion  = ops[i].fusion;
+      lanes[i].inst2   = fused ? ops[i].inst2 : '0;
+      lanes[i].raw2    = !fused ? '0 : ops[i].is_rvc2 ? {16'h0000, ops[i].raw2_low} : ops[i].inst2;
+      lanes[i].is_rvc2 = fused && ops[i].is_rvc2;
+      lanes[i].offset  = ops[i].offset;
       if (!present[i]) lanes[i] = '0;
     end
   end
@@ -85,10 +84,10 @@ module lvf_uop_unpack
   // Direct targets: add each lane's offset straight from the registers, then place the sums
   // by parcel. The low bits are summed and the high bits picked from the start, plus or
   // minus one.
-  logic   [HIGH_W-1:0]            start_high;
-  logic   [HIGH_W-1:0]            high_inc;
-  logic   [HIGH_W-1:0]            high_dec;
-  vaddr_t [IFU_OPS_MAX-1:0]       lane_target;
+  logic   [     HIGH_W-1:0] start_high;
+  logic   [     HIGH_W-1:0] high_inc;
+  logic   [     HIGH_W-1:0] high_dec;
+  vaddr_t [IFU_OPS_MAX-1:0] lane_target;
 
   assign start_high = start_pc[VADDR_W-1:LOW_W];
   assign high_inc   = start_high + HIGH_W'(1);
@@ -99,7 +98,7 @@ module lvf_uop_unpack
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
       logic [LOW_W:0] low_sum;
       logic           negative;
-      low_sum  = {1'b0, start_pc[LOW_W-1:0]} + {1'b0, ops[i].target_offset};
+      low_sum = {1'b0, start_pc[LOW_W-1:0]} + {1'b0, ops[i].target_offset};
       negative = ops[i].target_offset[LOW_W-1];
       lane_target[i][LOW_W-1:0] = low_sum[LOW_W-1:0];
       if (low_sum[LOW_W] && !negative) begin
