@@ -421,13 +421,33 @@ Tests
    * - ``top_perf_cache_*``, ``top_perf_uop_*``
      - benchmark loop at 0x8010_0000, across an 8 KiB boundary, and at
        0x8010_2A40
-     - throughput (R10)
+     - throughput (R10). ``top_perf_uop_*`` also count the blocks of the
+       window that entered the check stage from the micro-op cache (its hit
+       events) and from the cache path, and fail below 95% from the micro-op
+       cache
    * - ``top_latency_cache``, ``top_latency_uop``
      - hot loop with a branch on a pseudo-random bit
-     - redirect latency (R11)
+     - redirect latency (R11). ``top_latency_uop`` counts only redirects
+       whose target block the micro-op cache served (``+latency_uop_hits``),
+       and prints how many it left out
+   * - ``top_random_*_cache_path``
+     - the random programs with the micro-op cache disabled
+     - the cache path alone under the random tests' traffic
    * - ``top_direction``
      - periodic branches (periods 2 to 16) and globally correlated ones
      - direction accuracy
+
+A testbench flips micro-op cache parity through the macro models, as for the
+instruction cache. The tag array of ``u_ifu.u_uop_cache`` is
+``u_tags.gen_macros.gen_row[0].gen_column[c].gen_32x46.u_macro`` (12
+columns), and word ``set`` holds the 64-bit tag entry of way ``w`` in word
+bits ``64w`` to ``64w+63``, with bit ``i`` of the word in column ``i / 46``.
+The parity bit is bit 0 of the entry. The data banks are
+``g_data_bank[b].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro``
+(17 columns), ``b`` is way bit 2, word ``{set, way[1:0]}`` holds the line, and
+op ``k`` takes line bits ``135k`` to ``135k+134``, with its parity bit at
+``135k``. ``u_state.valid_q[8 * set + way]`` tells whether a way holds a valid
+line.
 
 Measurements
 ~~~~~~~~~~~~

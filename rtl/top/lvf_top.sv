@@ -145,20 +145,18 @@ module lvf_top (
   logic        mem_init_done;
   logic        init_done;
   logic        parity_error;
+  uop_events_t uop_events;
 
   assign init_done = bpu_init_done & mem_init_done;
 
-  // Counter events, driven by the memory side and the micro-op cache. Until they are, only the
+  // Counter events of the memory side. Until it drives them, only the
   // parity event is taken, from the cache's own output.
   mem_events_t mem_events;
-  uop_events_t uop_events;
 
   always_comb begin
     mem_events              = '0;
     mem_events.parity_error = parity_error;
   end
-
-  assign uop_events = '0;
 
   lvf_perf_pkg::top_events_t top_events;
 
@@ -287,12 +285,14 @@ module lvf_top (
 
   // Fetch pipeline
   lvf_ifu u_ifu (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .cfg  (cfg),
-      .ftq  (ftq_ifu.ifu),
-      .mem  (fetch_mem.ifu),
-      .ibuf (ifu_ibuf.ifu)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .cfg        (cfg),
+      .be_redirect(be_redirect),
+      .ftq        (ftq_ifu.ifu),
+      .mem        (fetch_mem.ifu),
+      .ibuf       (ifu_ibuf.ifu),
+      .uop_events (uop_events)
   );
 
   // Instruction buffer and delivery
