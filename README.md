@@ -169,8 +169,5 @@ Misses and weaknesses:
 - The FTQ moves `ifu_wb_ptr` back if the IFU writes back the oldest entry a
   second time while every entry is written back. The IFU never does this, the
   proof assumes it does not, and the simulation checker asserts it.
-- The behavioural back end drives its outputs with blocking writes while
-  reset is asserted, which races with design registers that have no reset at
-  those edges. No verdict has been seen to depend on it.
 - The access-fault form of a 32-bit instruction split at the end of memory
   is covered through PMP (`top_pmp`), not through an AXI error.
