@@ -34,7 +34,7 @@ module lvf_tb_apb
   // because Verilator 5.052 keeps the first of two non-blocking writes to one
   // variable in one time step from a suspended process, not the last.
   initial begin
-    {apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb} <= '0;
+    {apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb} = '0;
     forever begin
       @(bus);
       {apb_psel, apb_penable, apb_pwrite, apb_paddr, apb_pwdata, apb_pstrb} <= bus;

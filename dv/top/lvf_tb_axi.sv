@@ -59,12 +59,12 @@ module lvf_tb_axi
     void'($value$plusargs("axi_stale_after_reset=%d", stale_after_reset));
     void'($value$plusargs("axi_data_at_request=%d", data_at_request));
     foreach (reads[i]) reads[i].busy = 0;
-    axi_arready <= 0;
-    axi_rvalid <= 0;
-    axi_rid <= 0;
-    axi_rdata <= '0;
-    axi_rresp <= 0;
-    axi_rlast <= 0;
+    axi_arready = 0;
+    axi_rvalid = 0;
+    axi_rid = 0;
+    axi_rdata = '0;
+    axi_rresp = 0;
+    axi_rlast = 0;
     beat_held = 0;
   end
 

@@ -189,9 +189,37 @@ module lvf_tb_backend
     void'($value$plusargs("latency_after_items=%d", latency_after_items));
     void'($value$plusargs("verbose=%d", verbosity));
     full_next_at = full_queue_every;
-    clear_ports();
+    set_ports_at_start();
   end
 
+  // Set the reset values at time 0, before the first clock edge
+  task automatic set_ports_at_start();
+    dlv_ready = 0;
+    rd_valid = 0;
+    rd_kind = 0;
+    rd_ftq_ptr = 0;
+    rd_ftq_offset = 0;
+    rd_target = 0;
+    rd_taken = 0;
+    rd_fence_i = 0;
+    rd_sfence_valid = 0;
+    rd_sfence_addr_valid = 0;
+    rd_sfence_asid_valid = 0;
+    rd_sfence_addr = 0;
+    rd_sfence_asid = 0;
+    rd_priv = 2'd3;
+    rd_satp_mode = 0;
+    rd_satp_asid = 0;
+    rd_satp_ppn = 0;
+    rd_pmpcfg = '0;
+    rd_pmpaddr = '0;
+    cm_valid = 0;
+    cm_ftq_ptr = '0;
+    cm_ftq_offset = '0;
+    pcr_ftq_idx = '0;
+  endtask
+
+  // Drive the reset values from the next clock edge on
   task automatic clear_ports();
     dlv_ready <= 0;
     rd_valid <= 0;

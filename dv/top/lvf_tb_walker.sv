@@ -59,15 +59,15 @@ module lvf_tb_walker
     void'($value$plusargs("ptw_stale_after_reset=%d", stale_after_reset));
     void'($value$plusargs("verbose=%d", verbosity));
     foreach (walks[i]) walks[i].busy = 0;
-    ptw_req_ready <= 0;
-    ptw_resp_valid <= 0;
-    ptw_resp_id <= 0;
-    ptw_resp_ppn <= 0;
-    ptw_resp_level <= 0;
-    ptw_resp_x <= 0;
-    ptw_resp_u <= 0;
-    ptw_resp_g <= 0;
-    ptw_resp_fault <= 0;
+    ptw_req_ready = 0;
+    ptw_resp_valid = 0;
+    ptw_resp_id = 0;
+    ptw_resp_ppn = 0;
+    ptw_resp_level = 0;
+    ptw_resp_x = 0;
+    ptw_resp_u = 0;
+    ptw_resp_g = 0;
+    ptw_resp_fault = 0;
   end
 
   // Walk from the request's own root, never from the current satp. The

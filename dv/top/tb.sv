@@ -436,10 +436,10 @@ module tb;
     end
     lvf_set_ctrl(int'(ctrl_value));
     lvf_set_warmup(int'(warmup_items));
-    boot_pc <= 64'(lvf_item_pc(0));
+    boot_pc = 64'(lvf_item_pc(0));
     if (measure == "bench" || measure == "bench_uop") backend.bench_start_pc = lvf_symbol("bench_loop");
     reach.start();
-    $display("tb: running %s from %h", elf_path, 64'(lvf_item_pc(0)));
+    $display("tb: running %s from %h", elf_path, boot_pc);
 
     reset_block(pick(4, 16));
     if (register_test) check_registers();
