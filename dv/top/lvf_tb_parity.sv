@@ -83,8 +83,7 @@ module lvf_tb_parity
   longint      cycle = 0;
   int          made = 0;
   int          skipped = 0;
-  int          lower = 0;
-  int          upper = 0;
+  int          found = 0;
   int          bank1_made = 0;
   int          second_line_made = 0;
   int          tag_parity_made = 0;
@@ -375,15 +374,14 @@ module lvf_tb_parity
       while (!filled && cycle - flip_cycle < timeout) @(negedge clk);
       if (!filled) tb_error($sformatf("parity: refetched line %h not filled within %0d cycles", target_line, timeout));
 
-      // Every lookup that counts read the word before the refetch, and the one that refetched counted
-      lower++;
-      upper += reads;
+      // The corrupted way was dropped by one lookup, which is one parity event
+      found++;
       if (second_line) second_line_made++;
       read_counter(value);
-      $display("parity: flip %0d refetched %0d cycles after the flip, %0d reads, PARITY_ERRORS %0d, bounds %0d to %0d",
-               made, refetch_cycle - flip_cycle, reads, value, lower, upper);
-      if (value < lower || value > upper)
-        tb_error($sformatf("parity: PARITY_ERRORS %0d outside %0d to %0d after flip %0d", value, lower, upper, made));
+      $display("parity: flip %0d refetched %0d cycles after the flip, %0d reads, PARITY_ERRORS %0d, expected %0d",
+               made, refetch_cycle - flip_cycle, reads, value, found);
+      if (value != found)
+        tb_error($sformatf("parity: PARITY_ERRORS %0d after flip %0d, expected %0d", value, made, found));
     end
   endtask
 
@@ -436,10 +434,9 @@ module lvf_tb_parity
     end else begin
       $display("parity: %0d of %0d flips made, %0d targets skipped, %0d in data bank 1, %0d read as line 1 of a window",
                made, count, skipped, bank1_made, second_line_made);
-      $display("parity: PARITY_ERRORS %0d, bounds %0d to %0d", value, lower, upper);
+      $display("parity: PARITY_ERRORS %0d, expected %0d", value, found);
       if (made < count) tb_error($sformatf("parity: %0d of %0d flips made", made, count));
-      if (value < lower || value > upper)
-        tb_error($sformatf("parity: PARITY_ERRORS %0d outside %0d to %0d", value, lower, upper));
+      if (value != found) tb_error($sformatf("parity: PARITY_ERRORS %0d, expected %0d", value, found));
       if (kind != KIND_TAG && bank1_made == 0) tb_error("parity: no flip in data bank 1");
       if (kind == KIND_TAG && tag_parity_made == 0) tb_error("parity: no flip of a tag parity bit");
       if (second_line_made == 0) tb_error("parity: no flipped word read as line 1 of a window");

@@ -158,9 +158,6 @@ Misses and weaknesses:
   back-end redirect port to the fetch memory's request queue, and synthesis
   slack moves by tens of picoseconds between runs that differ only in
   unrelated RTL (`doc/synthesis.rst`).
-- `PARITY_ERRORS` is checked against bounds, not an exact count, because a
-  lookup that was already in flight when the first one found the error counts
-  it again (`top_parity_*`, `doc/verification.rst`).
 - An FTB fill is dropped when more than 16 writes of its bank happen between
   the block's lookup and its training, so cold code with a stalled back end
   can take more than one pass to reach the FTB, and an update can still
