@@ -125,6 +125,32 @@ static struct {
   uint64_t branches, branch_mispredicts, transients, duplicates;
 } stats;
 
+// Resolutions after warm-up by kind, and of each control-flow op by PC
+enum { KIND_BRANCH, KIND_RETURN, KIND_INDIRECT, KIND_JAL, KIND_COUNT };
+
+static struct {
+  uint64_t count, mispredicts;
+} kind_stats[KIND_COUNT];
+
+#define BRANCH_SLOTS 4096
+
+typedef struct {
+  uint64_t pc;
+  uint64_t count, mispredicts;
+  int used;
+} branch_stat_t;
+
+static branch_stat_t branch_stats[BRANCH_SLOTS];
+static int branch_stats_used;
+
+// Top of the call stack before each return of the trace, by the link-register
+// hints, and whether the return stack still holds it (its count above 0)
+static uint64_t *return_top;
+static uint8_t *return_held;
+static int ras_check = 1;
+static int ras_always_on = 1;
+static uint64_t return_checks, return_check_errors;
+
 static void model_error(const char *format, ...) {
   va_list args;
   va_start(args, format);
@@ -314,11 +340,39 @@ static void restart(void) {
   last_handle = -1;
   have_redirect_ptr = 0;
   committed_items = 0;
+  call_stack_reset();
+}
+
+// Follow the call stack through the trace, for the return predictions
+static void find_return_tops(void) {
+  uint64_t *stack = (uint64_t *)malloc(sizeof(uint64_t) * (size_t)(item_count + 1));
+  int depth = 0, held = 0;
+  return_top = (uint64_t *)realloc(return_top, sizeof(uint64_t) * (size_t)item_count);
+  return_held = (uint8_t *)realloc(return_held, (size_t)item_count);
+  for (int i = 0; i < item_count; i++) {
+    return_top[i] = 0;
+    return_held[i] = 0;
+    if (items[i].kind != ITEM_RETIRE) continue;
+    uint32_t inst = expanded(items[i].bits);
+    int kind = inst ? call_stack_kind(inst) : 0;
+    if (kind & CALL_POP) {
+      return_top[i] = depth ? stack[depth - 1] : 0;
+      return_held[i] = held > 0;
+      if (depth) depth--;
+      if (held) held--;
+    }
+    if (kind & CALL_PUSH) {
+      stack[depth++] = items[i].pc + (uint64_t)op_length(items[i].bits);
+      if (held < 32) held++;
+    }
+  }
+  free(stack);
 }
 
 int lvf_init(const char *elf, const char *trace, int verbosity) {
   verbose = verbosity;
   if (mem_load_elf(elf) || load_trace(trace)) return -1;
+  find_return_tops();
   restart();
   fprintf(stdout, "model: %d trace items from %s\n", item_count, trace);
   return 0;
@@ -335,7 +389,10 @@ void lvf_set_cycle(long long now) { cycle = (uint64_t)now; }
 
 void lvf_set_ctrl(int value) {
   if (!((value >> 8) & 1)) fusion_always_on = 0;
+  if (!((value >> 7) & 1)) ras_always_on = 0;
 }
+
+void lvf_set_ras_check(int on) { ras_check = on; }
 
 void lvf_set_warmup(int count) { warmup_items = count; }
 
@@ -620,6 +677,13 @@ int lvf_deliver(long long pc, int inst, int raw, svBit rvc, int fusion, int inst
   return handle;
 }
 
+// Push and pop of a delivered op by its own bits, on any path
+int lvf_op_stack_kind(int handle) {
+  const op_t *op = op_of(handle);
+  if (op->exc) return 0;
+  return call_stack_kind(op->fusion ? op->inst2 : op->inst);
+}
+
 // The start PC holds 50 bits sign-extended. A fault op at a redirect target
 // beyond them has offset 0 and the target's low 50 bits as its start PC.
 int lvf_check_start(int handle, long long start_pc) {
@@ -636,6 +700,27 @@ int lvf_check_start(int handle, long long start_pc) {
     return 1;
   }
   return 0;
+}
+
+// Count one resolution after warm-up of the control-flow op at pc
+static void note_pc(uint64_t pc, int mispredict) {
+  uint32_t slot = (uint32_t)((pc * 0x9E3779B97F4A7C15ull) >> 52) % BRANCH_SLOTS;
+  while (branch_stats[slot].used && branch_stats[slot].pc != pc) slot = (slot + 1) % BRANCH_SLOTS;
+  if (!branch_stats[slot].used) {
+    if (branch_stats_used + 1 >= BRANCH_SLOTS) return;
+    branch_stats[slot].used = 1;
+    branch_stats[slot].pc = pc;
+    branch_stats_used++;
+  }
+  branch_stats[slot].count++;
+  if (mispredict) branch_stats[slot].mispredicts++;
+}
+
+// Kind of a control-flow instruction, with returns by the link-register hints
+static int control_kind(uint32_t inst) {
+  if ((inst & 0x7F) == 0x63) return KIND_BRANCH;
+  if ((inst & 0x7F) == 0x6F) return KIND_JAL;
+  return call_stack_kind(inst) & CALL_POP ? KIND_RETURN : KIND_INDIRECT;
 }
 
 int lvf_resolve(int handle, long long start_pc, svBit taken_valid, int taken_offset, long long next_pc,
@@ -708,10 +793,29 @@ int lvf_resolve(int handle, long long start_pc, svBit taken_valid, int taken_off
     check_prediction(op);
   }
 
+  // A return predicts the top of the repaired return stack, which is the
+  // call stack's top while the stack holds it
+  if ((call_stack_kind(inst) & CALL_POP) && ras_check && ras_always_on && return_held[control_index]) {
+    uint64_t top = (uint64_t)((int64_t)(return_top[control_index] << 14) >> 14);
+    return_checks++;
+    if (!predicted_taken || predicted_next != top) {
+      return_check_errors++;
+      model_error("return %llx (ptr %d) predicted %s %llx, the call stack's top is %llx",
+                  (unsigned long long)control_pc, op->ptr, predicted_taken ? "taken to" : "not taken, next",
+                  (unsigned long long)predicted_next, (unsigned long long)top);
+    }
+  }
+
   int mispredict = predicted_taken != actual_taken || (actual_taken && predicted_next != actual_next);
   if ((op->flags & OP_BRANCH) && op->item >= warmup_items) {
     stats.branches++;
     if (mispredict) stats.branch_mispredicts++;
+  }
+  if (op->item >= warmup_items) {
+    note_pc(control_pc, mispredict);
+    int kind = control_kind(inst);
+    kind_stats[kind].count++;
+    if (mispredict) kind_stats[kind].mispredicts++;
   }
   if (verbose > 1)
     fprintf(stdout, "model: resolve %llx offset %d predicted %d %llx actual %d %llx\n",
@@ -816,6 +920,7 @@ int lvf_commit(int handle) {
     if (pc != item->pc || raw != item->bits)
       model_error("commit of pc %llx raw %08x, trace has pc %llx raw %08x", (unsigned long long)pc, raw,
                   (unsigned long long)item->pc, item->bits);
+    if (expanded(item->bits)) call_stack_commit(item->pc, expanded(item->bits), op_length(item->bits));
     for (int s = 0; s < item->store_count; s++) {
       store_t *store = &stores[item->store_first + s];
       mem_write(store->addr, (int)store->size, store->data);
@@ -840,7 +945,41 @@ void lvf_report(void) {
     fprintf(stdout, "model: conditional branches after warm-up %llu, mispredicted %llu (%.2f%%)\n",
             (unsigned long long)stats.branches, (unsigned long long)stats.branch_mispredicts,
             100.0 * (double)stats.branch_mispredicts / (double)stats.branches);
+  if (kind_stats[KIND_RETURN].count || kind_stats[KIND_INDIRECT].count)
+    fprintf(stdout, "model: after warm-up, returns %llu mispredicted %llu, other jalr %llu mispredicted %llu\n",
+            (unsigned long long)kind_stats[KIND_RETURN].count, (unsigned long long)kind_stats[KIND_RETURN].mispredicts,
+            (unsigned long long)kind_stats[KIND_INDIRECT].count,
+            (unsigned long long)kind_stats[KIND_INDIRECT].mispredicts);
+  call_stack_report();
+  if (ras_check && ras_always_on)
+    fprintf(stdout, "model: %llu correct-path returns compared with the call stack's top, %llu differ\n",
+            (unsigned long long)return_checks, (unsigned long long)return_check_errors);
+  else
+    fprintf(stdout, "model: return predictions not compared with the call stack (%s)\n",
+            ras_check ? "CTRL.RAS was cleared" : "built without the return stack");
   fprintf(stdout, "model: %d errors\n", errors);
+}
+
+// Resolutions after warm-up of the control-flow op at pc
+void lvf_pc_stats(long long pc, long long *count, long long *mispredicts) {
+  *count = *mispredicts = 0;
+  uint32_t slot = (uint32_t)(((uint64_t)pc * 0x9E3779B97F4A7C15ull) >> 52) % BRANCH_SLOTS;
+  while (branch_stats[slot].used) {
+    if (branch_stats[slot].pc == (uint64_t)pc) {
+      *count = (long long)branch_stats[slot].count;
+      *mispredicts = (long long)branch_stats[slot].mispredicts;
+      return;
+    }
+    slot = (slot + 1) % BRANCH_SLOTS;
+  }
+}
+
+// Resolutions after warm-up of one kind: 0 branch, 1 return, 2 other jalr, 3 jal
+void lvf_kind_stats(int kind, long long *count, long long *mispredicts) {
+  *count = *mispredicts = 0;
+  if (kind < 0 || kind >= KIND_COUNT) return;
+  *count = (long long)kind_stats[kind].count;
+  *mispredicts = (long long)kind_stats[kind].mispredicts;
 }
 
 double lvf_branch_mispredict_percent(void) {

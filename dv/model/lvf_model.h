@@ -46,6 +46,15 @@ int canonical(const context_t *context, uint64_t va);
 int rvc_expand(uint32_t parcel, uint32_t *expanded);
 int fusion_kind(uint32_t first, uint32_t second);
 
+// Architectural call stack of the committed program
+enum { CALL_PUSH = 1, CALL_POP = 2 };
+#define CALL_SNAPSHOT 64
+
+int call_stack_kind(uint32_t inst);
+void call_stack_reset(void);
+void call_stack_commit(uint64_t pc, uint32_t inst, int length);
+void call_stack_report(void);
+
 #ifdef __cplusplus
 }
 #endif
