@@ -68,6 +68,7 @@ module lvf_tb_backend
     bit     resolved;
     bit     mispredict;
     bit     taken;
+    bit     fused_jump;
   } rob_entry_t;
 
   typedef struct {
@@ -134,6 +135,15 @@ module lvf_tb_backend
   longint      redirects = 0;
   longint      replays = 0;
   longint      first_delivery_cycle = -1;
+  int          last_committed_ptr = -1;
+
+  // Calls and returns on wrong paths and at redirects
+  longint      wrong_path_stack_ops = 0;
+  longint      mispredicts_at_call = 0;
+  longint      mispredicts_at_return = 0;
+  longint      flushes_at_call = 0;
+  longint      flushes_at_return = 0;
+  longint      mispredicts_at_fused_call = 0;
 
   // Redirect latency
   bit          latency_pending = 0;
@@ -295,9 +305,11 @@ module lvf_tb_backend
     entry.resolved = 0;
     entry.mispredict = 0;
     entry.taken = 0;
+    entry.fused_jump = dlv_fusion[lane] == 2'd2;
     rob.push_back(entry);
     in_rob[handle] = 1;
     delivered_ops++;
+    if (!(flags & OP_CORRECT) && lvf_op_stack_kind(handle) != 0) wrong_path_stack_ops++;
     if (verbosity > 1)
       $display("backend: %0d deliver %h ptr %0d offset %0d flags %h", now, dlv_pc[lane], ptr, entry.offset, flags);
 
@@ -517,6 +529,15 @@ module lvf_tb_backend
     rob_entry_t entry = rob[index];
     longint satp;
 
+    case (lvf_op_stack_kind(entry.handle))
+      0: ;
+      1: begin
+        if (reason == REASON_MISPREDICT) mispredicts_at_call++;
+        else flushes_at_call++;
+        if (reason == REASON_MISPREDICT && entry.fused_jump) mispredicts_at_fused_call++;
+      end
+      default: if (reason == REASON_MISPREDICT) mispredicts_at_return++; else flushes_at_return++;
+    endcase
     lvf_redirect(entry.handle, reason, target, fence_i, sfence, addr_valid, sfence_addr, asid_valid, asid,
                  context_item);
     rd_valid <= 1;
@@ -575,6 +596,8 @@ module lvf_tb_backend
       cm_ftq_ptr[lane] <= 7'(entry.ptr);
       cm_ftq_offset[lane] <= 4'(entry.offset);
       if (lvf_commit(entry.handle) != 0) done = 1;
+      if (entry.ptr != last_committed_ptr) tb.train.block_committed(entry.pc - 2 * longint'(entry.offset));
+      last_committed_ptr = entry.ptr;
       in_rob.delete(entry.handle);
       void'(rob.pop_front());
       lane++;
@@ -612,6 +635,11 @@ module lvf_tb_backend
     bundle_ptr_prev = dlv_ftq_ptr;
     bundle_offset_prev = dlv_ftq_offset;
   endtask
+
+  // Commit is held for a full-queue episode
+  function automatic bit holding_commit();
+    return full_state != FULL_IDLE;
+  endfunction
 
   // Hold delivery from the point the queue fills until the stall has also
   // run for its length after the first redirect
@@ -660,6 +688,7 @@ module lvf_tb_backend
         read_registered_valid[i] = 0;
       end
       have_last_ptr = 0;
+      last_committed_ptr = -1;
       latency_pending = 0;
       bench_iteration = 0;
       bench_ops = 0;

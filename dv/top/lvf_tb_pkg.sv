@@ -8,6 +8,7 @@ package lvf_tb_pkg;
   import "DPI-C" function void lvf_set_cycle(input longint now);
   import "DPI-C" function void lvf_set_ctrl(input int value);
   import "DPI-C" function void lvf_set_warmup(input int count);
+  import "DPI-C" function void lvf_set_ras_check(input int on);
   import "DPI-C" function int lvf_errors();
   import "DPI-C" function longint lvf_symbol(input string name);
   import "DPI-C" function longint lvf_item_pc(input int index);
@@ -17,6 +18,12 @@ package lvf_tb_pkg;
   import "DPI-C" function void lvf_report();
   import "DPI-C" function real lvf_branch_mispredict_percent();
   import "DPI-C" function longint lvf_branches();
+  import "DPI-C" function void lvf_pc_stats(input longint pc, output longint count, output longint mispredicts);
+  import "DPI-C" function void lvf_kind_stats(input int kind, output longint count, output longint mispredicts);
+  import "DPI-C" function int lvf_op_stack_kind(input int handle);
+  import "DPI-C" function longint lvf_stack_events();
+  import "DPI-C" function int lvf_stack_event(input longint n, output longint pc, output int kind, output int depth);
+  import "DPI-C" function longint lvf_stack_entry(input longint n, input int index);
 
   import "DPI-C" function int lvf_deliver(
     input longint pc, input int inst, input int raw, input bit rvc, input int fusion,
@@ -52,6 +59,12 @@ package lvf_tb_pkg;
   localparam int OP_TRANSIENT = 1 << 5;
   localparam int OP_VICTIM = 1 << 6;
   localparam int OP_BRANCH = 1 << 8;
+
+  // Control-flow kinds of the model's resolution counts
+  localparam int KIND_BRANCH = 0;
+  localparam int KIND_RETURN = 1;
+  localparam int KIND_INDIRECT = 2;
+  localparam int KIND_JAL = 3;
 
   // Redirect reasons
   localparam int REASON_MISPREDICT = 0;

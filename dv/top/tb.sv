@@ -196,6 +196,10 @@ module tb;
 
   lvf_tb_parity parity (.*);
 
+  lvf_tb_ras ras (.*);
+
+  lvf_tb_train train (.*);
+
   // Knobs
   string       elf_path;
   string       trace_path;
@@ -212,6 +216,9 @@ module tb;
   real         bench_min = 0.0;
   int unsigned latency_limit = 0;
   real         mispredict_limit = 0.0;
+  real         return_limit = 0.0;
+  real         indirect_max = 100.0;
+  real         indirect_min = 0.0;
   bit          register_test = 0;
 
   longint      cycle = 0;
@@ -315,6 +322,58 @@ module tb;
     write_ctrl(ctrl_value);
   endtask
 
+  // Print the mispredictions of one labelled branch after warm-up
+  task automatic report_branch(string label, string name);
+    longint pc = lvf_symbol(name);
+    longint count, mispredicts;
+    if (pc == 0) begin
+      tb_error($sformatf("measure: the program has no symbol %s", name));
+      return;
+    end
+    lvf_pc_stats(pc, count, mispredicts);
+    if (count == 0) begin
+      tb_error($sformatf("measure: %s (%s) was never resolved after warm-up", label, name));
+      return;
+    end
+    $display("measure: %-14s %6.2f%% of %0d resolutions mispredicted", label,
+             100.0 * real'(mispredicts) / real'(count), count);
+  endtask
+
+  // Print the rate of each pattern class of the direction program
+  task automatic report_direction_classes();
+    for (int period = 1; period <= 16; period++)
+      report_branch($sformatf("period %0d", period), $sformatf("direction_period_%0d", period));
+    for (int pattern = 1; pattern <= 3; pattern++)
+      report_branch($sformatf("correlated %0d", pattern), $sformatf("direction_correlated_%0d", pattern));
+  endtask
+
+  // Returns of a chain of 40 calls: the 32 deepest are held by the stack
+  task automatic report_chain();
+    longint held_count = 0, held_mispredicts = 0, lost_count = 0, lost_mispredicts = 0;
+    for (int level = 1; level <= 40; level++) begin
+      longint pc = lvf_symbol($sformatf("chain_return_%0d", level));
+      longint count, mispredicts;
+      if (pc == 0) begin
+        tb_error($sformatf("measure: the program has no symbol chain_return_%0d", level));
+        return;
+      end
+      lvf_pc_stats(pc, count, mispredicts);
+      if (level > 8) begin
+        held_count += count;
+        held_mispredicts += mispredicts;
+      end else begin
+        lost_count += count;
+        lost_mispredicts += mispredicts;
+      end
+    end
+    $display("measure: chain returns at levels 9 to 40: %0d of %0d mispredicted, target 0", held_mispredicts,
+             held_count);
+    $display("measure: chain returns at levels 1 to 8, past the 32 kept calls: %0d of %0d mispredicted",
+             lost_mispredicts, lost_count);
+    if (held_count == 0) tb_error("measure: no chain return after warm-up");
+    if (held_mispredicts != 0) tb_error("measure: a return held by the stack was mispredicted");
+  endtask
+
   // Report a measured figure against its target
   task automatic report_figures();
     if (measure == "bench" || measure == "bench_uop") begin
@@ -342,12 +401,41 @@ module tb;
     end
     if (measure == "direction") begin
       real percent = lvf_branch_mispredict_percent();
+      report_direction_classes();
       if (lvf_branches() == 0) begin
         tb_error("measure: no conditional branch after warm-up");
       end else begin
         $display("measure: direction mispredictions %.2f%% of %0d conditional branches after warm-up, target under %.1f%%",
                  percent, lvf_branches(), mispredict_limit);
         if (percent >= mispredict_limit) tb_error("measure: at or above target");
+      end
+    end
+    if (measure == "returns") begin
+      longint count, mispredicts;
+      lvf_kind_stats(KIND_RETURN, count, mispredicts);
+      if (count == 0) begin
+        tb_error("measure: no return after warm-up");
+      end else begin
+        real percent = 100.0 * real'(mispredicts) / real'(count);
+        $display("measure: return mispredictions %.2f%% (%0d of %0d returns after warm-up), target at most %.1f%%",
+                 percent, mispredicts, count, return_limit);
+        if (percent > return_limit) tb_error("measure: above target");
+      end
+    end
+    if (measure == "ras_chain") report_chain();
+    if (measure == "indirect") begin
+      longint count, mispredicts;
+      lvf_kind_stats(KIND_INDIRECT, count, mispredicts);
+      report_branch("switch jump", "switch_jump");
+      report_branch("virtual call", "virtual_call");
+      if (count == 0) begin
+        tb_error("measure: no indirect jump after warm-up");
+      end else begin
+        real percent = 100.0 * real'(mispredicts) / real'(count);
+        $display("measure: indirect target mispredictions %.2f%% (%0d of %0d jumps other than returns after warm-up), CTRL.ITTAGE %0d, limits %.1f%% to %.1f%%",
+                 percent, mispredicts, count, ctrl_value[6], indirect_min, indirect_max);
+        if (percent > indirect_max) tb_error("measure: above the limit");
+        if (percent < indirect_min) tb_error("measure: below the limit");
       end
     end
     if (backend.full_live_at_redirect.size() != 0) begin
@@ -377,13 +465,34 @@ module tb;
         if (backend.full_stalled_redirects == 0)
           tb_error("reach: no redirect into a full queue with a stalled back end");
       end
+      "ras_full": begin
+        $display("reached: episodes with s1 held for a free return stack slot while commit was held: %0d (%0d in all, %0d cycles)",
+                 ras.held_full_episodes, ras.full_episodes, ras.full_cycles);
+        if (ras.held_full_episodes == 0) tb_error("reach: the speculative return stack never filled with commit held");
+      end
+      "ras_paths", "ras_return", "ras_fused": begin
+        $display("reached: calls and returns delivered on wrong paths %0d, mispredicts at a call %0d (fused %0d), at a return %0d, flushes at a call %0d, at a return %0d",
+                 backend.wrong_path_stack_ops, backend.mispredicts_at_call, backend.mispredicts_at_fused_call,
+                 backend.mispredicts_at_return, backend.flushes_at_call, backend.flushes_at_return);
+        if (reach.kind == "ras_fused" && backend.mispredicts_at_fused_call < 10)
+          tb_error("reach: fewer than 10 mispredicts at a fused call");
+        if (reach.kind == "ras_paths" && backend.wrong_path_stack_ops == 0)
+          tb_error("reach: no call or return on a wrong path");
+        if (reach.kind == "ras_paths" && backend.mispredicts_at_call == 0) tb_error("reach: no mispredict at a call");
+        if (reach.kind == "ras_return" && backend.mispredicts_at_return == 0)
+          tb_error("reach: no mispredict at a return");
+      end
       default: reach.report();
     endcase
   endtask
 
   task automatic finish_test();
+    ras.drain(200);
+    train.drain(200);
     parity.finish();
     lvf_report();
+    ras.report();
+    train.report();
     $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
              cycle, backend.delivered_ops, backend.dropped_ops, backend.committed_ops, backend.redirects,
              backend.replays);
@@ -428,6 +537,9 @@ module tb;
     void'($value$plusargs("bench_min=%f", bench_min));
     void'($value$plusargs("latency_limit=%d", latency_limit));
     void'($value$plusargs("mispredict_limit=%f", mispredict_limit));
+    void'($value$plusargs("return_limit=%f", return_limit));
+    void'($value$plusargs("indirect_max=%f", indirect_max));
+    void'($value$plusargs("indirect_min=%f", indirect_min));
     void'($value$plusargs("register_test=%d", register_test));
 
     if (lvf_init(elf_path, trace_path, verbosity) != 0) begin
@@ -436,6 +548,9 @@ module tb;
     end
     lvf_set_ctrl(int'(ctrl_value));
     lvf_set_warmup(int'(warmup_items));
+`ifdef LVF_TB_NO_RAS
+    lvf_set_ras_check(0);
+`endif
     boot_pc = 64'(lvf_item_pc(0));
     if (measure == "bench" || measure == "bench_uop") backend.bench_start_pc = lvf_symbol("bench_loop");
     reach.start();

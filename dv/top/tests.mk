@@ -5,8 +5,13 @@
 # program and its QEMU trace are built into $(BUILD)/top/cases first.
 
 TOP_CASES   := $(BUILD)/top/cases
-TOP_LISTS   := $(ELAB_LIST) $(TOP_CHECKERS) dv/top/tb.f
-TOP_MODEL   := dv/model/lvf_model.c dv/model/lvf_mem.c dv/model/lvf_rvc.c
+# TOP_NO_RAS=1 and TOP_NO_TAGE=1 build the testbench for a design without the
+# return stack or without TAGE-SC, which skips the checks that read them
+TOP_NO_RAS  ?=
+TOP_NO_TAGE ?=
+TOP_LISTS   := $(ELAB_LIST) $(TOP_CHECKERS) $(if $(filter 1,$(TOP_NO_RAS)),dv/top/no_ras.f) \
+               $(if $(filter 1,$(TOP_NO_TAGE)),dv/top/no_tage.f) dv/top/tb.f
+TOP_MODEL   := dv/model/lvf_model.c dv/model/lvf_mem.c dv/model/lvf_rvc.c dv/model/lvf_calls.c
 TOP_SOURCES := $(wildcard dv/tests/cases/*)
 
 # Registers of the block start from random values drawn from the seed
@@ -111,3 +116,20 @@ $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +pa
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
 $(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=1FE +parity_inject=data_parity +parity_count=14)
 $(call lvf_top_test,top_parity_clean,parity,1,+ctrl=1FE +parity_inject=none)
+
+# Return stack: calls of every kind within 32, chains deeper than 32, a return
+# past saved frames, a full speculative stack with commit held (R9), and the
+# enable written in mid-run. The committed stack is checked in every test.
+$(call lvf_top_test,top_ras_calls,ras_calls,1 2,+measure=returns +warmup_items=8000 +reach=ras_paths +resolve_max=20 +replay_permille=3)
+$(call lvf_top_test,top_ras_fused,ras_calls,4,+ctrl=1BF +measure=returns +warmup_items=8000 +reach=ras_fused +resolve_max=20)
+$(call lvf_top_test,top_ras_deep,ras_deep,1,+measure=ras_chain +warmup_items=1500 +reach=ras_return +replay_permille=5 +resolve_max=20)
+$(call lvf_top_test,top_ras_r9,ras_deep,1,+measure=ras_chain +warmup_items=1500 +reach=ras_full +full_queue_at=chain_start)
+$(call lvf_top_test,top_ras_ctrl,ras_calls,3,+ctrl_toggle_permille=6 +resolve_max=20 +stall_pct=10)
+
+# Indirect targets more than 8 MiB apart, with ITTAGE on and off
+$(call lvf_top_test,top_ittage,indirect_far,1,+measure=indirect +warmup_items=3000 +indirect_max=10)
+$(call lvf_top_test,top_ittage_off,indirect_far,1,+ctrl=1BF +measure=indirect +warmup_items=3000 +indirect_min=50)
+
+# Redirects racing the front end's own with TAGE-SC overriding at s3
+$(call lvf_top_test,top_collide_tage,direction,1,+resolve_min=0 +resolve_max=2 +replay_permille=10 +max_cycles=900000)
+$(call lvf_top_test,top_collide_calls,random_2,5 6,+resolve_min=0 +resolve_max=2 +replay_permille=10)

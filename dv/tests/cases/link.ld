@@ -27,6 +27,12 @@ SECTIONS
   .mega 0x80A00000 : { *(.mega) } > ram
 
   .data 0x80C00000 : { *(.data .data.* .sdata .sdata.*) } > ram
+
+  /* Jump targets more than 8 MiB from each other and from the code above */
+  .text.region16 0x81000000 : { *(.region16) } > ram
+  .text.region25 0x81900000 : { *(.region25) } > ram
+  .text.region34 0x82200000 : { *(.region34) } > ram
+  .text.region43 0x82B00000 : { *(.region43) } > ram
   .bss : { *(.bss .bss.* .sbss .sbss.* COMMON) } > ram
 
   . = ALIGN(16);

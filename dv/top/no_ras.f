@@ -1,0 +1,1 @@
++define+LVF_TB_NO_RAS
