@@ -112,6 +112,16 @@ and its own Sv39, Sv48 and PMP model. It checks the following on every test.
 * No op follows a faulting op in the same entry.
 * Committed ops equal the trace's PCs and instruction bits exactly, each once
   and in order, and the program runs to its end.
+* Each correct-path return (a ``jalr`` that pops by the return stack's table
+  of calls and returns) is predicted taken to the top of the call stack, as
+  the trace gives it, whenever the return stack still holds that entry (the
+  count described under "Return stack" is above 0). This holds after any
+  wrong path, redirect or override, so it checks the repair of the
+  speculative stack. It is not made once ``CTRL.RAS`` has been cleared.
+
+The model also counts the resolutions after warm-up of each control-flow
+instruction by PC and by kind (conditional branch, return, other ``jalr``,
+``jal``), for the measurements.
 
 Behavioral back end and peers
 -----------------------------
@@ -192,6 +202,8 @@ Knobs
      - Resets in mid-traffic, after the given number of commits.
    * - ``measure``, ``bench_min``, ``latency_limit``, ``mispredict_limit``, ``warmup_items``, ``latency_after_items``
      - Measurements and their targets.
+   * - ``return_limit``, ``indirect_max``, ``indirect_min``
+     - Limits of the return and indirect-jump measurements, in percent.
    * - ``reach``
      - The scenario that a directed test must reach (see below).
    * - ``parity_inject``, ``parity_count``, ``parity_interval``, ``parity_timeout``, ``parity_start_items``
@@ -263,6 +275,56 @@ youngest delivered pointer and the oldest pointer not yet committed.
      - A first redirect is issued with 63 entries live after ``dlv_ready``
        was held low for ``full_queue_stall`` cycles, and the target's op
        then waits at the held port in the 64th entry.
+   * - ``ras_full``
+     - ``full`` of the return stack rises while the back end holds commit
+       in a full-queue episode (design review R9).
+   * - ``ras_paths``
+     - A call or return is delivered on a wrong path, and a mispredict
+       redirect names a call.
+   * - ``ras_return``
+     - A mispredict redirect names a return.
+   * - ``ras_fused``
+     - Mispredict redirects name a fused ``auipc``/``jalr`` call at least 10
+       times.
+
+Return stack
+~~~~~~~~~~~~
+
+The return stack monitor (``lvf_tb_ras``) checks the requirements'
+invariant that the committed return stack equals the architectural call
+stack, in every top-level test. The model keeps the call stack ``S`` from the
+committed trace by the return stack's table of calls and returns in the
+branch prediction unit's document, and a count that each push raises to at
+most 32 and each pop lowers to at least 0. The monitor reads the committed
+stack through the observation names that document gives
+(``commit_push``, ``commit_pop``, ``commit_push_addr``, ``commit_count_q``,
+``commit_ptr_q`` and ``commit_stack_q`` of ``u_bpu.u_ras``). It matches each
+committed push or pop with the next committed call or return of the trace,
+in order and of the same kind, checks the pushed address, and in the next
+cycle compares the count and every entry below it with ``S``. A push or pop
+with no committed call or return left fails, and so does a call or return
+of the trace that has not reached the stack 200 cycles after the end of the
+program. A reset empties both sides. The monitor also counts the cycles and
+episodes of ``full``.
+
+Training
+~~~~~~~~
+
+The training monitor (``lvf_tb_train``) checks in every top-level test that
+each committed block trains exactly once and in commit order. The back end
+notes the start PC of each block from its first committed op (``pc - 2 *
+offset``), and the monitor matches each cycle of ``u_bpu.u_tage_sc.train_valid``,
+the observation that the branch prediction unit's document names, with the
+oldest block not yet trained by its ``train_pc``. A packet with no block
+waiting fails, and so does a block not trained 200 cycles after the end of
+the program.
+
+You build the top-level testbench for a design without the return stack
+with ``make TOP_NO_RAS=1 ...``, which defines ``LVF_TB_NO_RAS``, and for one
+without TAGE-SC with ``TOP_NO_TAGE=1`` (``LVF_TB_NO_TAGE``). The monitors
+and checks that need the unit are then left out, and each run prints that
+they were not made. Without them, every top-level test of such a design
+fails to build, because the observation names do not exist.
 
 Parity errors
 ~~~~~~~~~~~~~
@@ -286,20 +348,17 @@ A parity run fails unless all of the following hold.
   fill rewrote it first.
 * Every op delivered from the target lines, on any path, carries the bits of
   the memory image.
-* ``PARITY_ERRORS``, read over APB after each refill and at the end, lies
-  between the bounds below. With ``parity_inject=none`` it must read 0.
+* ``PARITY_ERRORS``, read over APB after each refill and at the end, equals
+  the number of flips refetched so far. With ``parity_inject=none`` it must
+  read 0.
 * All flips were made, at least one flipped word was read as line 1 of a
   window, a data run flipped a word in data bank 1 and delivered ops over a
   flipped byte, and a tag run flipped a parity bit.
 
-The counter is checked against bounds, because the specification counts every
-lookup that finds the error, and which lookups leave F2 is not seen at the
-ports. A lookup that reads F1 in the cycle in which the first one leaves F2
-still sees the way as valid and counts again. The lower bound is one per
-refetched flip, because a way is invalidated only by a lookup that counts. The
-upper bound is the number of F1 reads of the flipped word, seen at the macro
-model's port, before the refetch request, because a lookup that reads F1
-after the invalidation sees the way as invalid.
+The count is exact because the memory side's specification (Parity) makes
+one event per corrupted way, in the lookup that first invalidates it. A way
+that a fill rewrites first makes none, and the monitor fails such a flip
+anyway, so every refetched flip counts exactly once.
 
 Tests
 -----
@@ -426,8 +485,40 @@ Tests
      - hot loop with a branch on a pseudo-random bit
      - redirect latency (R11)
    * - ``top_direction``
-     - periodic branches (periods 2 to 16) and globally correlated ones
-     - direction accuracy
+     - one periodic branch for each period from 1 to 16 and three globally
+       correlated ones, each labelled
+     - direction accuracy, overall and per pattern class
+   * - ``top_collide_tage``, ``top_collide_calls``
+     - the direction program and a random program with calls, resolution
+       within two cycles, replays, TAGE-SC on
+     - back-end redirects close to IFU redirects and s3 overrides, every
+       block committed once
+   * - ``top_ras_calls``
+     - a chain of 22 ``jal`` calls with random branches whose paths call
+       different leaves, calls and returns through ``x5``, fused
+       ``auipc``/``jalr`` calls, ``c.jalr`` and ``c.jr``, an indirect call
+       on a random value, coroutine swaps
+     - return misprediction rate, wrong-path calls, mispredict at a call
+   * - ``top_ras_fused``
+     - the ``top_ras_calls`` program with ``CTRL.ITTAGE`` clear, so that the
+       fused call to a function 16 MiB away is mispredicted at every pass
+     - mispredict at a fused ``auipc``/``jalr`` call, repair of its push
+   * - ``top_ras_deep``
+     - a chain of 40 distinct functions, recursion 48 deep, a return from
+       four frames down straight to a saved point, replays
+     - returns past 32 calls, mispredict at a return
+   * - ``top_ras_r9``
+     - the ``top_ras_deep`` program with commit held from the start of each
+       chain
+     - full speculative stack with commit stalled (R9)
+   * - ``top_ras_ctrl``
+     - the ``top_ras_calls`` program with random ``CTRL`` writes
+     - ``CTRL.RAS`` and the other enables changed in mid-run
+   * - ``top_ittage``, ``top_ittage_off``
+     - a switch jump and a virtual call whose four targets, each in its own
+       region more than 8 MiB from the others, follow the two branches
+       before them, with ``CTRL.ITTAGE`` set and clear
+     - indirect target mispredictions with and without ITTAGE
 
 Measurements
 ~~~~~~~~~~~~
@@ -439,7 +530,19 @@ divided by the cycles in that window, with ``dlv_ready`` always high. Redirect
 latency counts from the cycle in which ``rd_valid`` is high to the first cycle
 in which the op at the target is valid, for every redirect after 3,000
 committed instructions of a hot loop. Direction accuracy counts mispredicted
-conditional branches after 20,000 committed instructions.
+conditional branches after 20,000 committed instructions, and
+``top_direction`` also prints the rate of each labelled branch of the
+program (periods 1 to 16 and the three correlated branches). Its verdict is on
+the overall figure.
+
+``top_ras_calls`` and ``top_ras_fused`` fail when any return after 8,000
+committed instructions is mispredicted. ``top_ras_deep`` and ``top_ras_r9`` fail when a return of
+levels 9 to 40 of the 40-call chain is mispredicted after 1,500 committed
+instructions, and print the returns of levels 1 to 8, which the stack no
+longer holds. ``top_ittage`` counts the jumps other than returns after 3,000
+committed instructions and fails above 10% mispredicted. ``top_ittage_off``
+fails below 50%, which shows that the FTB alone cannot reach these targets,
+so the two runs together show what ITTAGE gains.
 
 Running under Verilator
 -----------------------
@@ -513,10 +616,16 @@ Limits
 
 The following are not checked, or are checked only in part.
 
-* The committed return stack and the restored histories are internal, so no
-  test compares them with an architectural model. ``top_far_calls``,
-  ``top_calls`` and ``top_full_queue_oldest`` exercise them and check only the
-  ops at the ports.
+* The restored histories are internal, so no test compares them with an
+  architectural model. ``top_full_queue_oldest`` exercises them and checks
+  only the ops at the ports. The speculative return stack is checked only
+  through the return predictions that the back end reads.
+* Training packets are matched with committed blocks by their start PC
+  and order only. Their branch slots and directions are not compared with
+  the trace.
+* While ``CTRL.RAS`` has been cleared in a run, return predictions are not
+  compared with the call stack, so ``top_ras_ctrl`` does not check that the
+  stack predicts exactly again after it is set.
 * Coincidences of back-end redirects with IFU redirects and overrides are
   sought by random timing in ``top_collide``, and their occurrence is not
   observed at the ports.
