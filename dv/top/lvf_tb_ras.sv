@@ -63,8 +63,9 @@ module lvf_tb_ras
       logic [AddressBits-1:0] expected = AddressBits'(lvf_stack_entry(n, k));
       entries_compared++;
       if (committed_entry(k) !== expected) begin
-        mismatch($sformatf("after the %s at %h (event %0d), entry %0d from the top is %h, expected %h",
-                           kind_name(kind), pc, n, k, committed_entry(k), expected));
+        mismatch($sformatf("after the %s at %h (event %0d), entry %0d from the top is %h, expected %h (commit_ptr_q %0d, commit_count_q %0d)",
+                           kind_name(kind), pc, n, k, committed_entry(k), expected, `LVF_TB_RAS.commit_ptr_q,
+                           `LVF_TB_RAS.commit_count_q));
         break;
       end
     end
