@@ -56,7 +56,7 @@ module lvf_tb_train
 
   task automatic drain(int unsigned cycles);
     if (!present) return;
-    for (int unsigned i = 0; i < cycles && blocks.size() != 0; i++) @(posedge clk);
+    for (int unsigned i = 0; i < cycles && blocks.size() > 1; i++) @(posedge clk);
   endtask
 
   task automatic report();
@@ -64,10 +64,15 @@ module lvf_tb_train
       $display("train: training packets not checked, built with LVF_TB_NO_TAGE (no TAGE-SC)");
       return;
     end
-    $display("train: %0d committed blocks, %0d training packets in commit order, %0d branch slots trained",
+    $display("train: %0d blocks with committed ops, %0d training packets in commit order, %0d branch slots trained",
              committed_blocks, packets, branch_slots);
-    if (rst_n && blocks.size() != 0)
-      mismatch($sformatf("%0d committed blocks never trained, the first at %h", blocks.size(), blocks[0]));
+
+    // The block of the last committed op can hold ops after it that never
+    // commit, so its entry never completes and it is not trained
+    if (blocks.size() == 1) $display("train: the block of the last committed op, at %h, is still open", blocks[0]);
+    if (rst_n && blocks.size() > 1)
+      mismatch($sformatf("%0d blocks with committed ops never trained, the first at %h", blocks.size() - 1,
+                         blocks[0]));
   endtask
 
 endmodule
