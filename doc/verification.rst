@@ -544,7 +544,9 @@ instructions, and print the returns of levels 1 to 8, which the stack no
 longer holds. ``top_ittage`` counts the jumps other than returns after 3,000
 committed instructions and fails above 10% mispredicted. ``top_ittage_off``
 fails below 50%, which shows that the FTB alone cannot reach these targets,
-so the two runs together show what ITTAGE gains.
+so the two runs together show what ITTAGE gains. The requirements ask for a
+rate well below the FTB's and give no figure, and 10% is this plan's reading
+of it.
 
 Running under Verilator
 -----------------------
