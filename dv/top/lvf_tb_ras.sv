@@ -48,7 +48,7 @@ module lvf_tb_ras
   initial present = 0;
 `else
   function automatic logic [AddressBits-1:0] committed_entry(int k);
-    return `LVF_TB_RAS.commit_stack_q[5'(int'(`LVF_TB_RAS.commit_ptr_q) - k)];
+    return `LVF_TB_RAS.commit_stack_q[(int'(`LVF_TB_RAS.commit_ptr_q) - k + 2 * Entries) % Entries];
   endfunction
 
   // Registers after event n, the count included
