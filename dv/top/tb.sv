@@ -221,6 +221,9 @@ module tb;
   real         indirect_min = 0.0;
   bit          register_test = 0;
 
+  localparam int PROGRESS_ITEMS = 20_000;
+  int          progress_next = PROGRESS_ITEMS;
+
   longint      cycle = 0;
   longint      reset_release_cycle = 0;
   longint      init_zero_cycle = 0;
@@ -563,6 +566,10 @@ module tb;
     // Run to the end of the program, resetting in mid-traffic where asked
     forever begin
       @(posedge clk);
+      if (lvf_committed_items() >= progress_next) begin
+        $display("tb: %0d of %0d trace items committed at cycle %0d", lvf_committed_items(), lvf_item_count(), cycle);
+        progress_next = (lvf_committed_items() / PROGRESS_ITEMS + 1) * PROGRESS_ITEMS;
+      end
       if (backend.done) begin
         repeat (4) @(posedge clk);
         finish_test();
@@ -586,6 +593,7 @@ module tb;
         reset_after_ops = reset_after_ops + pick(200, 2000);
         reset_block(pick(1, 20));
         backend.last_commit_cycle = cycle;
+        progress_next = PROGRESS_ITEMS;
       end
     end
   end
