@@ -593,10 +593,15 @@ Note that Verilator 5.052 keeps the first of two non-blocking writes to one
 variable in one time step when they come from a process that has waited on
 an event or a delay, where the standard makes the last one win. Testbench
 code must write a port at most once per time step from such a process. The
-APB driver writes its ports from a process of its own for this reason.
+APB driver writes its ports from a process of its own for this reason. The
+peer models drive their ports with non-blocking writes from clocked
+processes, reset included, so a design register never races with them. Only
+their values at time 0, before the first clock edge, are set with blocking
+writes in ``initial`` blocks, because a non-blocking write there would make
+Verilator keep that first write over the clocked ones.
 
 ``make vl-test`` and ``make test`` gave the same verdict for each of the 60
-top-level runs, with ``top_latency_uop`` and ``top_direction`` failing as
+top-level runs registered before the return stack, TAGE-SC and ITTAGE tests, with ``top_latency_uop`` and ``top_direction`` failing as
 known issues in both. The table gives the time of ``make vl-smoke`` from an
 empty build folder, with the programs built in the same call, on an 8-core
 machine that other jobs were loading. The build takes most of it, and each
@@ -631,8 +636,8 @@ The following are not checked, or are checked only in part.
   compared with the call stack, so ``top_ras_ctrl`` does not check that the
   stack predicts exactly again after it is set.
 * Coincidences of back-end redirects with IFU redirects and overrides are
-  sought by random timing in ``top_collide``, and their occurrence is not
-  observed at the ports.
+  sought by random timing in ``top_collide``, ``top_collide_tage`` and
+  ``top_collide_calls``, and their occurrence is not observed at the ports.
 * A jump predicted not taken ends the block, and the interface does not say
   which op follows it, so the path after it is not checked.
 * PMP regions in the programs are aligned to 4 KiB, because the block checks
