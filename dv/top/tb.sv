@@ -221,7 +221,7 @@ module tb;
   real         indirect_min = 0.0;
   bit          register_test = 0;
 
-  localparam int PROGRESS_ITEMS = 20_000;
+  localparam int PROGRESS_ITEMS = 5_000;
   int          progress_next = PROGRESS_ITEMS;
 
   longint      cycle = 0;
