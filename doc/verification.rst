@@ -117,7 +117,10 @@ and its own Sv39, Sv48 and PMP model. It checks the following on every test.
   the trace gives it, whenever the return stack still holds that entry (the
   count described under "Return stack" is above 0). This holds after any
   wrong path, redirect or override, so it checks the repair of the
-  speculative stack. It is not made once ``CTRL.RAS`` has been cleared.
+  speculative stack. It stops when ``CTRL.RAS`` is cleared. Once the bit is
+  set again, it resumes with the ops delivered after the next back-end
+  redirect, because every block after that redirect is predicted with the
+  stack enabled.
 
 The model also counts the resolutions after warm-up of each control-flow
 instruction by PC and by kind (conditional branch, return, other ``jalr``,
@@ -632,9 +635,10 @@ The following are not checked, or are checked only in part.
 * Training packets are matched with committed blocks by their start PC
   and order only. Their branch slots and directions are not compared with
   the trace.
-* While ``CTRL.RAS`` has been cleared in a run, return predictions are not
-  compared with the call stack, so ``top_ras_ctrl`` does not check that the
-  stack predicts exactly again after it is set.
+* After ``CTRL.RAS`` is set again, return predictions are compared only from
+  the next back-end redirect on, so the blocks predicted between the write
+  and that redirect are not checked. A reset in mid-run does not resume the
+  comparison.
 * Coincidences of back-end redirects with IFU redirects and overrides are
   sought by random timing in ``top_collide``, ``top_collide_tage`` and
   ``top_collide_calls``, and their occurrence is not observed at the ports.

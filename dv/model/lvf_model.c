@@ -151,6 +151,15 @@ static int ras_check = 1;
 static int ras_always_on = 1;
 static uint64_t return_checks, return_check_errors;
 
+// After CTRL.RAS is set again, the blocks predicted after the next redirect
+// are checked again: ops from handle ras_first_handle on, once armed
+static int ras_on = 1;
+static int ras_rearm_pending;
+static uint64_t ras_enable_cycle;
+static int ras_armed;
+static int ras_first_handle;
+static uint64_t return_checks_after_enable;
+
 static void model_error(const char *format, ...) {
   va_list args;
   va_start(args, format);
@@ -389,7 +398,16 @@ void lvf_set_cycle(long long now) { cycle = (uint64_t)now; }
 
 void lvf_set_ctrl(int value) {
   if (!((value >> 8) & 1)) fusion_always_on = 0;
-  if (!((value >> 7) & 1)) ras_always_on = 0;
+  int ras = (value >> 7) & 1;
+  if (!ras) {
+    ras_always_on = 0;
+    ras_armed = 0;
+    ras_rearm_pending = 0;
+  } else if (!ras_on) {
+    ras_rearm_pending = 1;
+    ras_enable_cycle = cycle;
+  }
+  ras_on = ras;
 }
 
 void lvf_set_ras_check(int on) { ras_check = on; }
@@ -795,9 +813,11 @@ int lvf_resolve(int handle, long long start_pc, svBit taken_valid, int taken_off
 
   // A return predicts the top of the repaired return stack, which is the
   // call stack's top while the stack holds it
-  if ((call_stack_kind(inst) & CALL_POP) && ras_check && ras_always_on && return_held[control_index]) {
+  int ras_in_force = ras_always_on || (ras_armed && handle >= ras_first_handle);
+  if ((call_stack_kind(inst) & CALL_POP) && ras_check && ras_in_force && return_held[control_index]) {
     uint64_t top = (uint64_t)((int64_t)(return_top[control_index] << 14) >> 14);
     return_checks++;
+    if (!ras_always_on) return_checks_after_enable++;
     if (!predicted_taken || predicted_next != top) {
       return_check_errors++;
       model_error("return %llx (ptr %d) predicted %s %llx, the call stack's top is %llx",
@@ -879,6 +899,13 @@ void lvf_redirect(int handle, int reason, long long *target, svBit *fence_i, svB
     next = item_count - 1;
   }
   stats.redirects++;
+
+  // Every block after this redirect is predicted after it, with the stack on
+  if (ras_rearm_pending && cycle > ras_enable_cycle + 1) {
+    ras_rearm_pending = 0;
+    ras_armed = 1;
+    ras_first_handle = next_handle;
+  }
   expect_index = next;
   await_target = 1;
   target_pc = items[next].pc;
@@ -951,12 +978,14 @@ void lvf_report(void) {
             (unsigned long long)kind_stats[KIND_INDIRECT].count,
             (unsigned long long)kind_stats[KIND_INDIRECT].mispredicts);
   call_stack_report();
-  if (ras_check && ras_always_on)
-    fprintf(stdout, "model: %llu correct-path returns compared with the call stack's top, %llu differ\n",
-            (unsigned long long)return_checks, (unsigned long long)return_check_errors);
+  if (ras_check)
+    fprintf(stdout,
+            "model: %llu correct-path returns compared with the call stack's top, %llu of them after CTRL.RAS was "
+            "set again, %llu differ\n",
+            (unsigned long long)return_checks, (unsigned long long)return_checks_after_enable,
+            (unsigned long long)return_check_errors);
   else
-    fprintf(stdout, "model: return predictions not compared with the call stack (%s)\n",
-            ras_check ? "CTRL.RAS was cleared" : "built without the return stack");
+    fprintf(stdout, "model: return predictions not compared with the call stack (built without the return stack)\n");
   fprintf(stdout, "model: %d errors\n", errors);
 }
 
