@@ -320,7 +320,9 @@ offset``), and the monitor matches each cycle of ``u_bpu.u_tage_sc.train_valid``
 the observation that the branch prediction unit's document names, with the
 oldest block not yet trained by its ``train_pc``. A packet with no block
 waiting fails, and so does a block not trained 200 cycles after the end of
-the program, except the block of the last committed op. That block's entry
+the program, except the block of the last committed op. A run that stops
+early on another error skips this end check, as the return stack monitor
+does. That block's entry
 can hold ops after the program's end, which never commit, so it never
 completes.
 

@@ -144,7 +144,8 @@ module lvf_tb_ras
     $display("ras: %0d committed calls and returns matched with the trace (%0d calls, %0d returns, %0d pop then push), %0d entries compared, deepest count %0d",
              events, pushes, pops, swaps, entries_compared, deepest_count);
     $display("ras: s1 held for a free speculative slot in %0d cycles, %0d episodes", full_cycles, full_episodes);
-    if (rst_n && pending() != 0)
+    if (!tb.backend.done) $display("ras: the run stopped before the program's end, so calls and returns still waiting are not counted");
+    else if (rst_n && pending() != 0)
       mismatch($sformatf("%0d committed calls and returns of the trace never reached the committed stack",
                          pending()));
   endtask

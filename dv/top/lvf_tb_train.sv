@@ -70,7 +70,8 @@ module lvf_tb_train
     // The block of the last committed op can hold ops after it that never
     // commit, so its entry never completes and it is not trained
     if (blocks.size() == 1) $display("train: the block of the last committed op, at %h, is still open", blocks[0]);
-    if (rst_n && blocks.size() > 1)
+    if (!tb.backend.done) $display("train: the run stopped before the program's end, so blocks still waiting are not counted");
+    else if (rst_n && blocks.size() > 1)
       mismatch($sformatf("%0d blocks with committed ops never trained, the first at %h", blocks.size() - 1,
                          blocks[0]));
   endtask
