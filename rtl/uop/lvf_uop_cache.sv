@@ -344,7 +344,9 @@ module lvf_uop_cache
   end
 
   // Load U1 whenever it can take a lookup, so that the late IFU redirect reaches only its
-  // valid bit. A fill of the set after the tag read leaves the tags stale.
+  // valid bit. A fill of the set in or after the tag read leaves the tags stale, and the
+  // stale word of a way that the fill has just made valid must not be taken for a parity
+  // error.
   always_ff @(posedge clk) begin
     if (u1_take) begin
       u1_ptr     <= read_ptr;
@@ -419,7 +421,7 @@ module lvf_uop_cache
     u1_block.count1    = tag_rdata[way1].count;
     u1_block.way0      = way0;
     u1_block.way1      = way1;
-    u1_block.tag_bad   = tag_bad;
+    u1_block.tag_bad   = u1_spoiled ? '0 : tag_bad;
   end
 
   // Read both lines as the block moves on, each from its own bank
