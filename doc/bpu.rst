@@ -7,8 +7,9 @@ overriding pipeline. s1 predicts from two small tables in flops, the
 next-line predictor (NLP) and the micro-BTB (uBTB), so that a taken branch
 costs no cycle. s2 checks that guess against the fetch target buffer (FTB)
 and the bimodal direction table, and restarts the pipeline when it disagrees.
-s3 carries the final prediction and the meta data used for training, and is
-where the tagged predictors will sit. Global, path and folded histories are
+s3 carries the final prediction and the meta data used for training. The
+return stack gives return targets at s2 and s3, and ITTAGE gives indirect
+targets at s3. Global, path and folded histories are
 updated speculatively at every stage, and each FTQ entry keeps a snapshot of
 them, so that a redirect restores them in one cycle.
 
@@ -39,8 +40,8 @@ Ports
      - The BPU's own array walk is done.
    * - ``cfg``
      - in
-     - ``cfg.nlp`` and ``cfg.ubtb`` turn the NLP and uBTB predictions off.
-       The other enables are not used yet.
+     - ``cfg.nlp``, ``cfg.ubtb``, ``cfg.ras`` and ``cfg.ittage`` turn the
+       predictions of those tables off (see `Configuration`_).
    * - ``ftq``
      - ``lvf_bpu_ftq_if.bpu``
      - s1 enqueue, s2 and s3 results, kill and restart.
@@ -64,11 +65,13 @@ Pipeline
      - NLP and uBTB lookup, s1 prediction, FTQ enqueue with the snapshot.
        FTB tag match on the read data and bimodal counter read.
    * - s2
-     - FTB entry and bimodal prediction. Writes ``s2_*`` and overrides when
-       it differs from s1.
+     - FTB entry and bimodal prediction, return target from the return
+       stack, and the block's push or pop. ITTAGE tag compare. Writes
+       ``s2_*`` and overrides when it differs from s1.
    * - s3
-     - Writes ``s3_*`` with the final prediction, FTB entry and meta.
-       Overrides when it differs from s2.
+     - ITTAGE target, return target and push or pop for the final
+       direction. Writes ``s3_*`` with the final prediction, FTB entry and
+       meta. Overrides when it differs from s2.
 
 s0 takes the first valid source in this order:
 
@@ -89,8 +92,10 @@ moves to s2 in the cycle that ``enq_ready`` is also high. ``enq_ptr`` is
 captured with the block and returned later as ``s2_ptr`` and ``s3_ptr``. s2
 and s3 never stall.
 
-``enq_valid`` is low in a cycle with ``kill``, with an s2 or s3 override, and
-in a cycle in which an FTB write buffer is full (see `Write buffers`_). While
+``enq_valid`` is low in a cycle with ``kill``, with an s2 or s3 override, in
+a cycle in which an FTB write buffer is full (see `Write buffers`_), and
+while the speculative return stack has no free slot (see `Full speculative
+stack`_). While
 s1 waits, its start PC and snapshot stay fixed, but its prediction can change
 when a training write lands on the NLP or uBTB entry it reads.
 
@@ -108,9 +113,8 @@ flags ``s2_override`` when any of these differ:
 The last rule keeps every younger block's history exact at the price of one
 cycle. An s2 override drops the s1 block, and s0 restarts at the s2
 ``next_pc`` with the history after the s2 block. s3 applies the same rule to
-s2's result and drops both younger blocks. s3 holds no predictor of its own
-yet, so ``s3_override`` stays low. An s3 override drops the s2 result of the
-same cycle (``s2_valid`` low).
+s2's result and drops both younger blocks. An s3 override drops the s2
+result of the same cycle (``s2_valid`` low).
 
 ``s2_valid`` and ``s3_valid`` are not gated by ``kill``. In a redirect cycle
 the FTQ keeps the results for the redirected entry and older ones, as its
@@ -129,6 +133,8 @@ own section specifies.
      - 2
    * - full FTB write buffer
      - 1
+   * - full speculative return stack
+     - until a commit frees a slot
 
 Predictions
 -----------
@@ -168,14 +174,16 @@ start, and a not-taken block has ``next_pc = start_pc + 2 * fall_through``.
      - 16
      - 0, none
    * - s3
-     - s2's prediction
+     - s2's prediction, with the target of an indirect jump from ITTAGE
      - s2's
      - s2's
 
 A slot is taken when it is valid and is a jump, or is a branch with
 ``always_taken`` set or a counter of 2 or more. The counter comes from the
 uBTB entry at s1 and from the bimodal table at s2. Slot 0 is tested before
-slot 1. ``s2_ftb_entry`` and ``s3_ftb_entry`` are the decoded FTB entry on a
+slot 1. At s2 and s3 a taken slot 1 with ``is_ret`` set predicts the return
+stack's top, and at s3 a taken slot 1 that is a ``jalr`` without ``is_ret``
+predicts the ITTAGE target (see `Return stack`_ and `ITTAGE`_). ``s2_ftb_entry`` and ``s3_ftb_entry`` are the decoded FTB entry on a
 hit (invalid slots read as zero) and all zero on a miss.
 
 Every prediction covers at least the first parcel of its block. A block that
@@ -207,8 +215,10 @@ the rule costs nothing in normal operation.
        read it (see `Repeated misses`_)
    * - ``bim_ctr``
      - the two bimodal counters read for the block
-   * - ``tage_meta``, ``sc_meta``, ``ittage_meta``
+   * - ``tage_meta``, ``sc_meta``
      - zero, kept for the tagged predictors
+   * - ``ittage_meta``
+     - the ITTAGE provider of the block (see `ITTAGE meta`_)
 
 Tables
 ------
@@ -443,9 +453,17 @@ Snapshot
      - For each table, the two bits that the next two shifts drop:
        ``ghist[ptr - L]`` in bit 0 and ``ghist[ptr - L + 1]`` in bit 1.
        Restores use them and never read the buffer.
-   * - ``ras_ssp``, ``ras_sctr``, ``ras_tosr``, ``ras_tosw``, ``ras_top``
-     - 5, 5, 5, 5, 50
-     - Zero, for the return stack.
+   * - ``ras_ssp``, ``ras_tosr``, ``ras_tosw``, ``ras_top``
+     - 5, 5, 5, 50
+     - The speculative return stack before the block (see `Return
+       stack`_). ``ras_tosr`` and ``ras_tosw`` hold bits 4:0 of the slot
+       pointers.
+   * - ``ras_tosr_wrap``, ``ras_tosw_wrap``, ``ras_tosr_valid``
+     - 1, 1, 1
+     - Bit 5 of the slot pointers, and whether ``ras_tosr`` names a slot.
+   * - ``ras_sctr``
+     - 5
+     - Zero. Entries are not shared, so no counter is kept.
 
 Restore
 ~~~~~~~
@@ -459,7 +477,8 @@ the result in s0 of the same cycle. The bits are, in order:
 
 keeping at most the first two. ``path_hist`` takes the block when
 ``cfi_valid`` and ``cfi_taken`` are both set, with ``cfi_offset`` as the
-offset. The buffer bits of a block are written one cycle after it leaves
+offset. The return stack is restored as its own section gives. The buffer
+bits of a block are written one cycle after it leaves
 s0, which is early enough because no window reads a bit younger than eight.
 Because the buffer holds 512 bits and at most 64 blocks of two bits are in
 flight, a restore never depends on a bit that a younger block overwrote.
@@ -500,6 +519,11 @@ packet held has an FTB write for a bank whose write buffer is full.
        and counters of 2, or 1 for a branch that was not taken. A hit or a
        fill is touched, after the s1 touch of the same cycle. The entry is
        written in the next cycle.
+   * - return stack
+     - The committed stack takes the block's push or pop (see `Committed
+       stack`_).
+   * - ITTAGE
+     - See `ITTAGE training`_.
 
 The block's FTB entry is ``new_entry`` with ``ftb_write`` and ``old_entry``
 with ``old_hit``. Without either the uBTB is not filled, and the NLP cannot
@@ -607,15 +631,342 @@ that cycle. A buffer never takes an entry while it is full, and no packet is
 dropped. The bimodal table and the NLP are flops and write in the cycle the
 packet is applied. The uBTB is also flops and writes one cycle later.
 
+Return stack
+------------
+
+The return stack (``lvf_ras``) predicts the target of a return. It has two
+parts. The committed stack holds 32 return addresses and changes only when a
+block reaches training, in commit order. The speculative stack holds the
+calls that are predicted but not committed, as a linked list of 32 slots,
+and changes at s2 and s3. Every FTQ entry's snapshot holds the speculative
+pointers before its block, so a redirect restores them in one cycle.
+
+Calls and returns
+~~~~~~~~~~~~~~~~~
+
+Calls and returns are found from the link-register hints of the ISA. A
+register is a link register when it is ``x1`` or ``x5``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instruction
+     - ``rd``
+     - ``rs1``
+     - Action
+   * - ``jal``
+     - link
+     - 
+     - push
+   * - ``jal``
+     - not link
+     - 
+     - none
+   * - ``jalr``
+     - not link
+     - not link
+     - none
+   * - ``jalr``
+     - not link
+     - link
+     - pop
+   * - ``jalr``
+     - link
+     - not link
+     - push
+   * - ``jalr``
+     - link
+     - link, other than ``rd``
+     - pop, then push
+   * - ``jalr``
+     - link
+     - the same as ``rd``
+     - push
+
+Compressed instructions follow from their expansion. ``c.j`` does nothing.
+``c.jr rs1`` pops when ``rs1`` is a link register. ``c.jalr rs1`` writes
+``x1``, so it pushes, and it pops then pushes when ``rs1`` is ``x5``.
+``c.jal`` does not exist in RV64. A fused ``auipc``/``jalr`` pair is
+classified by its ``jalr``, so ``call`` (``auipc ra`` then ``jalr ra, ra``)
+pushes and ``tail`` through ``x6`` does nothing.
+
+Predecode sets ``is_call`` for a push and ``is_ret`` for a pop, so a pop then
+push has both flags. The pushed address is the PC of the ``jal`` or ``jalr``
+plus its length (2 or 4), which for a fused pair is the address after the
+pair. A pop then push jumps to the address it pops.
+
+State
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - speculative slots
+     - 32 x 57
+     - Each slot holds a return address, the slot below it (``nos``, 6
+       bits) and whether there is one (``nos_valid``).
+   * - ``tosw``
+     - 6
+     - The next slot to write. Bit 5 counts the passes round the ring.
+   * - ``tosr``, ``tosr_valid``
+     - 6, 1
+     - The slot holding the top, when the top is a speculative push.
+   * - ``bos``
+     - 6
+     - The oldest slot whose push has not committed.
+   * - ``ssp``
+     - 5
+     - Speculative depth modulo 32. When the top is not in a live slot it
+       is committed stack entry ``ssp``.
+   * - ``top``
+     - 50
+     - The address on top of the speculative stack.
+   * - committed stack
+     - 32 x 50
+     - A ring of return addresses.
+   * - ``commit_ptr``
+     - 5
+     - Index of the committed top.
+   * - ``commit_count``
+     - 6
+     - Valid committed entries, 0 to 32.
+
+A slot ``x`` is live when ``(x - bos) mod 64 < (tosw - bos) mod 64``, which
+means that its push was predicted and has not committed. ``tosr`` or ``nos``
+names the slot below only while that slot is live and its valid flag is set.
+Otherwise the entry below is in the committed stack. At most 32 slots are
+live, so no live slot is overwritten and a pointer is never more than 63
+slots behind ``tosw``.
+
+Push and pop
+~~~~~~~~~~~~
+
+One block does at most one action, at its taken slot 1: a push, a pop, or a
+pop then push. The speculative state changes as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Action
+     - Slots
+     - Pointers and top
+   * - push ``a``
+     - slot ``tosw`` takes ``a``, ``nos = tosr`` and ``nos_valid`` = ``tosr``
+       is live
+     - ``tosr = tosw`` (valid), ``tosw + 1``, ``ssp + 1``, ``top = a``
+   * - pop
+     - none
+     - When ``tosr`` is live, ``tosr`` and its valid flag take the slot's
+       ``nos`` and ``nos_valid``, otherwise ``tosr_valid`` clears.
+       ``ssp - 1``. ``top`` becomes the new ``tosr`` slot's address when
+       that slot is live, otherwise committed entry ``ssp - 1``.
+   * - pop then push ``a``
+     - as a pop followed by a push in one step
+     - ``ssp`` unchanged, ``top = a``
+
+s2 applies the action of the block in s2 to the current state when s2 is
+valid and s3 does not override. The action is found from the taken slot of
+the s2 prediction: slot 1, taken, with ``is_call`` or ``is_ret``. A taken
+return predicts ``next_pc = top``, the top before its own pop. The FTQ
+snapshot written by s1 is the state after the s2 action of the same cycle,
+which is the state before the s1 block.
+
+s3 keeps the state before its block. When s3 overrides, the state becomes
+that state with the action of the s3 prediction, and a return at s3
+predicts the top of that state. Without an override the s2 action stands,
+because an action changes only with the taken slot and so with an override.
+
+A restart sets the state from ``restart.snapshot`` and then applies the
+redirecting instruction's own action when ``cfi_valid`` and ``cfi_taken``
+are set: a pop when ``cfi_is_ret`` is set, then a push of
+``cfi_pc + (cfi_is_rvc ? 2 : 4)`` when ``cfi_is_call`` is set. No jump can
+precede the redirecting instruction in its block, so the repair is exact. A
+flush has ``cfi_valid`` 0 and applies nothing. ``bos`` and the committed
+stack are not restored.
+
+Full speculative stack
+~~~~~~~~~~~~~~~~~~~~~~
+
+s1 does not enqueue while all 32 slots are live after the s2 action of the
+cycle (``tosw - bos`` is 32). The block waits in s1 with its snapshot until
+a committed push frees a slot. Every enqueued block thus has a free slot at
+``tosw`` for its own push, also when a redirect on it pushes, and no
+uncommitted push is ever overwritten. ``full`` is high in the cycles in
+which s1 is held this way.
+
+Committed stack
+~~~~~~~~~~~~~~~
+
+A training packet with ``cfi_valid`` and ``cfi_taken`` set applies the
+block's action to the committed stack, in the cycle the packet is applied:
+
+* a pop (``cfi_is_ret``) decrements ``commit_ptr`` and ``commit_count``,
+  and leaves ``commit_count`` at 0 when it is 0,
+* then a push (``cfi_is_call``) of ``pc + (cfi_is_rvc ? 2 : 4)``, where
+  ``pc = start_pc + 2 * cfi_offset``, increments ``commit_ptr``, writes the
+  address at the new ``commit_ptr``, increments ``commit_count`` up to 32
+  and increments ``bos``.
+
+A committed stack deeper than 32 overwrites its oldest entry, and
+``commit_count`` stays at 32. The returns past the 32 kept calls find
+``commit_count`` at 0 and read stale entries, so they are mispredicted and
+resolved by the back end. The committed stack is read by the speculative
+side only for a top that is not in a live slot.
+
+Enable
+~~~~~~
+
+``cfg.ras`` gates only the return targets at s2 and s3. With it clear, a
+return predicts the FTB target. The stack keeps its pushes, pops, repairs,
+commits and the full stall while disabled, so it is exact again in the cycle
+after it is enabled. The check stage raises its missed-return redirect with
+the snapshot's top whatever ``cfg.ras`` holds.
+
+Reset
+~~~~~
+
+Reset clears every pointer, ``tosr_valid``, ``top``, ``commit_count`` and
+the committed addresses. The speculative slots are not reset, because only
+live slots are read.
+
+ITTAGE
+------
+
+ITTAGE (``lvf_ittage``) predicts the target of an indirect jump that is not
+a return. Three tagged tables hold full targets and are indexed by the block
+start with global and path history. The FTB target is the base prediction.
+The lookup starts at s1 and ends at s3, where a different target overrides
+s2.
+
+ITTAGE tables
+~~~~~~~~~~~~~
+
+Each table has 256 entries in a ``lvf_sram_1r1w`` of 256 x 61 bits: a valid
+bit, a 9-bit tag, a 2-bit confidence counter and target bits 49:1. The
+useful bits, one per entry, are flops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Table
+     - History
+     - Index (8 bits)
+     - Tag (9 bits)
+   * - 1
+     - 8, ``folded_hist.t0``
+     - ``pc[8:1] ^ pc[16:9] ^ t0 ^ path_hist[7:0]``
+     - ``pc[17:9] ^ {1'b0, t0}``
+   * - 2
+     - 21, ``folded_hist.t1``
+     - ``pc[8:1] ^ pc[16:9] ^ t1.index[7:0] ^ {6'b0, t1.index[9:8]}
+       ^ path_hist[7:0]``
+     - ``pc[17:9] ^ t1.tag ^ {t1.alt_tag, 1'b0}``
+   * - 3
+     - 55, ``folded_hist.t2``
+     - as table 2 with ``t2``
+     - as table 2 with ``t2``
+
+``pc`` is the block start and the histories are those before the block, as
+its snapshot holds them.
+
+Lookup
+~~~~~~
+
+s1 reads the three tables at the indices of the s1 block in every cycle in
+which s1 is valid. In s2 each table's entry hits when it is valid and its
+tag matches, and the hit of the highest table is the provider. The
+provider's table, counter and target are registered into s3 with the block.
+Between the SRAM output and that register there is one tag compare, the
+provider select and the wrapper's row mux.
+
+s3 uses the provider target when ``cfg.ittage`` is set, the provider is
+valid, and the s3 prediction ends taken at slot 1 with kind ``jalr`` and
+``is_ret`` clear. It then overrides when the target differs from s2's. Any
+provider is used, whatever its counter holds.
+
+ITTAGE meta
+~~~~~~~~~~~
+
+``ittage_meta`` (``ITTAGE_META_W``, 54 bits) holds, from bit 0 up:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``provider``
+     - 2
+     - 0 none, or the table that hit
+   * - ``ctr``
+     - 2
+     - the provider's counter
+   * - ``target``
+     - 49
+     - the provider's target bits 49:1
+   * - ``used``
+     - 1
+     - s3 predicted the provider's target
+
+ITTAGE training
+~~~~~~~~~~~~~~~
+
+ITTAGE trains once for each packet with ``cfi_valid``, ``cfi_taken``,
+``cfi_kind`` ``jalr`` and ``cfi_is_ret`` clear, in the cycle the packet is
+applied. The indices and tags are computed again from ``start_pc`` and
+``snapshot``. The actual target is ``cfi_target``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Action
+   * - provider, its target right
+     - Write the entry with the counter incremented up to 3. Set its useful
+       bit unless the FTB target was right too (``old_hit``, slot 1 valid at
+       ``cfi_offset``, and its target equal to ``cfi_target``).
+   * - provider, its target wrong, counter above 0
+     - Write the entry with the counter decremented. Clear its useful bit.
+   * - provider, its target wrong, counter 0
+     - Write the entry with the actual target. Clear its useful bit.
+   * - ``mispredict`` set, and no provider or a provider below table 3
+     - Allocate in the lowest table above the provider whose useful bit at
+       its index is clear: valid, tag, counter 0, the actual target, useful
+       clear. When every such bit is set, clear them all instead.
+
+A provider update and an allocation go to different tables, so each table
+writes at most once per packet. A write and the s1 read of the same entry in
+one cycle return the old entry.
+
+The init walk writes every entry of the three tables with ``valid`` 0 in the
+256 cycles of the FTB walk, and reset clears the useful bits.
+
+``cfg.ittage`` gates only the s3 target. The tables train while disabled.
+
+How the back end sees these targets
+-----------------------------------
+
+A return or an indirect jump predicted taken ends its block, and the
+block's ``pcr_next_pc`` at the PC read ports is its predicted target: the
+return stack's top, the ITTAGE target or the FTB target, as s3 left it.
+The back end compares its computed target with it and sends a mispredict
+redirect when they differ. A return that was not predicted is redirected by
+the check stage to the snapshot's top (see the IFU's document, Check stage),
+so its entry then shows that target.
+
 Initialization
 --------------
 
 After reset the BPU walks the 256 rows of the FTB in 256 cycles, writing
 every way of both banks with ``valid`` 0. In the same cycles it sets the
 bimodal counters to 2, four entries per cycle, and clears the FTB
-replacement state. The NLP and uBTB valid bits, the NLP useful bits, the
-uBTB replacement state, the pending uBTB write and the 512 history bits are
-reset. ``init_done`` rises after the last row. In the first cycle in which
+replacement state and writes every ITTAGE entry with ``valid`` 0. The NLP
+and uBTB valid bits, the NLP useful bits, the uBTB replacement state, the
+pending uBTB write, the 512 history bits, the ITTAGE useful bits and the
+return stack (see `Return stack`_) are reset. ``init_done`` rises after the last row. In the first cycle in which
 ``init_done`` is high and ``start`` is or has been high, s0 takes
 ``boot_pc`` with all history zero, and the block is offered to the FTQ from
 the next cycle.
@@ -628,6 +979,9 @@ Configuration
 ``cfg.nlp`` and ``cfg.ubtb`` act on the s1 lookups of the cycle in which they
 are seen. A disabled table still trains and keeps its entries. With both off,
 s1 predicts every block not taken and s2 overrides every taken block.
+``cfg.ras`` acts on the s2 and s3 return targets and ``cfg.ittage`` on the s3
+indirect target of the cycle in which they are seen, and both tables keep
+working while disabled.
 
 Timing
 ------
@@ -647,8 +1001,17 @@ design:
        pointer in parallel with the lookup, and only the final choice of
        fold waits for the prediction.
    * - s2 override
-     - s2 entry and counters, slot select, fall-through add (6 bits),
-       compare with the s1 prediction, s0 mux, FTB address.
+     - s2 entry and counters, slot select, fall-through add (6 bits), the
+       return stack's top from a register, compare with the s1 prediction,
+       s0 mux, FTB address.
+   * - s1 snapshot
+     - s2 slot select, push or pop, the slot below the top (two reads of
+       the slot array from registers, in parallel), FTQ snapshot write.
+   * - ITTAGE read
+     - SRAM output, three 9-bit tag compares, provider select, s3
+       registers. The s1 index is an XOR of registers.
+   * - s3 override
+     - s3 registers, target select, compare with s2, s0 mux, FTB address.
    * - restart
      - ``ftq.restart`` fields, offset compares, fold update, s0 mux.
    * - FTB read
@@ -728,12 +1091,93 @@ asserts:
      - ``enq_valid``, ``s2_valid``, ``s2_override``, ``s3_valid``,
        ``s3_override`` and ``update.ready`` are never unknown out of reset.
 
+``lvf_ras_checker`` is bound to ``lvf_ras`` by ``lvf_bpu_bind`` and
+asserts:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Rule
+   * - live slots
+     - ``tosw - bos`` is at most 32 in every cycle, and ``bos`` moves only
+       by one committed push.
+   * - no overwrite
+     - No push writes a live slot.
+   * - full stall
+     - No enqueue while ``full`` is high.
+   * - committed count
+     - ``commit_count`` stays within 0 to 32 and moves by at most one per
+       packet.
+   * - snapshot
+     - The state at s2 equals the snapshot that s1 wrote for the block.
+
+``lvf_ittage_checker`` is bound to ``lvf_ittage`` and asserts that no table
+is written twice in a cycle and that the s3 override uses a valid provider.
+
+Observation for verification
+----------------------------
+
+A testbench reads the committed return stack through these names inside
+the ``lvf_bpu`` instance (``u_bpu`` in ``lvf_top``). Every one is a register
+or is decoded from registers, and none of them changes while ``rst_n`` is
+low.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Width
+     - Meaning
+   * - ``u_ras.commit_count_q``
+     - 6
+     - Valid committed entries, 0 to 32.
+   * - ``u_ras.commit_ptr_q``
+     - 5
+     - Index of the committed top.
+   * - ``u_ras.commit_stack_q``
+     - 32 x 50
+     - The committed ring, an unpacked array ``[32]`` of 50-bit addresses.
+       Entry ``k`` from the top (``k`` = 0 is the top) is
+       ``commit_stack_q[(commit_ptr_q - k) mod 32]``, defined for
+       ``k < commit_count_q``.
+   * - ``u_ras.commit_push``, ``u_ras.commit_push_addr``
+     - 1, 50
+     - A committed push of that address is applied in this cycle.
+   * - ``u_ras.commit_pop``
+     - 1
+     - A committed pop is applied in this cycle. With ``commit_push`` in
+       the same cycle it is the pop of a pop then push.
+   * - ``u_ras.full``
+     - 1
+     - s1 is held because the speculative stack has no free slot.
+
+Each committed block whose end is a taken call or return gives exactly one
+cycle with ``commit_push`` or ``commit_pop`` or both, in commit order, some
+cycles after its last op commits. The registers show the result from the
+next cycle on. Blocks without a call or return give no event.
+
+To check the stack, keep the architectural call stack ``S`` from the
+committed trace, classifying each ``jal`` and ``jalr`` by the table in
+`Calls and returns`_ (a pop of an empty ``S`` does nothing), and a count
+``v`` that starts at 0 and that each push sets to ``min(v + 1, 32)`` and each
+pop to ``max(v - 1, 0)``. Match the events in order against the calls and
+returns of the trace. After each event, ``commit_count_q`` equals ``v``,
+entry ``k`` equals the ``k``-th address from the top of ``S`` for every
+``k < v``, and ``commit_push_addr`` equals the pushed address. A reset
+empties the stack, ``S`` and ``v``.
+
 Limitations
 -----------
 
 * A fill is dropped when more than 16 writes of its FTB bank happen between
   the block's lookup and its training, so cold code with a stalled back end
   takes more than one pass to reach the FTB.
-* Jump targets more than one 8 MiB region away (``jalr`` only) mispredict.
+* Jump targets more than one 8 MiB region away (``jalr`` only) are
+  predicted only by ITTAGE, so they mispredict until ITTAGE holds them and
+  whenever ITTAGE is disabled.
+* The return stack keeps 32 calls. Returns past the 32 most recent calls of
+  a deeper chain mispredict, because entries are not shared by repeated
+  pushes of one address.
 * A block whose FTB entry has a not-taken branch costs an s2 override unless
   the NLP or uBTB holds it, because the history must shift its bit.

@@ -185,7 +185,7 @@ Training packet
        ``cfi_taken`` both set
    * - ``cfi_offset``, ``cfi_target``
      - offset and target of the end cfi
-   * - ``cfi_kind``, ``cfi_is_call``, ``cfi_is_ret``
+   * - ``cfi_kind``, ``cfi_is_call``, ``cfi_is_ret``, ``cfi_is_rvc``
      - predecode results at ``cfi_offset``
    * - ``mispredict``
      - any bit of ``head_mispredict``

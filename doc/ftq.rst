@@ -251,6 +251,8 @@ The check stage drives ``chk_ptr`` and reads, combinationally from flops:
    * - ``chk_final``
      - ``chk_written``, and s3 has written the entry or a redirect has
        rewritten it.
+   * - ``chk_ras_top``
+     - ``ras_top`` of the entry's redirect snapshot.
 
 The IFU must hold the writeback of an entry until ``chk_written`` is high for
 it, because a writeback outside the window is dropped.

@@ -231,7 +231,12 @@ skips its first parcel. F4 picks one of them.
    * - call (flag)
      - jal or jalr with ``rd`` x1 or x5
    * - return (flag)
-     - jalr with ``rs1`` x1 or x5 and ``rd`` x0
+     - jalr with ``rs1`` x1 or x5, unless ``rd`` equals ``rs1``
+
+The flags follow the link-register hints of the ISA, as the return stack's
+table in the branch prediction unit's document gives them. A ``jalr`` that
+pops then pushes (``rd`` and ``rs1`` both link registers and different) has
+both flags.
 
 The direct target of a branch or jal is the block start plus the offset that
 F3 computes (immediate plus twice the parcel number), added in F4.
@@ -352,7 +357,11 @@ the block ends it, and is kept.
      - missed jal
      - 1, jal target
      - 0
-   * - ``jalr`` not at ``taken_offset``
+   * - ``jalr`` with the return flag, not at ``taken_offset``
+     - missed return
+     - 1, the return stack's top in the entry's snapshot
+     - 0
+   * - other ``jalr`` not at ``taken_offset``
      - none, the back end resolves it
      - no redirect
      - 0
@@ -379,9 +388,11 @@ the block ends it, and is kept.
      - no redirect
      - 0
 
-A return that was not predicted is handled as an unpredicted jalr. The
-``IFU_RD_MISSED_RET`` and ``IFU_RD_SHORT_LINES`` reasons are never raised by
-this unit.
+The return stack's top comes from the FTQ as ``chk_ras_top``, read with
+``chk_pred`` and registered with it. It is the top before the block, which is
+the target of any return in it, because a call or return before it in the
+block would have ended the block. The ``IFU_RD_SHORT_LINES`` reason is never
+raised by this unit.
 
 ``wb_offset`` is the offset of the last instruction kept. When that is the
 second instruction of a fused pair, it is that instruction's own offset, so
@@ -474,8 +485,6 @@ Limitations
 
 * The micro-op path and its merge into F5 are not part of ``lvf_ifu``, so the
   spill bit of a block served by the micro-op cache does not reach it.
-* A return that was not predicted ends the block without an IFU redirect,
-  because the return stack does not exist yet.
 * The FTQ must not drive ``flush.backend`` from the writeback of the same
   cycle. The IFU does not gate its writeback with the flush, to keep the
   path from the writeback to the FTQ flush free of a loop, and relies on the

@@ -24,7 +24,7 @@ Units
      - Job
    * - BPU
      - ``lvf_bpu``, ``lvf_bpu_history``, ``lvf_nlp``, ``lvf_ubtb``,
-       ``lvf_ftb``, ``lvf_bimodal``
+       ``lvf_ftb``, ``lvf_bimodal``, ``lvf_ras``, ``lvf_ittage``
      - s0 to s3 prediction, one block per cycle, global and path history
        with a snapshot per FTQ entry
    * - FTQ
@@ -238,11 +238,13 @@ Prediction pipeline
        snapshot. FTB tag match at the end of the stage, bimodal counters
        read from flops.
    * - s2
-     - FTB entry decode and the bimodal direction. Override when the
+     - FTB entry decode and the bimodal direction, return target and the
+       block's push or pop on the return stack. Override when the
        prediction or the history bits it shifts in differ from s1.
    * - s3
-     - TAGE, SC, ITTAGE and the return stack when they are built. Final meta.
-       Override when the prediction differs from s2.
+     - TAGE and SC when they are built, ITTAGE target, return stack for the
+       final direction. Final meta. Override when the prediction differs
+       from s2.
 
 The BPU predicts one block per cycle. An s2 override costs one cycle and an s3
 override two. The BPU stalls s1 while the FTQ has no room, and ``enq_valid``
@@ -307,8 +309,8 @@ prediction and raises an IFU redirect, with the reason, for:
   hit, marked in the hit state),
 * a ``jal`` before the block's end that was not predicted taken,
 * a direct branch or jump predicted taken to the wrong target,
-* a return that was not predicted (until the return stack is built, the
-  block ends there and the back end resolves it like an indirect jump),
+* a return that was not predicted, to the return stack's top in the
+  entry's snapshot,
 * a not-taken end that cuts an op or would skip a parcel: the last op of the
   block ends at parcel ``e`` and ``e`` differs from ``fall_through``, other than
   the spill case of ``fall_through`` 16 and ``e`` 17. The entry ends after that
