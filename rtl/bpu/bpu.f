@@ -1,7 +1,11 @@
 rtl/bpu/lvf_bpu_pkg.sv
+rtl/bpu/lvf_ras_pkg.sv
+rtl/bpu/lvf_ittage_pkg.sv
 rtl/bpu/lvf_bpu_history.sv
 rtl/bpu/lvf_nlp.sv
 rtl/bpu/lvf_ubtb.sv
 rtl/bpu/lvf_ftb.sv
 rtl/bpu/lvf_bimodal.sv
+rtl/bpu/lvf_ras.sv
+rtl/bpu/lvf_ittage.sv
 rtl/bpu/lvf_bpu.sv

@@ -3,6 +3,8 @@
 module lvf_bpu
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_ras_pkg::*;
+  import lvf_ittage_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -16,110 +18,123 @@ module lvf_bpu
 
   // Training request held between the commit unit and the tables
   typedef struct packed {
-    vaddr_t               start_pc;
-    logic [FTB_WAY_W-1:0] ftb_way;
-    logic                 old_hit;
-    logic                 ftb_write;
-    logic                 entry_known;
-    ftb_entry_t           entry;
-    logic [1:0]           br_valid;
-    logic [1:0]           br_taken;
-    logic                 cfi_valid;
-    logic                 cfi_taken;
-    offset_t              cfi_offset;
-    cfi_kind_e            cfi_kind;
-    vaddr_t               cfi_target;
+    vaddr_t                 start_pc;
+    logic [FTB_WAY_W-1:0]   ftb_way;
+    logic                   old_hit;
+    logic                   ftb_write;
+    logic                   entry_known;
+    ftb_entry_t             entry;
+    logic [1:0]             br_valid;
+    logic [1:0]             br_taken;
+    logic                   cfi_valid;
+    logic                   cfi_taken;
+    offset_t                cfi_offset;
+    cfi_kind_e              cfi_kind;
+    vaddr_t                 cfi_target;
+    logic                   cfi_is_call;
+    logic                   cfi_is_ret;
+    vaddr_t                 cfi_return;
+    logic                   mispredict;
+    logic                   base_right;
+    logic [PATH_HIST_W-1:0] path_hist;
+    folded_hist_t           folded_hist;
+    ittage_meta_t           ittage_meta;
   } train_req_t;
 
   // Boot and array walk
-  vaddr_t                        boot_pc_q;
-  logic                          init_active_q;
-  logic                          init_done_q;
-  logic         [INIT_ROW_W-1:0] init_row_q;
-  logic                          start_seen_q;
-  logic                          booted_q;
-  logic                          boot_go;
+  vaddr_t                         boot_pc_q;
+  logic                           init_active_q;
+  logic                           init_done_q;
+  logic          [INIT_ROW_W-1:0] init_row_q;
+  logic                           start_seen_q;
+  logic                           booted_q;
+  logic                           boot_go;
 
   // s0
-  s0_source_e                    s0_source;
-  logic                          s0_fire;
-  vaddr_t                        s0_pc;
+  s0_source_e                     s0_source;
+  logic                           s0_fire;
+  vaddr_t                         s0_pc;
 
   // s1
-  logic                          s1_valid_q;
-  vaddr_t                        s1_pc_q;
-  pc_bases_t                     s1_bases;
-  logic                          ubtb_hit;
-  block_pred_t                   ubtb_pred;
-  hist_shift_t                   ubtb_shift;
-  logic                          nlp_hit;
-  block_pred_t                   nlp_pred;
-  hist_shift_t                   nlp_shift;
-  logic                          ubtb_use;
-  logic                          nlp_use;
-  block_pred_t                   s1_pred;
-  hist_shift_t                   s1_shift;
-  logic                          s1_ftb_hit;
-  logic         [ FTB_WAY_W-1:0] s1_ftb_way;
-  ftb_entry_t                    s1_ftb_entry;
-  ctr2_t        [           1:0] s1_bim_ctr;
-  logic                          wbuf_force;
-  logic                          s1_enq_fire;
-  logic         [ FTB_BANKS-1:0] ftb_wbuf_full;
+  logic                           s1_valid_q;
+  vaddr_t                         s1_pc_q;
+  pc_bases_t                      s1_bases;
+  logic                           ubtb_hit;
+  block_pred_t                    ubtb_pred;
+  hist_shift_t                    ubtb_shift;
+  logic                           nlp_hit;
+  block_pred_t                    nlp_pred;
+  hist_shift_t                    nlp_shift;
+  logic                           ubtb_use;
+  logic                           nlp_use;
+  block_pred_t                    s1_pred;
+  hist_shift_t                    s1_shift;
+  logic                           s1_ftb_hit;
+  logic          [ FTB_WAY_W-1:0] s1_ftb_way;
+  ftb_entry_t                     s1_ftb_entry;
+  ctr2_t         [           1:0] s1_bim_ctr;
+  logic                           wbuf_force;
+  logic                           ras_full;
+  logic                           s1_enq_fire;
+  logic          [ FTB_BANKS-1:0] ftb_wbuf_full;
 
   // s2
-  logic                          s2_valid_q;
-  vaddr_t                        s2_pc_q;
-  ftq_ptr_t                      s2_ptr_q;
-  line_next_t                    s2_line_next_q;
-  block_pred_t                   s2_prev_pred_q;
-  hist_shift_t                   s2_prev_shift_q;
-  logic                          s2_ftb_hit_q;
-  logic         [ FTB_WAY_W-1:0] s2_ftb_way_q;
-  ftb_entry_t                    s2_ftb_entry_q;
-  ctr2_t        [           1:0] s2_bim_ctr_q;
-  logic                          s2_nlp_hit_q;
-  logic                          s2_ubtb_hit_q;
-  block_pred_t                   s2_pred;
-  hist_shift_t                   s2_shift;
-  ftb_entry_t                    s2_ftb_entry;
-  bpu_meta_t                     s2_meta;
-  logic                          s2_valid;
-  logic                          s2_override;
+  logic                           s2_valid_q;
+  vaddr_t                         s2_pc_q;
+  ftq_ptr_t                       s2_ptr_q;
+  line_next_t                     s2_line_next_q;
+  block_pred_t                    s2_prev_pred_q;
+  hist_shift_t                    s2_prev_shift_q;
+  logic                           s2_ftb_hit_q;
+  logic          [ FTB_WAY_W-1:0] s2_ftb_way_q;
+  ftb_entry_t                     s2_ftb_entry_q;
+  ctr2_t         [           1:0] s2_bim_ctr_q;
+  logic                           s2_nlp_hit_q;
+  logic                           s2_ubtb_hit_q;
+  block_pred_t                    s2_ftb_pred;
+  block_pred_t                    s2_pred;
+  hist_shift_t                    s2_shift;
+  ftb_entry_t                     s2_ftb_entry;
+  bpu_meta_t                      s2_meta;
+  logic                           s2_valid;
+  logic                           s2_override;
 
   // s3
-  logic                          s3_valid_q;
-  ftq_ptr_t                      s3_ptr_q;
-  block_pred_t                   s3_prev_pred_q;
-  hist_shift_t                   s3_prev_shift_q;
-  ftb_entry_t                    s3_ftb_entry_q;
-  bpu_meta_t                     s3_meta_q;
-  block_pred_t                   s3_pred;
-  hist_shift_t                   s3_shift;
-  logic                          s3_override;
+  logic                           s3_valid_q;
+  ftq_ptr_t                       s3_ptr_q;
+  block_pred_t                    s3_prev_pred_q;
+  hist_shift_t                    s3_prev_shift_q;
+  ftb_entry_t                     s3_ftb_entry_q;
+  bpu_meta_t                      s3_meta_q;
+  line_next_t                     s3_line_next_q;
+  bpu_meta_t                      s3_meta;
+  block_pred_t                    s3_pred;
+  hist_shift_t                    s3_shift;
+  logic                           s3_override;
 
   // History inputs
-  path_info_t                    s1_path;
-  path_info_t                    s2_path;
-  path_info_t                    s3_path;
-  hist_state_t                   restart_state;
+  bpu_snapshot_t                  hist_snapshot;
+  path_info_t                     s1_path;
+  path_info_t                     s2_path;
+  path_info_t                     s3_path;
+  hist_state_t                    restart_state;
 
   // Training
-  logic                          train_valid_q;
-  train_req_t                    train_q;
-  logic                          train_done;
-  logic                          ftb_train_push;
-  logic                          train_accept;
-  ftb_payload_t                  train_payload;
-  logic                          train_taken;
-  logic                          train_is_rvc;
-  logic                          train_taken_is_br;
-  logic                          train_br_before;
-  logic                          train_fall_valid;
-  logic         [           1:0] train_entry_br;
-  logic                          train_ubtb_hit;
-  logic                          train_ubtb_alloc;
-  logic                          train_nlp_alloc;
+  logic                           train_valid_q;
+  train_req_t                     train_q;
+  logic                           train_done;
+  logic                           ftb_train_push;
+  logic                           train_accept;
+  ftb_payload_t                   train_payload;
+  logic                           train_taken;
+  logic                           train_is_rvc;
+  logic                           train_taken_is_br;
+  logic                           train_br_before;
+  logic                           train_fall_valid;
+  logic          [           1:0] train_entry_br;
+  logic                           train_ubtb_hit;
+  logic                           train_ubtb_alloc;
+  logic                           train_nlp_alloc;
 
   // Capture the boot PC while reset is held
   always_ff @(posedge clk) begin
@@ -239,7 +254,8 @@ module lvf_bpu
   // Give the tables one cycle when a write buffer is full
   assign wbuf_force = |ftb_wbuf_full;
 
-  assign ftq.enq_valid = s1_valid_q && !ftq.kill && !s2_override && !s3_override && !wbuf_force;
+  assign ftq.enq_valid = s1_valid_q && !ftq.kill && !s2_override && !s3_override && !wbuf_force &&
+      !ras_full;
   assign ftq.enq_pred = s1_pred;
   assign s1_enq_fire = ftq.enq_valid && ftq.enq_ready;
 
@@ -332,14 +348,24 @@ module lvf_bpu
     logic [1:0] dir_taken;
     dir_taken = {s2_bim_ctr_q[1][1], s2_bim_ctr_q[0][1]};
     if (s2_ftb_hit_q) begin
-      s2_pred = entry_pred(s2_pc_q, s2_line_next_q, s2_ftb_entry_q, dir_taken);
+      s2_ftb_pred = entry_pred(s2_pc_q, s2_line_next_q, s2_ftb_entry_q, dir_taken);
       s2_shift = entry_shift(s2_ftb_entry_q, dir_taken);
       s2_ftb_entry = s2_ftb_entry_q;
     end else begin
-      s2_pred = seq_pred(s2_pc_q, s2_line_next_q);
+      s2_ftb_pred = seq_pred(s2_pc_q, s2_line_next_q);
       s2_shift = '0;
       s2_ftb_entry = '0;
     end
+  end
+
+  // s2 return target and the block's push or pop
+  ras_action_t s2_ras_action;
+  vaddr_t      s2_ras_top;
+
+  always_comb begin
+    s2_ras_action = ras_block_action(s2_ftb_pred, s2_ftb_entry, s2_pc_q, s2_line_next_q);
+    s2_pred = s2_ftb_pred;
+    if (cfg.ras && s2_ras_action.pop) s2_pred.next_pc = s2_ras_top;
   end
 
   assign s2_valid = s2_valid_q && !s3_override;
@@ -376,12 +402,47 @@ module lvf_bpu
     s3_prev_shift_q <= s2_shift;
     s3_ftb_entry_q  <= s2_ftb_entry;
     s3_meta_q       <= s2_meta;
+    s3_line_next_q  <= s2_line_next_q;
   end
 
-  // s3 owns no predictor yet, so its final prediction is the one from s2 and
-  // the comparison below never fires until one is added here
-  assign s3_pred = s3_prev_pred_q;
+  // s3 direction, as s2 predicted it
+  block_pred_t s3_dir_pred;
+
+  assign s3_dir_pred = s3_prev_pred_q;
   assign s3_shift = s3_prev_shift_q;
+
+  // s3 targets: the return stack, then ITTAGE for other indirect jumps
+  ras_action_t      s3_ras_action;
+  vaddr_t           s3_ras_top;
+  ittage_provider_t s3_ittage;
+  logic             s3_indirect;
+  logic             s3_ittage_use;
+
+  always_comb begin
+    s3_ras_action =
+        ras_block_action(s3_dir_pred, s3_ftb_entry_q, s3_dir_pred.start_pc, s3_line_next_q);
+    s3_indirect = s3_dir_pred.taken && s3_ftb_entry_q.slot[1].valid &&
+        s3_ftb_entry_q.slot[1].kind == CFI_JALR && !s3_ftb_entry_q.slot[1].is_ret &&
+        s3_dir_pred.taken_offset == s3_ftb_entry_q.slot[1].offset;
+    s3_ittage_use = cfg.ittage && s3_indirect && s3_ittage.table_id != '0;
+    s3_pred = s3_dir_pred;
+    if (cfg.ras && s3_ras_action.pop) begin
+      s3_pred.next_pc = s3_ras_top;
+    end else if (s3_ittage_use) begin
+      s3_pred.next_pc = {s3_ittage.target, 1'b0};
+    end
+  end
+
+  always_comb begin
+    ittage_meta_t ittage_meta;
+    ittage_meta.used = s3_ittage_use;
+    ittage_meta.target = s3_ittage.target;
+    ittage_meta.ctr = s3_ittage.ctr;
+    ittage_meta.table_id = s3_ittage.table_id;
+    s3_meta = s3_meta_q;
+    s3_meta.ittage_meta = ittage_meta;
+  end
+
   assign s3_override = s3_valid_q && pred_differs(
       s3_pred, s3_shift, s3_prev_pred_q, s3_prev_shift_q
   );
@@ -391,7 +452,7 @@ module lvf_bpu
   assign ftq.s3_ptr = s3_ptr_q;
   assign ftq.s3_pred = s3_pred;
   assign ftq.s3_ftb_entry = s3_ftb_entry_q;
-  assign ftq.s3_meta = s3_meta_q;
+  assign ftq.s3_meta = s3_meta;
 
   // History
   always_comb begin
@@ -438,8 +499,78 @@ module lvf_bpu
       .restart_cfi_valid  (ftq.restart.cfi_valid),
       .restart_cfi_taken  (ftq.restart.cfi_taken),
       .restart_cfi_kind   (ftq.restart.cfi_kind),
-      .s1_snapshot        (ftq.enq_snapshot)
+      .s1_snapshot        (hist_snapshot)
   );
+
+  // Return stack
+  ras_state_t  ras_s1_state;
+  ras_action_t ras_restart_action;
+  ras_action_t ras_commit_action;
+  logic        ras_commit_valid;
+
+  always_comb begin
+    ras_restart_action.pop = ftq.restart.cfi_valid && ftq.restart.cfi_taken &&
+        ftq.restart.cfi_is_ret;
+    ras_restart_action.push = ftq.restart.cfi_valid && ftq.restart.cfi_taken &&
+        ftq.restart.cfi_is_call;
+    ras_restart_action.addr = ftq.restart.cfi_pc +
+        (ftq.restart.cfi_is_rvc ? VADDR_W'(2) : VADDR_W'(4));
+  end
+
+  assign ras_commit_valid = train_done && train_q.cfi_valid && train_q.cfi_taken &&
+      (train_q.cfi_is_call || train_q.cfi_is_ret);
+  assign ras_commit_action = '{
+          push: train_q.cfi_is_call,
+          pop: train_q.cfi_is_ret,
+          addr: train_q.cfi_return
+      };
+
+  lvf_ras u_ras (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s1_valid      (s1_valid_q),
+      .s1_state      (ras_s1_state),
+      .full          (ras_full),
+      .s2_valid      (s2_valid),
+      .s2_action     (s2_ras_action),
+      .s2_top        (s2_ras_top),
+      .s3_override   (s3_override),
+      .s3_action     (s3_ras_action),
+      .s3_top        (s3_ras_top),
+      .restart_valid (ftq.restart.valid),
+      .restart_state (ras_from_snapshot(ftq.restart.snapshot)),
+      .restart_action(ras_restart_action),
+      .commit_valid  (ras_commit_valid),
+      .commit_action (ras_commit_action)
+  );
+
+  assign ftq.enq_snapshot = ras_to_snapshot(hist_snapshot, ras_s1_state);
+
+  // ITTAGE
+  logic ittage_train;
+
+  lvf_ittage u_ittage (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_valid      (init_active_q),
+      .init_row        (init_row_q),
+      .s1_valid        (s1_valid_q),
+      .s1_pc           (s1_pc_q),
+      .s1_hist         (hist_snapshot.folded_hist),
+      .s1_path         (hist_snapshot.path_hist),
+      .s3_provider     (s3_ittage),
+      .train_valid     (ittage_train),
+      .train_pc        (train_q.start_pc),
+      .train_hist      (train_q.folded_hist),
+      .train_path      (train_q.path_hist),
+      .train_target    (train_q.cfi_target),
+      .train_mispredict(train_q.mispredict),
+      .train_base_right(train_q.base_right),
+      .train_meta      (train_q.ittage_meta)
+  );
+
+  assign ittage_train = train_done && train_q.cfi_valid && train_q.cfi_taken &&
+      train_q.cfi_kind == CFI_JALR && !train_q.cfi_is_ret;
 
   // Training: one request at a time, applied to every table in one cycle
   assign train_done = train_valid_q && !(train_q.ftb_write && ftb_wbuf_full[ftb_bank(
@@ -461,20 +592,31 @@ module lvf_bpu
 
   always_ff @(posedge clk) begin
     if (train_accept) begin
-      train_q.start_pc    <= update.start_pc;
-      train_q.ftb_way     <= update.meta.ftb_way;
-      train_q.old_hit     <= update.old_hit;
-      train_q.ftb_write   <= update.ftb_write;
+      train_q.start_pc <= update.start_pc;
+      train_q.ftb_way <= update.meta.ftb_way;
+      train_q.old_hit <= update.old_hit;
+      train_q.ftb_write <= update.ftb_write;
       train_q.entry_known <= update.ftb_write || update.old_hit;
-      train_q.entry       <= update.ftb_write ? update.new_entry : update.old_entry;
-      train_q.br_valid    <= update.br_valid;
-      train_q.br_taken    <= update.br_taken;
-      train_q.cfi_valid   <= update.cfi_valid;
-      train_q.cfi_taken   <= update.cfi_taken;
-      train_q.cfi_offset  <= update.cfi_offset;
-      train_q.cfi_kind    <= update.cfi_kind;
-      train_q.cfi_target  <= update.cfi_target;
-      train_stamp_q       <= update.meta.ftb_stamp;
+      train_q.entry <= update.ftb_write ? update.new_entry : update.old_entry;
+      train_q.br_valid <= update.br_valid;
+      train_q.br_taken <= update.br_taken;
+      train_q.cfi_valid <= update.cfi_valid;
+      train_q.cfi_taken <= update.cfi_taken;
+      train_q.cfi_offset <= update.cfi_offset;
+      train_q.cfi_kind <= update.cfi_kind;
+      train_q.cfi_target <= update.cfi_target;
+      train_q.cfi_is_call <= update.cfi_is_call;
+      train_q.cfi_is_ret <= update.cfi_is_ret;
+      train_q.cfi_return  <= update.start_pc + VADDR_W'({update.cfi_offset, 1'b0}) +
+          (update.cfi_is_rvc ? VADDR_W'(2) : VADDR_W'(4));
+      train_q.mispredict <= update.mispredict;
+      train_q.base_right  <= update.old_hit && update.old_entry.slot[1].valid &&
+          update.old_entry.slot[1].offset == update.cfi_offset &&
+          update.old_entry.slot[1].target == update.cfi_target;
+      train_q.path_hist <= update.snapshot.path_hist;
+      train_q.folded_hist <= update.snapshot.folded_hist;
+      train_q.ittage_meta <= update.meta.ittage_meta;
+      train_stamp_q <= update.meta.ftb_stamp;
     end
   end
 
@@ -501,7 +643,7 @@ module lvf_bpu
     end
   end
 
-  // Collect the inputs that only the return stack, TAGE, SC and ITTAGE will read
+  // Collect the inputs that only TAGE and SC will read
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{
@@ -509,31 +651,26 @@ module lvf_bpu
       cfg.prefetch,
       cfg.tage,
       cfg.sc,
-      cfg.ittage,
-      cfg.ras,
       cfg.fusion,
       ftq.restart.backend,
       ftq.restart.ptr,
-      ftq.restart.cfi_is_call,
-      ftq.restart.cfi_is_ret,
-      ftq.restart.cfi_is_rvc,
-      ftq.restart.cfi_pc,
-      ftq.restart.snapshot.ras_ssp,
       ftq.restart.snapshot.ras_sctr,
-      ftq.restart.snapshot.ras_tosr,
-      ftq.restart.snapshot.ras_tosw,
-      ftq.restart.snapshot.ras_top,
-      update.snapshot,
+      update.snapshot.ghist_ptr,
+      update.snapshot.hist_oldest,
+      update.snapshot.ras_ssp,
+      update.snapshot.ras_sctr,
+      update.snapshot.ras_tosr,
+      update.snapshot.ras_tosw,
+      update.snapshot.ras_top,
+      update.snapshot.ras_tosr_wrap,
+      update.snapshot.ras_tosw_wrap,
+      update.snapshot.ras_tosr_valid,
       update.meta.nlp_hit,
       update.meta.ubtb_hit,
       update.meta.ftb_hit,
       update.meta.bim_ctr,
       update.meta.tage_meta,
       update.meta.sc_meta,
-      update.meta.ittage_meta,
-      update.cfi_is_call,
-      update.cfi_is_ret,
-      update.mispredict,
       update.false_hit,
       update.pred
   };

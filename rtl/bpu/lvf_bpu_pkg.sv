@@ -66,7 +66,7 @@ package lvf_bpu_pkg;
   // Meta space kept for the predictors of the next stage
   localparam int unsigned TAGE_META_W = 56;
   localparam int unsigned SC_META_W = 32;
-  localparam int unsigned ITTAGE_META_W = 32;
+  localparam int unsigned ITTAGE_META_W = 54;
 
   typedef logic [1:0] ctr2_t;
 
@@ -193,6 +193,9 @@ package lvf_bpu_pkg;
     logic [RAS_PTR_W-1:0]   ras_tosr;
     logic [RAS_PTR_W-1:0]   ras_tosw;
     vaddr_t                 ras_top;
+    logic                   ras_tosr_wrap;
+    logic                   ras_tosw_wrap;
+    logic                   ras_tosr_valid;
   } bpu_snapshot_t;
 
   // Per-block predictor state kept for training

@@ -26,6 +26,7 @@ bind lvf_commit lvf_commit_checker u_commit_checker (
       bpu.cfi_kind,
       bpu.cfi_is_call,
       bpu.cfi_is_ret,
+      bpu.cfi_is_rvc,
       bpu.cfi_target,
       bpu.mispredict,
       bpu.false_hit,

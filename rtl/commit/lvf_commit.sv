@@ -115,6 +115,7 @@ module lvf_commit (
     packet_in.cfi_kind    = decoded_q.build.cfi.kind;
     packet_in.cfi_is_call = decoded_q.build.cfi.is_call;
     packet_in.cfi_is_ret  = decoded_q.build.cfi.is_ret;
+    packet_in.cfi_is_rvc  = decoded_q.build.cfi.is_rvc;
     packet_in.cfi_target  = decoded_q.build.cfi.target;
     packet_in.mispredict  = decoded_q.mispredict;
     packet_in.false_hit   = decoded_q.build.false_hit;
@@ -153,6 +154,7 @@ module lvf_commit (
   assign bpu.cfi_kind    = packet_q.cfi_kind;
   assign bpu.cfi_is_call = packet_q.cfi_is_call;
   assign bpu.cfi_is_ret  = packet_q.cfi_is_ret;
+  assign bpu.cfi_is_rvc  = packet_q.cfi_is_rvc;
   assign bpu.cfi_target  = packet_q.cfi_target;
   assign bpu.mispredict  = packet_q.mispredict;
   assign bpu.false_hit   = packet_q.false_hit;

@@ -82,6 +82,7 @@ package lvf_commit_pkg;
     cfi_kind_e     cfi_kind;
     logic          cfi_is_call;
     logic          cfi_is_ret;
+    logic          cfi_is_rvc;
     vaddr_t        cfi_target;
     logic          mispredict;
     logic          false_hit;

@@ -22,6 +22,7 @@ interface lvf_bpu_update_if;
   cfi_kind_e     cfi_kind;
   logic          cfi_is_call;
   logic          cfi_is_ret;
+  logic          cfi_is_rvc;
   vaddr_t        cfi_target;
   logic          mispredict;
   logic          false_hit;
@@ -45,6 +46,7 @@ interface lvf_bpu_update_if;
       output cfi_kind,
       output cfi_is_call,
       output cfi_is_ret,
+      output cfi_is_rvc,
       output cfi_target,
       output mispredict,
       output false_hit,
@@ -69,6 +71,7 @@ interface lvf_bpu_update_if;
       input cfi_kind,
       input cfi_is_call,
       input cfi_is_ret,
+      input cfi_is_rvc,
       input cfi_target,
       input mispredict,
       input false_hit,
