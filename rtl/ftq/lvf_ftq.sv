@@ -41,6 +41,8 @@ module lvf_ftq #(
   localparam int unsigned ROW_REDIRECT = 0;
   localparam int unsigned ROW_HEAD = 1;
   localparam int unsigned ROW_READS = 2;
+  localparam int unsigned ROW_CHK = 2;
+  localparam int unsigned SNAPSHOT_READS = 3;
 
   // Pointers and events
   ftq_ptr_t                 bpu_ptr;
@@ -224,13 +226,14 @@ module lvf_ftq #(
   );
 
   // Redirect snapshots
-  logic          [ROW_READS-1:0][FTQ_IDX_W-1:0] snapshot_read_idx;
-  logic          [ROW_READS-1:0][FTQ_IDX_W-1:0] pd_read_idx;
-  bpu_snapshot_t [ROW_READS-1:0]                snapshot_read;
-  pd_block_t     [ROW_READS-1:0]                pd_read;
+  logic          [SNAPSHOT_READS-1:0][FTQ_IDX_W-1:0] snapshot_read_idx;
+  logic          [     ROW_READS-1:0][FTQ_IDX_W-1:0] pd_read_idx;
+  bpu_snapshot_t [SNAPSHOT_READS-1:0]                snapshot_read;
+  pd_block_t     [     ROW_READS-1:0]                pd_read;
 
   assign snapshot_read_idx[ROW_REDIRECT] = redirect_read_idx;
   assign snapshot_read_idx[ROW_HEAD]     = commit_ptr.idx;
+  assign snapshot_read_idx[ROW_CHK]      = ifu.chk_ptr.idx;
 
   // An IFU redirect takes its predecode results from the writeback itself
   assign pd_read_idx[ROW_REDIRECT]       = be_redirect.ptr.idx;
@@ -239,7 +242,7 @@ module lvf_ftq #(
   lvf_ftq_array #(
       .T      (bpu_snapshot_t),
       .ENTRIES(ENTRIES),
-      .READS  (ROW_READS)
+      .READS  (SNAPSHOT_READS)
   ) u_snapshots (
       .clk       (clk),
       .write     (enq_write),
@@ -421,6 +424,7 @@ module lvf_ftq #(
   // Flush and check read
   assign ifu.flush                   = flush;
   assign ifu.chk_pred                = target_read[READ_CHK];
+  assign ifu.chk_ras_top             = snapshot_read[ROW_CHK].ras_top;
   assign ifu.chk_written             = chk_written;
   assign ifu.chk_final               = chk_written && final_at_chk;
 

@@ -18,6 +18,7 @@ interface lvf_ftq_ifu_if;
   logic                     chk_written;
   logic                     chk_final;
   block_pred_t              chk_pred;
+  vaddr_t                   chk_ras_top;
 
   // Check-stage writeback
   logic                     wb_valid;
@@ -41,6 +42,7 @@ interface lvf_ftq_ifu_if;
       output chk_written,
       output chk_final,
       output chk_pred,
+      output chk_ras_top,
       input wb_valid,
       input wb_ptr,
       input wb_pd,
@@ -63,6 +65,7 @@ interface lvf_ftq_ifu_if;
       input chk_written,
       input chk_final,
       input chk_pred,
+      input chk_ras_top,
       output wb_valid,
       output wb_ptr,
       output wb_pd,

@@ -75,6 +75,7 @@ module lvf_ifu
   lane_op_t      [  IFU_OPS_MAX-1:0] f5_lanes;
   logic          [ LANE_COUNT_W-1:0] f5_lane_count;
   block_pred_t                       f5_pred;
+  vaddr_t                            f5_ras_top;
   logic                              f5_written;
   logic                              f5_final;
   logic                              f5_fresh;
@@ -122,6 +123,7 @@ module lvf_ifu
       .lane_fusion    (lane_fusion),
       .lane_rvc       (lane_rvc),
       .pred           (f5_pred),
+      .ras_top        (f5_ras_top),
       .keep_parcels   (keep_parcels),
       .unfuse_lanes   (unfuse_lanes),
       .pd             (check_pd),
@@ -534,9 +536,11 @@ module lvf_ifu
       f5_lanes      <= f4_lanes;
       f5_lane_count <= f4_lane_count;
       f5_pred       <= ftq.chk_pred;
+      f5_ras_top    <= ftq.chk_ras_top;
     end else begin
       if (f5_valid && !f5_final) begin
-        f5_pred <= ftq.chk_pred;
+        f5_pred    <= ftq.chk_pred;
+        f5_ras_top <= ftq.chk_ras_top;
       end
     end
   end

@@ -18,6 +18,7 @@ module lvf_ifu_check
     /* verilator lint_off UNUSEDSIGNAL */
     input block_pred_t                     pred,
     /* verilator lint_on UNUSEDSIGNAL */
+    input vaddr_t                          ras_top,
 
     // Block end and lanes kept
     output logic [BLOCK_PARCELS-1:0] keep_parcels,
@@ -39,11 +40,12 @@ module lvf_ifu_check
 
   localparam int unsigned P = BLOCK_PARCELS;
 
-  typedef enum logic [2:0] {
+  typedef enum logic [3:0] {
     END_NONE,
     END_FAULT,
     END_MISSED_JAL,
     END_INDIRECT,
+    END_MISSED_RET,
     END_TAKEN_OK,
     END_BAD_TARGET,
     END_FALSE_HIT,
@@ -84,6 +86,7 @@ module lvf_ifu_check
   logic [P-1:0] exc;
   logic [P-1:0] is_jal;
   logic [P-1:0] is_jalr;
+  logic [P-1:0] is_ret;
   logic [P-1:0] is_direct;
   logic [P-1:0] is_cfi;
   logic [P-1:0][END_W-1:0] op_end;
@@ -96,6 +99,7 @@ module lvf_ifu_check
       exc[p]       = chk[p].start && chk[p].exc;
       is_jal[p]    = chk[p].start && chk[p].cfi_kind == CFI_JAL;
       is_jalr[p]   = chk[p].start && chk[p].cfi_kind == CFI_JALR;
+      is_ret[p]    = is_jalr[p] && chk[p].is_ret;
       is_direct[p] = chk[p].start && (chk[p].cfi_kind == CFI_JAL || chk[p].cfi_kind == CFI_BRANCH);
       is_cfi[p]    = chk[p].start && chk[p].cfi_kind != CFI_NONE;
       op_end[p]    = END_W'(p) + (chk[p].is_rvc ? END_W'(1) : END_W'(2));
@@ -185,6 +189,8 @@ module lvf_ifu_check
         last_kind = END_FAULT;
       end else if (|(first_stop & stop_jal)) begin
         last_kind = END_MISSED_JAL;
+      end else if (|(first_stop & stop_jalr & is_ret)) begin
+        last_kind = END_MISSED_RET;
       end else if (|(first_stop & stop_jalr)) begin
         last_kind = END_INDIRECT;
       end else if (!taken_is_cfi) begin
@@ -259,6 +265,11 @@ module lvf_ifu_check
         reason          = IFU_RD_BAD_TARGET;
         taken           = 1'b1;
         redirect_target = last_target;
+      end
+      END_MISSED_RET: begin
+        reason          = IFU_RD_MISSED_RET;
+        taken           = 1'b1;
+        redirect_target = ras_top;
       end
       END_FALSE_HIT: begin
         reason    = IFU_RD_FALSE_HIT;

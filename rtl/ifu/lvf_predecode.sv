@@ -102,7 +102,7 @@ module lvf_predecode
         cfi_kind[p] = CFI_NONE;
       end
       is_call[p] = (is_jal || is_jalr) && rd_link;
-      is_ret[p] = is_jalr && rd == 5'd0 && (rs1 == 5'd1 || rs1 == 5'd5);
+      is_ret[p] = is_jalr && (rs1 == 5'd1 || rs1 == 5'd5) && rd != rs1;
       target_offset[p] = (is_jal ? TARGET_OFFSET_W'($signed(j_imm)) :
                           TARGET_OFFSET_W'($signed(b_imm))) + TARGET_OFFSET_W'(2 * p);
     end
