@@ -321,7 +321,7 @@
       if (ftq.enq_pred.start_pc != exp_start)
         fail($sformatf("entry %s starts at %h, expected %h after %s", ptr_text(entry.ptr), ftq.enq_pred.start_pc,
                        exp_start, exp_reason));
-      if (ftq.enq_snapshot != exp_snapshot)
+      if (history_part(ftq.enq_snapshot) != history_part(exp_snapshot))
         fail($sformatf("entry %s at %h snapshot after %s\n  seen     %s\n  expected %s", ptr_text(entry.ptr),
                        ftq.enq_pred.start_pc, exp_reason, snapshot_text(ftq.enq_snapshot),
                        snapshot_text(exp_snapshot)));
@@ -422,7 +422,8 @@
       fail($sformatf("entry %s at %h meta bim_ctr %0d %0d, expected %0d %0d (read in cycle %0d)", ptr_text(entry.ptr),
                      entry.enq_pred.start_pc, meta.bim_ctr[0], meta.bim_ctr[1], entry.bim[0], entry.bim[1],
                      entry.enq_cycle));
-    if (meta.tage_meta != '0 || meta.sc_meta != '0 || meta.ittage_meta != '0)
+    // ITTAGE fills its meta with the provider of every block, which this reference does not model
+    if (meta.tage_meta != '0 || meta.sc_meta != '0)
       fail($sformatf("entry %s meta of the tagged predictors is not zero", ptr_text(entry.ptr)));
     if (meta.ftb_hit) begin
       message = model.check_way(entry.enq_pred.start_pc, meta.ftb_way);

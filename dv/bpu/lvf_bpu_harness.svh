@@ -478,6 +478,7 @@
     update.cfi_kind = packet.cfi_kind;
     update.cfi_is_call = packet.cfi_is_call;
     update.cfi_is_ret = packet.cfi_is_ret;
+    update.cfi_is_rvc = packet.cfi_is_rvc;
     update.cfi_target = packet.cfi_target;
     update.mispredict = packet.mispredict;
     update.false_hit = packet.false_hit;

@@ -353,6 +353,7 @@ package lvf_bpu_tb_pkg;
     cfi_kind_e     cfi_kind;
     logic          cfi_is_call;
     logic          cfi_is_ret;
+    logic          cfi_is_rvc;
     vaddr_t        cfi_target;
     logic          mispredict;
     logic          false_hit;
@@ -545,6 +546,7 @@ package lvf_bpu_tb_pkg;
       packet.cfi_kind = head.pd.cfi_kind[end_offset];
       packet.cfi_is_call = head.pd.is_call[end_offset];
       packet.cfi_is_ret = head.pd.is_ret[end_offset];
+      packet.cfi_is_rvc = head.pd.is_rvc[end_offset];
       packet.cfi_target = end_target;
     end
     packet.mispredict = |head.mispredict;
@@ -782,6 +784,18 @@ package lvf_bpu_tb_pkg;
     if (shift.count == 0) return "-";
     if (shift.count == 1) return $sformatf("%0d", shift.first);
     return $sformatf("%0d%0d", shift.first, shift.second);
+  endfunction
+
+  // The history fields of a snapshot. The return stack fields are checked by
+  // the return stack's own testbench and the top-level call-stack check.
+  function automatic bpu_snapshot_t history_part(bpu_snapshot_t snap);
+    bpu_snapshot_t hist;
+    hist = '0;
+    hist.ghist_ptr = snap.ghist_ptr;
+    hist.path_hist = snap.path_hist;
+    hist.folded_hist = snap.folded_hist;
+    hist.hist_oldest = snap.hist_oldest;
+    return hist;
   endfunction
 
   function automatic string snapshot_text(bpu_snapshot_t snap);

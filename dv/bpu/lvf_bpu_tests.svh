@@ -598,6 +598,10 @@
     next_id = 0;
     in_reset = 1'b0;
     cfg = '1;
+    // Turn off the return stack and ITTAGE targets, which the reference here
+    // does not model. Their own testbench and the top-level tests check them.
+    cfg.ras = 1'b0;
+    cfg.ittage = 1'b0;
     start = 1'b0;
     rst_n = 1'b0;
     boot_pc = CODE_BASE;

@@ -1,0 +1,1 @@
+dv/ras/lvf_ras_tb.sv
