@@ -91,7 +91,9 @@ First review
        push, and a later redirect restored a wrong return address.
      - major
      - s1 stalls while the speculative stack has no free slot.
-     - not yet run (return stack)
+     - ``ras_random`` (the stall with commits held back), and the return
+       stack checker's rule that no push lands on a live slot, in every
+       top-level and BPU test
    * - R10
      - The next-line predictor mispredicted every target across an 8 KiB
        boundary and aliased heavily, which put the micro-op path below 7.2

@@ -392,6 +392,34 @@ top-level ``top_parity_*`` tests, which flip bits in the array models. Hit and m
 have been replaced. Random traffic checks data, exceptions and order but not
 the number of reads.
 
+Return stack testbench
+----------------------
+
+The return stack testbench (``dv/ras``) drives ``lvf_ras`` alone, as the BPU
+would: one s2 block, s3 override or restart per cycle, and a commit of the
+oldest block beside it, with s1 held while ``full`` is high. Its reference
+keeps the committed stack and the actions of the blocks in flight, and after
+every edge it compares the speculative top with the top of the committed
+stack followed by those actions, and the committed entries and count with
+the count rule of the branch prediction unit's document, section
+Observation for verification. It was written by the unit's designer and
+reads the speculative top inside the unit, so it is a designer's check and
+not the independent one, which is the top-level call-stack check.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Traffic
+     - Must reach
+   * - ``ras_random``
+     - Random pushes, pops, pop then push, s3 overrides, restarts and
+       commits at depths up to 30, with phases of held commits
+     - the full stall, and 1,000 tops checked
+   * - ``ras_deep``
+     - Committed chains up to 45 deep, checked against the count rule only
+     - a committed chain deeper than 32
+
 Faults planted in the reference models
 --------------------------------------
 

@@ -74,6 +74,7 @@ module lvf_ras_tb;
   int unsigned count_full;
   int unsigned count_checked;
   int unsigned deepest;
+  int unsigned cycles;
 
   // Return the stack after the committed entries and every block in flight
   function automatic void speculative_stack(output vaddr_t stack[$]);
@@ -225,6 +226,11 @@ module lvf_ras_tb;
       may_enqueue = 1'b0;
     end
     last_event = chosen;
+    cycles++;
+    if (cycles % 5000 == 0) begin
+      $display("ras: cycle %0d, %0d blocks in flight, committed depth %0d", cycles,
+               inflight.size(), committed.size());
+    end
     @(posedge clk);
     #1;
     check_state(check_top);
@@ -257,6 +263,7 @@ module lvf_ras_tb;
     count_full = 0;
     count_checked = 0;
     deepest = 0;
+    cycles = 0;
     max_depth = 30;
     reset();
 

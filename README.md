@@ -42,7 +42,7 @@ and commits real programs, with every port of its final interface.
 
 | Unit | Content |
 |---|---|
-| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
+| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore, 32-entry return stack with a committed and a speculative linked-list part, ITTAGE with three tagged tables of full targets |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block |
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
@@ -50,8 +50,8 @@ and commits real programs, with every port of its final interface.
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
 | Registers | APB slave with ID, version, enables, status and a parity error counter; C header in `include/lvf_regs.h` |
 
-The micro-op cache, TAGE-SC, ITTAGE, the return stack, the prefetcher and the
-performance counters other than the parity error counter are not built yet.
+The micro-op cache, TAGE-SC, the prefetcher and the performance counters
+other than the parity error counter are not built yet.
 The known issues below list them.
 
 ## Measured results
@@ -126,12 +126,7 @@ Features not built yet:
 
 - The micro-op cache. `top_latency_uop` fails (6 cycles against 5), and the
   `top_perf_uop_*` tests measure the cache path.
-- TAGE-SC and ITTAGE. `top_direction` fails (30.4% against under 2%), and an
-  indirect jump whose target lies outside the FTB's 8 MiB target region
-  mispredicts every time.
-- The return stack. Returns are predicted from the FTB's last target, an
-  unpredicted return ends its block without an IFU redirect, and the committed
-  return stack is not checked against the call stack.
+- TAGE-SC. `top_direction` fails (30.4% against under 2%).
 - The prefetcher. The FTQ's prefetch port is tied off, and the ITLB prefetch
   port, walk ID 1 and the MSHR reserve rule for prefetches are built but not
   exercised. The `sfence.vma` during a prefetch miss is tested only in its
