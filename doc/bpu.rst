@@ -716,7 +716,8 @@ State
      - The slot holding the top, when the top is a speculative push.
    * - ``bos``
      - 6
-     - The oldest slot whose push has not committed.
+     - ``tosw`` of the last block that reached training, as its snapshot
+       holds it.
    * - ``ssp``
      - 5
      - Speculative depth modulo 32. When the top is not in a live slot it
@@ -735,7 +736,8 @@ State
      - Valid committed entries, 0 to 32.
 
 A slot ``x`` is live when ``(x - bos) mod 64 < (tosw - bos) mod 64``, which
-means that its push was predicted and has not committed. ``tosr`` or ``nos``
+means that its push was predicted and the block after the pushing block has
+not reached training. ``tosr`` or ``nos``
 names the slot below only while that slot is live and its valid flag is set.
 Otherwise the entry below is in the committed stack. At most 32 slots are
 live, so no live slot is overwritten and a pointer is never more than 63
@@ -792,7 +794,7 @@ Full speculative stack
 
 s1 does not enqueue while all 32 slots are live after the s2 action of the
 cycle (``tosw - bos`` is 32). The block waits in s1 with its snapshot until
-a committed push frees a slot. Every enqueued block thus has a free slot at
+a packet frees a slot. Every enqueued block thus has a free slot at
 ``tosw`` for its own push, also when a redirect on it pushes, and no
 uncommitted push is ever overwritten. ``full`` is high in the cycles in
 which s1 is held this way.
@@ -807,8 +809,15 @@ block's action to the committed stack, in the cycle the packet is applied:
   and leaves ``commit_count`` at 0 when it is 0,
 * then a push (``cfi_is_call``) of ``pc + (cfi_is_rvc ? 2 : 4)``, where
   ``pc = start_pc + 2 * cfi_offset``, increments ``commit_ptr``, writes the
-  address at the new ``commit_ptr``, increments ``commit_count`` up to 32
-  and increments ``bos``.
+  address at the new ``commit_ptr`` and increments ``commit_count`` up to
+  32.
+
+Every packet also sets ``bos`` to its snapshot's ``ras_tosw`` (with
+``ras_tosw_wrap``), which frees the slots of the pushes of all older blocks.
+A block's own push is thus freed by the next packet. Taking ``bos`` from the
+snapshot rather than counting committed pushes keeps the slots right when
+the prediction and the commit classify one jump differently, for example
+after code was changed under a stale FTB entry.
 
 A committed stack deeper than 32 overwrites its oldest entry, and
 ``commit_count`` stays at 32. The returns past the 32 kept calls find
@@ -1101,7 +1110,7 @@ asserts:
      - Rule
    * - live slots
      - ``tosw - bos`` is at most 32 in every cycle, and ``bos`` moves only
-       by one committed push.
+       forward and only when a packet is applied.
    * - no overwrite
      - No push writes a live slot.
    * - full stall

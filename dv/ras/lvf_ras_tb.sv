@@ -34,6 +34,7 @@ module lvf_ras_tb;
   ras_state_t  restart_state;
   ras_action_t restart_action;
   logic        commit_valid;
+  ras_slot_t   commit_tosw;
   ras_action_t commit_action;
 
   lvf_ras u_dut (
@@ -52,6 +53,7 @@ module lvf_ras_tb;
       .restart_state (restart_state),
       .restart_action(restart_action),
       .commit_valid  (commit_valid),
+      .commit_tosw   (commit_tosw),
       .commit_action (commit_action)
   );
 
@@ -65,6 +67,7 @@ module lvf_ras_tb;
   int unsigned max_depth;
   event_e      last_event;
   logic        may_enqueue;
+  bit          prev_push;
 
   // Coverage counts
   int unsigned count_s2;
@@ -199,6 +202,7 @@ module lvf_ras_tb;
       block_t oldest;
       oldest = inflight.pop_front();
       commit_valid  <= 1'b1;
+      commit_tosw   <= oldest.snapshot.tosw;
       commit_action <= oldest.action;
       if (oldest.action.pop) begin
         if (committed.size() != 0) void'(committed.pop_back());
@@ -216,15 +220,18 @@ module lvf_ras_tb;
     // restart or an s3 override, s1 is refilled first and holds no block yet.
     #1;
     if (chosen == EVENT_S2 || chosen == EVENT_NONE) begin
-      if (full !== (live_pushes() + (do_commit && commit_action.push) == RAS_ENTRIES)) begin
+      // The slot of the last committed block is freed by the next commit
+      if (full !== (live_pushes() + (do_commit && commit_action.push) + prev_push == RAS_ENTRIES))
+      begin
         $error("full %b with %0d pushes in flight", full,
-               live_pushes() + (do_commit && commit_action.push));
+               live_pushes() + (do_commit && commit_action.push) + prev_push);
       end
       may_enqueue = !full;
       count_full += full;
     end else begin
       may_enqueue = 1'b0;
     end
+    if (do_commit) prev_push = commit_action.push;
     last_event = chosen;
     cycles++;
     if (cycles % 5000 == 0) begin
@@ -249,6 +256,7 @@ module lvf_ras_tb;
     commit_model = 0;
     last_event   = EVENT_NONE;
     may_enqueue  = 1'b1;
+    prev_push    = 1'b0;
     @(posedge clk);
     #1;
   endtask

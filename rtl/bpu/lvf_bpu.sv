@@ -39,6 +39,7 @@ module lvf_bpu
     logic [PATH_HIST_W-1:0] path_hist;
     folded_hist_t           folded_hist;
     ittage_meta_t           ittage_meta;
+    ras_slot_t              ras_tosw;
   } train_req_t;
 
   // Boot and array walk
@@ -517,11 +518,10 @@ module lvf_bpu
         (ftq.restart.cfi_is_rvc ? VADDR_W'(2) : VADDR_W'(4));
   end
 
-  assign ras_commit_valid = train_done && train_q.cfi_valid && train_q.cfi_taken &&
-      (train_q.cfi_is_call || train_q.cfi_is_ret);
+  assign ras_commit_valid = train_done;
   assign ras_commit_action = '{
-          push: train_q.cfi_is_call,
-          pop: train_q.cfi_is_ret,
+          push: train_q.cfi_valid && train_q.cfi_taken && train_q.cfi_is_call,
+          pop: train_q.cfi_valid && train_q.cfi_taken && train_q.cfi_is_ret,
           addr: train_q.cfi_return
       };
 
@@ -541,6 +541,7 @@ module lvf_bpu
       .restart_state (ras_from_snapshot(ftq.restart.snapshot)),
       .restart_action(ras_restart_action),
       .commit_valid  (ras_commit_valid),
+      .commit_tosw   (train_q.ras_tosw),
       .commit_action (ras_commit_action)
   );
 
@@ -616,6 +617,7 @@ module lvf_bpu
       train_q.path_hist <= update.snapshot.path_hist;
       train_q.folded_hist <= update.snapshot.folded_hist;
       train_q.ittage_meta <= update.meta.ittage_meta;
+      train_q.ras_tosw <= {update.snapshot.ras_tosw_wrap, update.snapshot.ras_tosw};
       train_stamp_q <= update.meta.ftb_stamp;
     end
   end
@@ -660,10 +662,8 @@ module lvf_bpu
       update.snapshot.ras_ssp,
       update.snapshot.ras_sctr,
       update.snapshot.ras_tosr,
-      update.snapshot.ras_tosw,
       update.snapshot.ras_top,
       update.snapshot.ras_tosr_wrap,
-      update.snapshot.ras_tosw_wrap,
       update.snapshot.ras_tosr_valid,
       update.meta.nlp_hit,
       update.meta.ubtb_hit,

@@ -27,8 +27,9 @@ module lvf_ras
     input ras_state_t  restart_state,
     input ras_action_t restart_action,
 
-    // Committed blocks
+    // Committed blocks, with the slot pointer before each
     input logic        commit_valid,
+    input ras_slot_t   commit_tosw,
     input ras_action_t commit_action
 );
 
@@ -183,11 +184,21 @@ module lvf_ras
   assign commit_push = commit_valid && commit_action.push;
   assign commit_push_addr = commit_action.addr;
 
+  // Free the slots of every older block. The block's own push is freed by the
+  // next one, because taking bos from the snapshot rather than counting pushes
+  // stays right when prediction and commit classify a jump differently.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bos_q <= '0;
+    end else if (commit_valid) begin
+      bos_q <= commit_tosw;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       commit_ptr_q   <= '0;
       commit_count_q <= '0;
-      bos_q          <= '0;
       for (int e = 0; e < RAS_ENTRIES; e++) begin
         commit_stack_q[e] <= '0;
       end
@@ -204,7 +215,6 @@ module lvf_ras
         ptr = ptr + RAS_IDX_W'(1);
         if (count != RAS_COUNT_W'(RAS_ENTRIES)) count = count + RAS_COUNT_W'(1);
         commit_stack_q[ptr] <= commit_action.addr;
-        bos_q <= bos_q + RAS_SLOT_W'(1);
       end
       commit_ptr_q   <= ptr;
       commit_count_q <= count;

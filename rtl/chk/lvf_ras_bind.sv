@@ -11,6 +11,7 @@ bind lvf_bpu lvf_ras_checker u_ras_checker (
     .enq_fire       (ftq.enq_valid && ftq.enq_ready),
     .s2_block       (s2_valid_q),
     .s1_state       (u_ras.s1_state),
+    .commit_valid   (u_ras.commit_valid),
     .commit_push    (u_ras.commit_push),
     .commit_pop     (u_ras.commit_pop),
     .commit_count   (u_ras.commit_count_q)

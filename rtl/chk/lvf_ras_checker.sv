@@ -14,28 +14,29 @@ module lvf_ras_checker
     input logic                         enq_fire,
     input logic                         s2_block,
     input ras_state_t                   s1_state,
+    input logic                         commit_valid,
     input logic                         commit_push,
     input logic                         commit_pop,
     input logic       [RAS_COUNT_W-1:0] commit_count
 );
 
-  // Check that at most 32 slots are live and that bos moves with committed pushes only
+  // Check that at most 32 slots are live and that bos moves forward with committed blocks only
   a_live_bound :
   assert property (@(posedge clk) rst_n |->
       ras_slot_t'(state.tosw - bos) <= ras_slot_t'(RAS_ENTRIES))
   else $error("lvf_ras: more than %0d live slots", RAS_ENTRIES);
 
-  a_bos_by_push :
+  a_bos_by_commit :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && !$past(commit_valid) |-> $stable(bos))
+  else $error("lvf_ras: bos moved without a committed block");
+
+  a_bos_forward :
   assert property (@(posedge clk) rst_n && $past(
       rst_n
-  ) |-> bos == ($past(
-      commit_push
-  ) ? $past(
+  ) |-> ras_slot_t'(bos - $past(
       bos
-  ) + RAS_SLOT_W'(1) : $past(
-      bos
-  )))
-  else $error("lvf_ras: bos moved without a committed push");
+  )) <= ras_slot_t'(RAS_ENTRIES))
+  else $error("lvf_ras: bos moved backward from %0d to %0d", $past(bos), bos);
 
   // Check that a push never lands on a live slot
   a_push_free_slot :
