@@ -313,8 +313,13 @@ Limits of the testbench
 * The FTB pseudo-LRU is not modelled, so blocks in a set filled a fourth
   time, or filled twice, are checked only against their own versions. In
   ``bpu_random`` about half the probed blocks fall under this rule.
-* No RAS, TAGE, SC or ITTAGE exists yet, so their snapshot and meta fields
-  are only checked to be zero.
+* The reference predicts from the FTB and the counters only, so the tests
+  run with ``cfg.ras`` and ``cfg.ittage`` off and compare neither the return
+  stack fields of the snapshots nor the ITTAGE meta. The return stack still
+  pushes, pops and stalls s1 in these runs. It has its own testbench (see
+  the unit testbenches), and ITTAGE is exercised only by the top-level tests.
+* No TAGE or SC exists yet, so their meta fields are only checked to be
+  zero.
 * Fused pairs are not generated, because the BPU sees them only as the
   mapped offset of a restart.
 * Code changes are made without a ``fence.i`` model. The fetch side and the

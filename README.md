@@ -140,6 +140,12 @@ Features not built yet:
 
 Misses and weaknesses:
 
+- The return stack shares no entry between repeated pushes of one address,
+  so the returns past the 32 most recent calls of a deeper chain are
+  mispredicted (`doc/bpu.rst`, Committed stack). The return stack's own
+  testbench (`make test-ras_random`) was written by its designer and reads
+  the speculative top inside the unit.
+
 - The next-line predictor keeps its targets in 8 MiB regions, where the
   plan has 8 KiB regions, so far `jal` targets stay out of the micro-BTB
   (`doc/design_review.rst`, R10). A block whose target lies more than one
