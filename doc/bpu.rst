@@ -865,19 +865,21 @@ useful bits, one per entry, are flops.
      - Index (8 bits)
      - Tag (9 bits)
    * - 1
-     - 8, ``folded_hist.t0``
-     - ``pc[8:1] ^ pc[16:9] ^ t0 ^ path_hist[7:0]``
-     - ``pc[17:9] ^ {1'b0, t0}``
+     - none
+     - ``pc[8:1] ^ pc[16:9]``
+     - ``pc[17:9] ^ pc[26:18]``
    * - 2
-     - 21, ``folded_hist.t1``
+     - 4, ``folded_hist.t0[3:0]``
+     - ``pc[8:1] ^ pc[16:9] ^ {t0[3:0], t0[3:0]}``
+     - ``pc[17:9] ^ pc[26:18] ^ {1'b0, t0[3:0], t0[3:0]}``
+   * - 3
+     - 21, ``folded_hist.t1``, and path
      - ``pc[8:1] ^ pc[16:9] ^ t1.index[7:0] ^ {6'b0, t1.index[9:8]}
        ^ path_hist[7:0]``
-     - ``pc[17:9] ^ t1.tag ^ {t1.alt_tag, 1'b0}``
-   * - 3
-     - 55, ``folded_hist.t2``
-     - as table 2 with ``t2``
-     - as table 2 with ``t2``
+     - ``pc[17:9] ^ pc[26:18] ^ t1.tag ^ {t1.alt_tag, 1'b0}``
 
+Table 1 has no history, so it holds the one target of a jump whose target
+the FTB cannot store. ``t0[0]`` is the youngest branch outcome.
 ``pc`` is the block start and the histories are those before the block, as
 its snapshot holds them.
 

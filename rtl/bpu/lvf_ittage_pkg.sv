@@ -44,26 +44,28 @@ package lvf_ittage_pkg;
   // The hashes read only some bits of the history.
   // verilator lint_off UNUSEDSIGNAL
 
-  // Index of table t (0 to 2) for a block start and the history before it
+  // Index of table t (0 to 2) for a block start and the history before it.
+  // Table 1 has no history, so it serves as the base of full targets that the
+  // FTB cannot hold, and table 2 sees the four youngest branch outcomes.
   function automatic ittage_index_t ittage_index(int unsigned t, vaddr_t pc, folded_hist_t hist,
                                                  logic [PATH_HIST_W-1:0] path);
     ittage_index_t history;
     case (t)
-      0:       history = hist.t0;
-      1:       history = hist.t1.index[7:0] ^ {6'b0, hist.t1.index[9:8]};
-      default: history = hist.t2.index[7:0] ^ {6'b0, hist.t2.index[9:8]};
+      0:       history = '0;
+      1:       history = {hist.t0[3:0], hist.t0[3:0]};
+      default: history = hist.t1.index[7:0] ^ {6'b0, hist.t1.index[9:8]} ^ path[7:0];
     endcase
-    return pc[8:1] ^ pc[16:9] ^ history ^ path[7:0];
+    return pc[8:1] ^ pc[16:9] ^ history;
   endfunction
 
   function automatic ittage_tag_t ittage_tag(int unsigned t, vaddr_t pc, folded_hist_t hist);
     ittage_tag_t history;
     case (t)
-      0:       history = {1'b0, hist.t0};
-      1:       history = hist.t1.tag ^ {hist.t1.alt_tag, 1'b0};
-      default: history = hist.t2.tag ^ {hist.t2.alt_tag, 1'b0};
+      0:       history = '0;
+      1:       history = {1'b0, hist.t0[3:0], hist.t0[3:0]};
+      default: history = hist.t1.tag ^ {hist.t1.alt_tag, 1'b0};
     endcase
-    return pc[17:9] ^ history;
+    return pc[17:9] ^ pc[26:18] ^ history;
   endfunction
 
   // verilator lint_on UNUSEDSIGNAL

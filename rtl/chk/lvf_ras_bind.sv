@@ -14,7 +14,8 @@ bind lvf_bpu lvf_ras_checker u_ras_checker (
     .commit_valid   (u_ras.commit_valid),
     .commit_push    (u_ras.commit_push),
     .commit_pop     (u_ras.commit_pop),
-    .commit_count   (u_ras.commit_count_q)
+    .commit_count   (u_ras.commit_count_q),
+    .commit_top     (u_ras.commit_stack_q[u_ras.commit_ptr_q])
 );
 
 bind lvf_bpu lvf_ittage_checker u_ittage_checker (

@@ -17,7 +17,8 @@ module lvf_ras_checker
     input logic                         commit_valid,
     input logic                         commit_push,
     input logic                         commit_pop,
-    input logic       [RAS_COUNT_W-1:0] commit_count
+    input logic       [RAS_COUNT_W-1:0] commit_count,
+    input vaddr_t                       commit_top
 );
 
   // Check that at most 32 slots are live and that bos moves forward with committed blocks only
@@ -68,6 +69,10 @@ module lvf_ras_checker
       commit_count
   ))
   else $error("lvf_ras: committed count moved without a committed block");
+
+  a_commit_top_known :
+  assert property (@(posedge clk) rst_n && commit_count != '0 |-> !$isunknown(commit_top))
+  else $error("lvf_ras: committed top unknown");
 
   a_top_known :
   assert property (@(posedge clk) rst_n |-> !$isunknown(state))
