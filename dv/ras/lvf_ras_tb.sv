@@ -243,22 +243,36 @@ module lvf_ras_tb;
     check_state(check_top);
   endtask
 
+  // Hold reset for three cycles with random requests, which it must override.
+  // The first request after it lands in the first cycle out of reset.
   task automatic reset();
-    rst_n         <= 1'b0;
+    rst_n <= 1'b0;
+    repeat (3) begin
+      s2_valid       <= 1'($urandom);
+      s2_action      <= random_action(1);
+      s3_override    <= 1'($urandom);
+      s3_action      <= random_action(1);
+      restart_valid  <= 1'($urandom);
+      restart_state  <= ras_state_t'({$urandom, $urandom, $urandom});
+      restart_action <= random_action(1);
+      commit_valid   <= 1'($urandom);
+      commit_tosw    <= ras_slot_t'($urandom);
+      commit_action  <= random_action(1);
+      @(posedge clk);
+    end
+    rst_n         <= 1'b1;
     s2_valid      <= 1'b0;
     s3_override   <= 1'b0;
     restart_valid <= 1'b0;
     commit_valid  <= 1'b0;
-    repeat (3) @(posedge clk);
-    rst_n <= 1'b1;
     committed.delete();
     inflight.delete();
     commit_model = 0;
     last_event   = EVENT_NONE;
     may_enqueue  = 1'b1;
     prev_push    = 1'b0;
-    @(posedge clk);
     #1;
+    check_state(1'b1);
   endtask
 
   initial begin
@@ -284,6 +298,14 @@ module lvf_ras_tb;
           repeat (150) cycle(5, 5, 40, 80, 1'b1);
         end
         $display("ras_random: mixed and stalled phases done");
+
+        // Reset in mid-traffic, with blocks in flight and slots live
+        repeat (5) begin
+          repeat (300) cycle(5, 5, 80, 20, 1'b1);
+          reset();
+        end
+        repeat (1000) cycle(8, 10, 70, 40, 1'b1);
+        $display("ras_random: resets in mid-traffic done");
       end
       "ras_deep": begin
         // Committed chains deeper than 32, checked against the count rule only
