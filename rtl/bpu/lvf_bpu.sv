@@ -18,19 +18,23 @@ module lvf_bpu
 
   // Training request held between the commit unit and the tables
   typedef struct packed {
-    vaddr_t                 start_pc;
-    logic [FTB_WAY_W-1:0]   ftb_way;
-    logic                   old_hit;
-    logic                   ftb_write;
-    logic                   entry_known;
-    ftb_entry_t             entry;
-    logic [1:0]             br_valid;
-    logic [1:0]             br_taken;
-    logic                   cfi_valid;
-    logic                   cfi_taken;
-    offset_t                cfi_offset;
-    cfi_kind_e              cfi_kind;
-    vaddr_t                 cfi_target;
+    vaddr_t               start_pc;
+    logic [FTB_WAY_W-1:0] ftb_way;
+    logic                 old_hit;
+    logic                 ftb_write;
+    logic                 entry_known;
+    ftb_entry_t           entry;
+    logic [1:0]           br_valid;
+    logic [1:0]           br_taken;
+    logic                 cfi_valid;
+    logic                 cfi_taken;
+    offset_t              cfi_offset;
+    cfi_kind_e            cfi_kind;
+    vaddr_t               cfi_target;
+  } train_req_t;
+
+  // Training fields of the return stack and ITTAGE, held beside train_q
+  typedef struct packed {
     logic                   cfi_is_call;
     logic                   cfi_is_ret;
     vaddr_t                 cfi_return;
@@ -40,102 +44,101 @@ module lvf_bpu
     folded_hist_t           folded_hist;
     ittage_meta_t           ittage_meta;
     ras_slot_t              ras_tosw;
-  } train_req_t;
+  } target_train_t;
 
   // Boot and array walk
-  vaddr_t                         boot_pc_q;
-  logic                           init_active_q;
-  logic                           init_done_q;
-  logic          [INIT_ROW_W-1:0] init_row_q;
-  logic                           start_seen_q;
-  logic                           booted_q;
-  logic                           boot_go;
+  vaddr_t                        boot_pc_q;
+  logic                          init_active_q;
+  logic                          init_done_q;
+  logic         [INIT_ROW_W-1:0] init_row_q;
+  logic                          start_seen_q;
+  logic                          booted_q;
+  logic                          boot_go;
 
   // s0
-  s0_source_e                     s0_source;
-  logic                           s0_fire;
-  vaddr_t                         s0_pc;
+  s0_source_e                    s0_source;
+  logic                          s0_fire;
+  vaddr_t                        s0_pc;
 
   // s1
-  logic                           s1_valid_q;
-  vaddr_t                         s1_pc_q;
-  pc_bases_t                      s1_bases;
-  logic                           ubtb_hit;
-  block_pred_t                    ubtb_pred;
-  hist_shift_t                    ubtb_shift;
-  logic                           nlp_hit;
-  block_pred_t                    nlp_pred;
-  hist_shift_t                    nlp_shift;
-  logic                           ubtb_use;
-  logic                           nlp_use;
-  block_pred_t                    s1_pred;
-  hist_shift_t                    s1_shift;
-  logic                           s1_ftb_hit;
-  logic          [ FTB_WAY_W-1:0] s1_ftb_way;
-  ftb_entry_t                     s1_ftb_entry;
-  ctr2_t         [           1:0] s1_bim_ctr;
-  logic                           wbuf_force;
-  logic                           ras_full;
-  logic                           s1_enq_fire;
-  logic          [ FTB_BANKS-1:0] ftb_wbuf_full;
+  logic                          s1_valid_q;
+  vaddr_t                        s1_pc_q;
+  pc_bases_t                     s1_bases;
+  logic                          ubtb_hit;
+  block_pred_t                   ubtb_pred;
+  hist_shift_t                   ubtb_shift;
+  logic                          nlp_hit;
+  block_pred_t                   nlp_pred;
+  hist_shift_t                   nlp_shift;
+  logic                          ubtb_use;
+  logic                          nlp_use;
+  block_pred_t                   s1_pred;
+  hist_shift_t                   s1_shift;
+  logic                          s1_ftb_hit;
+  logic         [ FTB_WAY_W-1:0] s1_ftb_way;
+  ftb_entry_t                    s1_ftb_entry;
+  ctr2_t        [           1:0] s1_bim_ctr;
+  logic                          wbuf_force;
+  logic                          ras_full;
+  logic                          s1_enq_fire;
+  logic         [ FTB_BANKS-1:0] ftb_wbuf_full;
 
   // s2
-  logic                           s2_valid_q;
-  vaddr_t                         s2_pc_q;
-  ftq_ptr_t                       s2_ptr_q;
-  line_next_t                     s2_line_next_q;
-  block_pred_t                    s2_prev_pred_q;
-  hist_shift_t                    s2_prev_shift_q;
-  logic                           s2_ftb_hit_q;
-  logic          [ FTB_WAY_W-1:0] s2_ftb_way_q;
-  ftb_entry_t                     s2_ftb_entry_q;
-  ctr2_t         [           1:0] s2_bim_ctr_q;
-  logic                           s2_nlp_hit_q;
-  logic                           s2_ubtb_hit_q;
-  block_pred_t                    s2_ftb_pred;
-  block_pred_t                    s2_pred;
-  hist_shift_t                    s2_shift;
-  ftb_entry_t                     s2_ftb_entry;
-  bpu_meta_t                      s2_meta;
-  logic                           s2_valid;
-  logic                           s2_override;
+  logic                          s2_valid_q;
+  vaddr_t                        s2_pc_q;
+  ftq_ptr_t                      s2_ptr_q;
+  line_next_t                    s2_line_next_q;
+  block_pred_t                   s2_prev_pred_q;
+  hist_shift_t                   s2_prev_shift_q;
+  logic                          s2_ftb_hit_q;
+  logic         [ FTB_WAY_W-1:0] s2_ftb_way_q;
+  ftb_entry_t                    s2_ftb_entry_q;
+  ctr2_t        [           1:0] s2_bim_ctr_q;
+  logic                          s2_nlp_hit_q;
+  logic                          s2_ubtb_hit_q;
+  block_pred_t                   s2_ftb_pred;
+  block_pred_t                   s2_pred;
+  hist_shift_t                   s2_shift;
+  ftb_entry_t                    s2_ftb_entry;
+  bpu_meta_t                     s2_meta;
+  logic                          s2_valid;
+  logic                          s2_override;
 
   // s3
-  logic                           s3_valid_q;
-  ftq_ptr_t                       s3_ptr_q;
-  block_pred_t                    s3_prev_pred_q;
-  hist_shift_t                    s3_prev_shift_q;
-  ftb_entry_t                     s3_ftb_entry_q;
-  bpu_meta_t                      s3_meta_q;
-  line_next_t                     s3_line_next_q;
-  bpu_meta_t                      s3_meta;
-  block_pred_t                    s3_pred;
-  hist_shift_t                    s3_shift;
-  logic                           s3_override;
+  logic                          s3_valid_q;
+  ftq_ptr_t                      s3_ptr_q;
+  block_pred_t                   s3_prev_pred_q;
+  hist_shift_t                   s3_prev_shift_q;
+  ftb_entry_t                    s3_ftb_entry_q;
+  bpu_meta_t                     s3_meta_q;
+  line_next_t                    s3_line_next_q;
+  bpu_meta_t                     s3_meta;
+  block_pred_t                   s3_pred;
+  hist_shift_t                   s3_shift;
+  logic                          s3_override;
 
   // History inputs
-  bpu_snapshot_t                  hist_snapshot;
-  path_info_t                     s1_path;
-  path_info_t                     s2_path;
-  path_info_t                     s3_path;
-  hist_state_t                    restart_state;
+  path_info_t                    s1_path;
+  path_info_t                    s2_path;
+  path_info_t                    s3_path;
+  hist_state_t                   restart_state;
 
   // Training
-  logic                           train_valid_q;
-  train_req_t                     train_q;
-  logic                           train_done;
-  logic                           ftb_train_push;
-  logic                           train_accept;
-  ftb_payload_t                   train_payload;
-  logic                           train_taken;
-  logic                           train_is_rvc;
-  logic                           train_taken_is_br;
-  logic                           train_br_before;
-  logic                           train_fall_valid;
-  logic          [           1:0] train_entry_br;
-  logic                           train_ubtb_hit;
-  logic                           train_ubtb_alloc;
-  logic                           train_nlp_alloc;
+  logic                          train_valid_q;
+  train_req_t                    train_q;
+  logic                          train_done;
+  logic                          ftb_train_push;
+  logic                          train_accept;
+  ftb_payload_t                  train_payload;
+  logic                          train_taken;
+  logic                          train_is_rvc;
+  logic                          train_taken_is_br;
+  logic                          train_br_before;
+  logic                          train_fall_valid;
+  logic         [           1:0] train_entry_br;
+  logic                          train_ubtb_hit;
+  logic                          train_ubtb_alloc;
+  logic                          train_nlp_alloc;
 
   // Capture the boot PC while reset is held
   always_ff @(posedge clk) begin
@@ -479,6 +482,8 @@ module lvf_bpu
     };
   end
 
+  bpu_snapshot_t hist_snapshot;
+
   lvf_bpu_history u_history (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -504,10 +509,11 @@ module lvf_bpu
   );
 
   // Return stack
-  ras_state_t  ras_s1_state;
-  ras_action_t ras_restart_action;
-  ras_action_t ras_commit_action;
-  logic        ras_commit_valid;
+  target_train_t target_train_q;
+  ras_state_t    ras_s1_state;
+  ras_action_t   ras_restart_action;
+  ras_action_t   ras_commit_action;
+  logic          ras_commit_valid;
 
   always_comb begin
     ras_restart_action.pop = ftq.restart.cfi_valid && ftq.restart.cfi_taken &&
@@ -520,9 +526,9 @@ module lvf_bpu
 
   assign ras_commit_valid = train_done;
   assign ras_commit_action = '{
-          push: train_q.cfi_valid && train_q.cfi_taken && train_q.cfi_is_call,
-          pop: train_q.cfi_valid && train_q.cfi_taken && train_q.cfi_is_ret,
-          addr: train_q.cfi_return
+          push: train_q.cfi_valid && train_q.cfi_taken && target_train_q.cfi_is_call,
+          pop: train_q.cfi_valid && train_q.cfi_taken && target_train_q.cfi_is_ret,
+          addr: target_train_q.cfi_return
       };
 
   lvf_ras u_ras (
@@ -541,7 +547,7 @@ module lvf_bpu
       .restart_state (ras_from_snapshot(ftq.restart.snapshot)),
       .restart_action(ras_restart_action),
       .commit_valid  (ras_commit_valid),
-      .commit_tosw   (train_q.ras_tosw),
+      .commit_tosw   (target_train_q.ras_tosw),
       .commit_action (ras_commit_action)
   );
 
@@ -562,16 +568,16 @@ module lvf_bpu
       .s3_provider     (s3_ittage),
       .train_valid     (ittage_train),
       .train_pc        (train_q.start_pc),
-      .train_hist      (train_q.folded_hist),
-      .train_path      (train_q.path_hist),
+      .train_hist      (target_train_q.folded_hist),
+      .train_path      (target_train_q.path_hist),
       .train_target    (train_q.cfi_target),
-      .train_mispredict(train_q.mispredict),
-      .train_base_right(train_q.base_right),
-      .train_meta      (train_q.ittage_meta)
+      .train_mispredict(target_train_q.mispredict),
+      .train_base_right(target_train_q.base_right),
+      .train_meta      (target_train_q.ittage_meta)
   );
 
   assign ittage_train = train_done && train_q.cfi_valid && train_q.cfi_taken &&
-      train_q.cfi_kind == CFI_JALR && !train_q.cfi_is_ret;
+      train_q.cfi_kind == CFI_JALR && !target_train_q.cfi_is_ret;
 
   // Training: one request at a time, applied to every table in one cycle
   assign train_done = train_valid_q && !(train_q.ftb_write && ftb_wbuf_full[ftb_bank(
@@ -593,32 +599,38 @@ module lvf_bpu
 
   always_ff @(posedge clk) begin
     if (train_accept) begin
-      train_q.start_pc <= update.start_pc;
-      train_q.ftb_way <= update.meta.ftb_way;
-      train_q.old_hit <= update.old_hit;
-      train_q.ftb_write <= update.ftb_write;
+      train_q.start_pc    <= update.start_pc;
+      train_q.ftb_way     <= update.meta.ftb_way;
+      train_q.old_hit     <= update.old_hit;
+      train_q.ftb_write   <= update.ftb_write;
       train_q.entry_known <= update.ftb_write || update.old_hit;
-      train_q.entry <= update.ftb_write ? update.new_entry : update.old_entry;
-      train_q.br_valid <= update.br_valid;
-      train_q.br_taken <= update.br_taken;
-      train_q.cfi_valid <= update.cfi_valid;
-      train_q.cfi_taken <= update.cfi_taken;
-      train_q.cfi_offset <= update.cfi_offset;
-      train_q.cfi_kind <= update.cfi_kind;
-      train_q.cfi_target <= update.cfi_target;
-      train_q.cfi_is_call <= update.cfi_is_call;
-      train_q.cfi_is_ret <= update.cfi_is_ret;
-      train_q.cfi_return  <= update.start_pc + VADDR_W'({update.cfi_offset, 1'b0}) +
+      train_q.entry       <= update.ftb_write ? update.new_entry : update.old_entry;
+      train_q.br_valid    <= update.br_valid;
+      train_q.br_taken    <= update.br_taken;
+      train_q.cfi_valid   <= update.cfi_valid;
+      train_q.cfi_taken   <= update.cfi_taken;
+      train_q.cfi_offset  <= update.cfi_offset;
+      train_q.cfi_kind    <= update.cfi_kind;
+      train_q.cfi_target  <= update.cfi_target;
+      train_stamp_q       <= update.meta.ftb_stamp;
+    end
+  end
+
+  // Hold what the return stack and ITTAGE train from
+  always_ff @(posedge clk) begin
+    if (train_accept) begin
+      target_train_q.cfi_is_call <= update.cfi_is_call;
+      target_train_q.cfi_is_ret <= update.cfi_is_ret;
+      target_train_q.cfi_return <= update.start_pc + VADDR_W'({update.cfi_offset, 1'b0}) +
           (update.cfi_is_rvc ? VADDR_W'(2) : VADDR_W'(4));
-      train_q.mispredict <= update.mispredict;
-      train_q.base_right  <= update.old_hit && update.old_entry.slot[1].valid &&
+      target_train_q.mispredict <= update.mispredict;
+      target_train_q.base_right <= update.old_hit && update.old_entry.slot[1].valid &&
           update.old_entry.slot[1].offset == update.cfi_offset &&
           update.old_entry.slot[1].target == update.cfi_target;
-      train_q.path_hist <= update.snapshot.path_hist;
-      train_q.folded_hist <= update.snapshot.folded_hist;
-      train_q.ittage_meta <= update.meta.ittage_meta;
-      train_q.ras_tosw <= {update.snapshot.ras_tosw_wrap, update.snapshot.ras_tosw};
-      train_stamp_q <= update.meta.ftb_stamp;
+      target_train_q.path_hist <= update.snapshot.path_hist;
+      target_train_q.folded_hist <= update.snapshot.folded_hist;
+      target_train_q.ittage_meta <= update.meta.ittage_meta;
+      target_train_q.ras_tosw <= {update.snapshot.ras_tosw_wrap, update.snapshot.ras_tosw};
     end
   end
 
