@@ -373,7 +373,18 @@ module lvf_bpu
   end
 
   assign s2_valid = s2_valid_q && !s3_override;
-  assign s2_override = s2_valid && pred_differs(s2_pred, s2_shift, s2_prev_pred_q, s2_prev_shift_q);
+  // Compare the return target beside the FTB prediction, so that the override
+  // does not wait for the target select
+  logic s2_ret_use;
+  logic s2_differs_ftb;
+  logic s2_differs_ret;
+
+  assign s2_ret_use = cfg.ras && s2_ras_action.pop;
+  assign s2_differs_ftb = pred_differs(s2_ftb_pred, s2_shift, s2_prev_pred_q, s2_prev_shift_q);
+  assign s2_differs_ret = pred_differs(
+      same_next_pc(s2_ftb_pred, s2_prev_pred_q), s2_shift, s2_prev_pred_q, s2_prev_shift_q
+  ) || s2_ras_top != s2_prev_pred_q.next_pc;
+  assign s2_override = s2_valid && (s2_ret_use ? s2_differs_ret : s2_differs_ftb);
 
   always_comb begin
     s2_meta = '0;
@@ -447,9 +458,27 @@ module lvf_bpu
     s3_meta.ittage_meta = ittage_meta;
   end
 
-  assign s3_override = s3_valid_q && pred_differs(
-      s3_pred, s3_shift, s3_prev_pred_q, s3_prev_shift_q
+  // Compare each target from registers beside the direction, as at s2
+  logic s3_ret_use;
+  logic s3_differs_dir;
+  logic s3_differs_ret;
+  logic s3_differs_ittage;
+  logic s3_differs_kept;
+
+  assign s3_ret_use = cfg.ras && s3_ras_action.pop;
+  assign s3_differs_dir = pred_differs(s3_dir_pred, s3_shift, s3_prev_pred_q, s3_prev_shift_q);
+  assign s3_differs_kept = pred_differs(
+      same_next_pc(s3_dir_pred, s3_prev_pred_q), s3_shift, s3_prev_pred_q, s3_prev_shift_q
   );
+  assign s3_differs_ret = s3_differs_kept || s3_ras_top != s3_prev_pred_q.next_pc;
+  assign s3_differs_ittage = s3_differs_kept ||
+      s3_ittage.target != s3_prev_pred_q.next_pc[VADDR_W-1:1];
+
+  always_comb begin
+    if (s3_ret_use) s3_override = s3_valid_q && s3_differs_ret;
+    else if (s3_ittage_use) s3_override = s3_valid_q && s3_differs_ittage;
+    else s3_override = s3_valid_q && s3_differs_dir;
+  end
 
   assign ftq.s3_valid = s3_valid_q;
   assign ftq.s3_override = s3_override;

@@ -85,6 +85,14 @@ package lvf_ras_pkg;
     return action;
   endfunction
 
+  // A prediction with the next PC of another, to compare all but the target
+  function automatic block_pred_t same_next_pc(block_pred_t pred, block_pred_t other);
+    block_pred_t kept;
+    kept = pred;
+    kept.next_pc = other.next_pc;
+    return kept;
+  endfunction
+
   // verilator lint_on UNUSEDSIGNAL
 
 endpackage
