@@ -55,7 +55,9 @@ tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
 threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. In the
 runs of the results below (``make synth`` beside ``make -j3 synth-units``,
-two threads a run), a unit took up to 24 s and the whole block 114 s.
+two threads a run), a unit took up to 24 s and the whole block 114 s. The
+later run of ``make synth`` in the table took 371 s, beside simulations on
+the same machine.
 
 Unit tops
 ~~~~~~~~~
@@ -116,10 +118,13 @@ run of the whole block.
 Results
 -------
 
-The table lists the results per top. All rows come from ``make synth`` and
-``make synth-units``, started together on the same RTL, and each row names
-the target that produced it. ``make synth-table`` prints the same
-table, from which these rows were copied.
+The table lists the results per top, and each row names the target that
+produced it. The ``lvf_top`` row comes from ``make synth`` started on
+2026-12-20 at 17:35 UTC, on the RTL with the return stack and ITTAGE. The
+unit rows come from ``make synth-units`` started at 15:51 UTC on the RTL
+before them, so the ``lvf_bpu``, ``lvf_ftq``, ``lvf_commit`` and ``lvf_ifu``
+rows do not describe the current RTL of those units. ``make synth-table``
+prints the same table, from which these rows were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
   in square micrometres.
@@ -132,7 +137,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 at 15:51 UTC
+.. list-table:: Synthesis at the slow corner
    :header-rows: 1
 
    * - Top
@@ -148,13 +153,14 @@ table, from which these rows were copied.
    * - ``lvf_top``
      - ``make synth``
      - met
-     - 430,415
-     - 81,023
-     - 68
-     - 93,322.7
-     - 70
-     - 4
-     - port ``rd_ftq_ptr[1]`` to ``u_fetch_mem.u_rq.line_wait_q[11]``
+     - 502,270
+     - 95,667
+     - 78
+     - 105,552.7
+     - 5
+     - 33
+     - ``u_fetch_mem.u_mshr.state_q[1]`` to the ``ce_in`` pins of the tag
+       macros of ``u_fetch_mem.u_icache.g_tag_bank[0].g_way[2]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
@@ -241,62 +247,58 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 70
+   * - 5
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.line_wait_q[11]``
-     - 24
+     - ``u_fetch_mem.u_mshr.state_q[1]``
+     - ``ce_in`` of the tag macros of
+       ``u_fetch_mem.u_icache.g_tag_bank[0].g_way[2]``
+     - 8
+   * - 24
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.error_q[1]``
+     - 1
+   * - 31
+     - ``lvf_top``
+     - ``u_fetch_mem.u_mshr.state_q[1]``
+     - ``u_fetch_mem.u_icache.g_tag_bank[0].g_way[2].u_tag.gen_macros.read_row_q``
+     - 2
+   * - 35
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.state_q[3]``
+     - 3
+   * - 72
+     - ``lvf_top``
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.second_q[1]``
+     - 1
+   * - 74
+     - ``lvf_top``
+     - ``u_ifu.f5_pred[21]``
+     - ``u_ftq.u_redirect.restart_data[49]``
+     - 3
    * - 78
      - ``lvf_ftq``
      - port ``be_redirect[1212]``
      - ``u_redirect.restart_data[47]``
      - 35
-   * - 95
+   * - 98
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_wait_q[1]``
-     - 2
-   * - 95
+     - ``u_fetch_mem.f2_vaddr_q[7]``
+     - ``u_fetch_mem.u_mshr.older_q[1]``
+     - 7
+   * - 100
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.retry_q[1]``
-     - 4
-   * - 102
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.axi_error_q[2]``
-     - 8
-   * - 110
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.state_q[7]``
-     - 9
-   * - 124
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_fault_q[0]``
-     - 17
-   * - 128
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_ifu.f3_data[237]``
-     - 159
-   * - 138
-     - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.error_q[3]``
-     - 3
-   * - 143
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.ptr_q[2]``
-     - 28
+     - ``u_fetch_mem.u_mshr.state_q[1]``
+     - ``u_fetch_mem.u_icache.g_data_bank[0].g_way[2].parity_q``
+     - 931
 
 Start and end points are registers unless they are named as ports.
 
 The s1 loop ends at the address pins of the FTB macros. Those paths are not
 among the thousand worst endpoints of ``make synth`` above, the last of which
-has 292 ps of slack. When one gate drove the address pins of all four ways of
+has 148 ps of slack, and neither is any other BPU endpoint. When one gate drove the address pins of all four ways of
 a bank, the same target missed the clock by 177 ps on them.
 
 The uBTB update path is not among those endpoints either. When training
@@ -317,17 +319,17 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 70 ps, from the
-   back-end redirect port (``rd_ftq_ptr``) through the FTQ's kill of younger
-   requests to the fetch memory request queue
-   (``u_fetch_mem.u_rq.line_wait_q``). The fetch memory holds 505 of the
-   thousand worst endpoints, from the redirect port and from
-   ``u_fetch_mem.f2_vaddr_q``. The worst BPU endpoint (199 ps) is the
-   training path from ``u_bpu.train_q`` to the uBTB write register and the
-   FTB write buffers. In earlier runs with the same fetch memory and FTQ RTL,
-   the redirect port path had 146 ps, and the worst path was
-   ``u_fetch_mem.f2_vaddr_q`` to ``u_fetch_mem.u_mshr.older_q`` at 99 ps
-   (see item 2).
+1. In ``make synth`` the whole block meets the clock by 5 ps, from the
+   fetch memory's MSHR state (``u_fetch_mem.u_mshr.state_q``) to the chip
+   enables of the instruction cache tag macros. The fetch memory holds 997
+   of the thousand worst endpoints, and the other three are the IFU
+   redirect path from ``u_ifu.f5_pred`` to the FTQ's registered restart
+   (74 ps). In the run at 15:51 UTC the block met the clock by 70 ps from
+   the back-end redirect port to the fetch memory (see item 2). A run of the same target on this RTL before the return and
+   ITTAGE targets were compared beside the prediction at s2 and s3 missed
+   the clock by 105 ps, from ``u_bpu.s3_prev_pred_q`` through the s3 target
+   select and the override compare to ``u_bpu.u_history.s1_state_q`` and,
+   through the override flush, to ``u_fetch_mem.u_rq``.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area
@@ -347,7 +349,7 @@ issue names another run.
    synthesis does not copy. That input is not on the s1 loop, and each way's
    final mux stays its own, so the warning is expected.
 
-5. In the whole block, 4 of the 6 macros of the FTQ predictor meta RAM are
-   removed, because nothing reads those columns of the meta yet. The unit run
-   of ``lvf_ftq`` keeps all 6, so the block has 68 macros where the units
-   have 72.
+5. In the whole block, synthesis removes the macros of the FTQ predictor
+   meta RAM whose columns nothing reads. The unit run of ``lvf_ftq`` keeps
+   them all. The block's 78 macros include the six fakeregfile macros of the
+   three ITTAGE tables, and ITTAGE now reads its columns of the meta.
