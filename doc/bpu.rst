@@ -1012,9 +1012,10 @@ design:
        pointer in parallel with the lookup, and only the final choice of
        fold waits for the prediction.
    * - s2 override
-     - s2 entry and counters, slot select, fall-through add (6 bits), the
-       return stack's top from a register, compare with the s1 prediction,
-       s0 mux, FTB address.
+     - s2 entry and counters, slot select, fall-through add (6 bits),
+       compare with the s1 prediction, s0 mux, FTB address. The return
+       stack's top is compared with the s1 target beside the FTB
+       prediction, and the taken slot selects which comparison counts.
    * - s1 snapshot
      - s2 slot select, push or pop, the slot below the top (two reads of
        the slot array from registers, in parallel), FTQ snapshot write.
@@ -1022,7 +1023,9 @@ design:
      - SRAM output, three 9-bit tag compares, provider select, s3
        registers. The s1 index is an XOR of registers.
    * - s3 override
-     - s3 registers, target select, compare with s2, s0 mux, FTB address.
+     - s3 registers, compare with s2, s0 mux, FTB address. The return and
+       ITTAGE targets are compared from registers beside the direction, and
+       the taken slot selects which comparison counts.
    * - restart
      - ``ftq.restart`` fields, offset compares, fold update, s0 mux.
    * - FTB read

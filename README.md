@@ -69,8 +69,8 @@ named beside it, on the RTL of this commit.
 | BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 70 ps before layout (`make synth`), and every unit meets it alone
-(`make synth-UNIT`). The tables are in `doc/synthesis.rst`. Place and route
+corner by 5 ps before layout (`make synth`), and every unit met it alone
+(`make synth-UNIT`) in runs made before the return stack and ITTAGE. The tables are in `doc/synthesis.rst`. Place and route
 has not been run.
 
 The FTQ's pointer order, no reuse of an entry before commit and
@@ -155,10 +155,11 @@ Misses and weaknesses:
 - The scattered benchmark placements close their loop with a `bne` farther
   away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
   an IFU redirect per iteration that a real program would not have.
-- The whole block's synthesis margin is 70 ps, on the path from the
-  back-end redirect port to the fetch memory's request queue, and synthesis
+- The whole block's synthesis margin is 5 ps, on the path from the fetch
+  memory's MSHR state to the instruction cache tag macros, and synthesis
   slack moves by tens of picoseconds between runs that differ only in
-  unrelated RTL (`doc/synthesis.rst`).
+  unrelated RTL (`doc/synthesis.rst`). The unit rows of the synthesis
+  results predate the return stack and ITTAGE.
 - `PARITY_ERRORS` is checked against bounds, not an exact count, because a
   lookup that was already in flight when the first one found the error counts
   it again (`top_parity_*`, `doc/verification.rst`).
