@@ -736,10 +736,10 @@ State
      - Valid committed entries, 0 to 32.
 
 A slot ``x`` is live when ``(x - bos) mod 64 < (tosw - bos) mod 64``, which
-means that its push was predicted and the block after the pushing block has
-not reached training. ``tosr`` or ``nos``
-names the slot below only while that slot is live and its valid flag is set.
-Otherwise the entry below is in the committed stack. At most 32 slots are
+means that its push was predicted and no younger block has reached training.
+A ``tosr`` or ``nos`` pointer counts only while its valid flag is set and the
+slot it names is live. Otherwise the entry it stands for is in the committed
+stack. At most 32 slots are
 live, so no live slot is overwritten and a pointer is never more than 63
 slots behind ``tosw``.
 
