@@ -641,6 +641,41 @@ calls that are predicted but not committed, as a linked list of 32 slots,
 and changes at s2 and s3. Every FTQ entry's snapshot holds the speculative
 pointers before its block, so a redirect restores them in one cycle.
 
+Return stack ports
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Meaning
+   * - ``s1_valid``, ``s1_state``, ``full``
+     - in, out, out
+     - The s1 block, the state before it for its snapshot, and the stall
+       for a free slot.
+   * - ``s2_valid``, ``s2_action``, ``s2_top``
+     - in, in, out
+     - The s2 block's push or pop, applied when ``s2_valid`` is high, and
+       the top before it.
+   * - ``s3_override``, ``s3_action``, ``s3_top``
+     - in, in, out
+     - The s3 block's push or pop, applied on an s3 override, and the top
+       before that block.
+   * - ``restart_valid``, ``restart_state``, ``restart_action``
+     - in
+     - The snapshot of the redirected entry and the redirecting
+       instruction's own push or pop.
+   * - ``commit_valid``, ``commit_tosw``, ``commit_action``
+     - in
+     - A training packet applied, its snapshot's slot pointer, and its
+       block's push or pop.
+
+An action (``ras_action_t``) is a push flag, a pop flag and the pushed
+address. ``lvf_ittage`` takes the s1 block start and histories, returns the
+provider of the block at s3 (``s3_provider``), and takes the training
+inputs described under `ITTAGE training`_.
+
 Calls and returns
 ~~~~~~~~~~~~~~~~~
 
