@@ -334,9 +334,13 @@ Limits of the testbench
   ``bpu_random`` about half the probed blocks fall under this rule.
 * The reference predicts with the bimodal base, so TAGE and SC are off in
   every test but ``bpu_tage_on`` and ``bpu_tage_reset``, which check only
-  that each s3 result follows from the FTB entry. The TAGE and SC meta are not checked. No RAS
-  or ITTAGE exists yet, so their snapshot and meta fields are only checked
-  to be zero.
+  that each s3 result follows from the FTB entry. The TAGE, SC and ITTAGE
+  meta are not checked.
+* The reference predicts from the FTB and the counters only, so the tests
+  run with ``cfg.ras`` and ``cfg.ittage`` off and compare neither the return
+  stack fields of the snapshots nor the ITTAGE meta. The return stack still
+  pushes, pops and stalls s1 in these runs. It has its own testbench (see
+  the unit testbenches), and ITTAGE is exercised only by the top-level tests.
 * Fused pairs are not generated, because the BPU sees them only as the
   mapped offset of a restart.
 * Code changes are made without a ``fence.i`` model. The fetch side and the

@@ -1,5 +1,7 @@
 rtl/bpu/lvf_bpu_pkg.sv
 rtl/bpu/lvf_tage_pkg.sv
+rtl/bpu/lvf_ras_pkg.sv
+rtl/bpu/lvf_ittage_pkg.sv
 rtl/bpu/lvf_bpu_history.sv
 rtl/bpu/lvf_nlp.sv
 rtl/bpu/lvf_ubtb.sv
@@ -8,4 +10,6 @@ rtl/bpu/lvf_bimodal.sv
 rtl/bpu/lvf_tage.sv
 rtl/bpu/lvf_sc.sv
 rtl/bpu/lvf_tage_sc.sv
+rtl/bpu/lvf_ras.sv
+rtl/bpu/lvf_ittage.sv
 rtl/bpu/lvf_bpu.sv

@@ -3,6 +3,8 @@
 module lvf_bpu
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_ras_pkg::*;
+  import lvf_ittage_pkg::*;
 (
     input  logic                 clk,
     input  logic                 rst_n,
@@ -30,6 +32,19 @@ module lvf_bpu
     cfi_kind_e            cfi_kind;
     vaddr_t               cfi_target;
   } train_req_t;
+
+  // Training fields of the return stack and ITTAGE, held beside train_q
+  typedef struct packed {
+    logic                   cfi_is_call;
+    logic                   cfi_is_ret;
+    vaddr_t                 cfi_return;
+    logic                   mispredict;
+    logic                   base_right;
+    logic [PATH_HIST_W-1:0] path_hist;
+    folded_hist_t           folded_hist;
+    ittage_meta_t           ittage_meta;
+    ras_slot_t              ras_tosw;
+  } target_train_t;
 
   // Boot and array walk
   vaddr_t                        boot_pc_q;
@@ -64,6 +79,7 @@ module lvf_bpu
   ftb_entry_t                    s1_ftb_entry;
   ctr2_t        [           1:0] s1_bim_ctr;
   logic                          wbuf_force;
+  logic                          ras_full;
   logic                          s1_enq_fire;
   logic         [ FTB_BANKS-1:0] ftb_wbuf_full;
 
@@ -80,6 +96,7 @@ module lvf_bpu
   ctr2_t        [           1:0] s2_bim_ctr_q;
   logic                          s2_nlp_hit_q;
   logic                          s2_ubtb_hit_q;
+  block_pred_t                   s2_ftb_pred;
   block_pred_t                   s2_pred;
   hist_shift_t                   s2_shift;
   ftb_entry_t                    s2_ftb_entry;
@@ -94,6 +111,8 @@ module lvf_bpu
   hist_shift_t                   s3_prev_shift_q;
   ftb_entry_t                    s3_ftb_entry_q;
   bpu_meta_t                     s3_meta_q;
+  line_next_t                    s3_line_next_q;
+  bpu_meta_t                     s3_meta;
   block_pred_t                   s3_pred;
   hist_shift_t                   s3_shift;
   logic                          s3_override;
@@ -159,8 +178,6 @@ module lvf_bpu
   lvf_tage_pkg::tage_meta_t                              tage_train_meta_q;
   lvf_tage_pkg::sc_meta_t                                sc_train_meta_q;
   vaddr_t                                                s3_pc_q;
-  line_next_t                                            s3_line_next_q;
-  bpu_meta_t                                             s3_meta;
   logic                                                  train_far;
 
   // s0: pick the next block by priority
@@ -254,7 +271,8 @@ module lvf_bpu
   // Give the tables one cycle when a write buffer is full
   assign wbuf_force = |ftb_wbuf_full;
 
-  assign ftq.enq_valid = s1_valid_q && !ftq.kill && !s2_override && !s3_override && !wbuf_force;
+  assign ftq.enq_valid = s1_valid_q && !ftq.kill && !s2_override && !s3_override && !wbuf_force &&
+      !ras_full;
   assign ftq.enq_pred = s1_pred;
   assign s1_enq_fire = ftq.enq_valid && ftq.enq_ready;
 
@@ -347,18 +365,39 @@ module lvf_bpu
     logic [1:0] dir_taken;
     dir_taken = {s2_bim_ctr_q[1][1], s2_bim_ctr_q[0][1]};
     if (s2_ftb_hit_q) begin
-      s2_pred = entry_pred(s2_pc_q, s2_line_next_q, s2_ftb_entry_q, dir_taken);
+      s2_ftb_pred = entry_pred(s2_pc_q, s2_line_next_q, s2_ftb_entry_q, dir_taken);
       s2_shift = entry_shift(s2_ftb_entry_q, dir_taken);
       s2_ftb_entry = s2_ftb_entry_q;
     end else begin
-      s2_pred = seq_pred(s2_pc_q, s2_line_next_q);
+      s2_ftb_pred = seq_pred(s2_pc_q, s2_line_next_q);
       s2_shift = '0;
       s2_ftb_entry = '0;
     end
   end
 
+  // s2 return target and the block's push or pop
+  ras_action_t s2_ras_action;
+  vaddr_t      s2_ras_top;
+
+  always_comb begin
+    s2_ras_action = ras_block_action(s2_ftb_pred, s2_ftb_entry, s2_pc_q, s2_line_next_q);
+    s2_pred = s2_ftb_pred;
+    if (cfg.ras && s2_ras_action.pop) s2_pred.next_pc = s2_ras_top;
+  end
+
   assign s2_valid = s2_valid_q && !s3_override;
-  assign s2_override = s2_valid && pred_differs(s2_pred, s2_shift, s2_prev_pred_q, s2_prev_shift_q);
+  // Compare the return target beside the FTB prediction, so that the override
+  // does not wait for the target select
+  logic s2_ret_use;
+  logic s2_differs_ftb;
+  logic s2_differs_ret;
+
+  assign s2_ret_use = cfg.ras && s2_ras_action.pop;
+  assign s2_differs_ftb = pred_differs(s2_ftb_pred, s2_shift, s2_prev_pred_q, s2_prev_shift_q);
+  assign s2_differs_ret = pred_differs(
+      same_next_pc(s2_ftb_pred, s2_prev_pred_q), s2_shift, s2_prev_pred_q, s2_prev_shift_q
+  ) || s2_ras_top != s2_prev_pred_q.next_pc;
+  assign s2_override = s2_valid && (s2_ret_use ? s2_differs_ret : s2_differs_ftb);
 
   always_comb begin
     s2_meta = '0;
@@ -391,33 +430,81 @@ module lvf_bpu
     s3_prev_shift_q <= s2_shift;
     s3_ftb_entry_q  <= s2_ftb_entry;
     s3_meta_q       <= s2_meta;
+    s3_line_next_q  <= s2_line_next_q;
   end
 
   // s3 direction: the FTB entry again, with the TAGE-SC directions
   always_ff @(posedge clk) begin
-    s3_pc_q        <= s2_pc_q;
-    s3_line_next_q <= s2_line_next_q;
+    s3_pc_q <= s2_pc_q;
   end
+
+  block_pred_t s3_dir_pred;
 
   always_comb begin
     if (s3_ftb_entry_q.valid) begin
-      s3_pred  = entry_pred(s3_pc_q, s3_line_next_q, s3_ftb_entry_q, tage_s3_taken);
-      s3_shift = entry_shift(s3_ftb_entry_q, tage_s3_taken);
+      s3_dir_pred = entry_pred(s3_pc_q, s3_line_next_q, s3_ftb_entry_q, tage_s3_taken);
+      s3_shift    = entry_shift(s3_ftb_entry_q, tage_s3_taken);
     end else begin
-      s3_pred  = s3_prev_pred_q;
-      s3_shift = s3_prev_shift_q;
+      s3_dir_pred = s3_prev_pred_q;
+      s3_shift    = s3_prev_shift_q;
+    end
+  end
+
+  // s3 targets: the return stack, then ITTAGE for other indirect jumps
+  ras_action_t      s3_ras_action;
+  vaddr_t           s3_ras_top;
+  ittage_provider_t s3_ittage;
+  logic             s3_indirect;
+  logic             s3_ittage_use;
+
+  always_comb begin
+    s3_ras_action =
+        ras_block_action(s3_dir_pred, s3_ftb_entry_q, s3_dir_pred.start_pc, s3_line_next_q);
+    s3_indirect = s3_dir_pred.taken && s3_ftb_entry_q.slot[1].valid &&
+        s3_ftb_entry_q.slot[1].kind == CFI_JALR && !s3_ftb_entry_q.slot[1].is_ret &&
+        s3_dir_pred.taken_offset == s3_ftb_entry_q.slot[1].offset;
+    s3_ittage_use = cfg.ittage && s3_indirect && s3_ittage.table_id != '0;
+    s3_pred = s3_dir_pred;
+    if (cfg.ras && s3_ras_action.pop) begin
+      s3_pred.next_pc = s3_ras_top;
+    end else if (s3_ittage_use) begin
+      s3_pred.next_pc = {s3_ittage.target, 1'b0};
     end
   end
 
   always_comb begin
+    ittage_meta_t ittage_meta;
+    ittage_meta.used = s3_ittage_use;
+    ittage_meta.target = s3_ittage.target;
+    ittage_meta.ctr = s3_ittage.ctr;
+    ittage_meta.table_id = s3_ittage.table_id;
     s3_meta = s3_meta_q;
     s3_meta.tage_meta = tage_s3_meta;
     s3_meta.sc_meta = sc_s3_meta;
+    s3_meta.ittage_meta = ittage_meta;
   end
 
-  assign s3_override = s3_valid_q && pred_differs(
-      s3_pred, s3_shift, s3_prev_pred_q, s3_prev_shift_q
+  // Compare each target from registers beside the direction, as at s2
+  logic s3_ret_use;
+  logic s3_differs_dir;
+  logic s3_differs_ret;
+  logic s3_differs_ittage;
+  logic s3_differs_kept;
+
+  assign s3_ret_use = cfg.ras && s3_ras_action.pop;
+  assign s3_differs_dir = pred_differs(s3_dir_pred, s3_shift, s3_prev_pred_q, s3_prev_shift_q);
+  assign s3_differs_kept = pred_differs(
+      same_next_pc(s3_dir_pred, s3_prev_pred_q), s3_shift, s3_prev_pred_q, s3_prev_shift_q
   );
+  assign s3_differs_ret = s3_differs_kept || s3_ras_top != s3_prev_pred_q.next_pc;
+  assign s3_differs_ittage = s3_differs_kept ||
+      s3_ittage.target != s3_prev_pred_q.next_pc[VADDR_W-1:1];
+
+  always_comb begin
+    if (s3_ret_use) s3_override = s3_valid_q && s3_differs_ret;
+    else if (s3_ittage_use) s3_override = s3_valid_q && s3_differs_ittage;
+    else s3_override = s3_valid_q && s3_differs_dir;
+  end
 
   assign ftq.s3_valid = s3_valid_q;
   assign ftq.s3_override = s3_override;
@@ -450,6 +537,8 @@ module lvf_bpu
     };
   end
 
+  bpu_snapshot_t hist_snapshot;
+
   lvf_bpu_history u_history (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -471,9 +560,80 @@ module lvf_bpu
       .restart_cfi_valid  (ftq.restart.cfi_valid),
       .restart_cfi_taken  (ftq.restart.cfi_taken),
       .restart_cfi_kind   (ftq.restart.cfi_kind),
-      .s1_snapshot        (ftq.enq_snapshot),
+      .s1_snapshot        (hist_snapshot),
       .s0_hist            (s0_hist)
   );
+
+  // Return stack
+  target_train_t target_train_q;
+  ras_state_t    ras_s1_state;
+  ras_action_t   ras_restart_action;
+  ras_action_t   ras_commit_action;
+  logic          ras_commit_valid;
+
+  always_comb begin
+    ras_restart_action.pop = ftq.restart.cfi_valid && ftq.restart.cfi_taken &&
+        ftq.restart.cfi_is_ret;
+    ras_restart_action.push = ftq.restart.cfi_valid && ftq.restart.cfi_taken &&
+        ftq.restart.cfi_is_call;
+    ras_restart_action.addr = ftq.restart.cfi_pc +
+        (ftq.restart.cfi_is_rvc ? VADDR_W'(2) : VADDR_W'(4));
+  end
+
+  assign ras_commit_valid = train_done;
+  assign ras_commit_action = '{
+          push: train_q.cfi_valid && train_q.cfi_taken && target_train_q.cfi_is_call,
+          pop: train_q.cfi_valid && train_q.cfi_taken && target_train_q.cfi_is_ret,
+          addr: target_train_q.cfi_return
+      };
+
+  lvf_ras u_ras (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s1_valid      (s1_valid_q),
+      .s1_state      (ras_s1_state),
+      .full          (ras_full),
+      .s2_valid      (s2_valid),
+      .s2_action     (s2_ras_action),
+      .s2_top        (s2_ras_top),
+      .s3_override   (s3_override),
+      .s3_action     (s3_ras_action),
+      .s3_top        (s3_ras_top),
+      .restart_valid (ftq.restart.valid),
+      .restart_state (ras_from_snapshot(ftq.restart.snapshot)),
+      .restart_action(ras_restart_action),
+      .commit_valid  (ras_commit_valid),
+      .commit_tosw   (target_train_q.ras_tosw),
+      .commit_action (ras_commit_action)
+  );
+
+  assign ftq.enq_snapshot = ras_to_snapshot(hist_snapshot, ras_s1_state);
+
+  // ITTAGE
+  logic ittage_train;
+
+  lvf_ittage u_ittage (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_valid      (init_active_q),
+      .init_row        (init_row_q),
+      .s1_valid        (s1_valid_q),
+      .s1_pc           (s1_pc_q),
+      .s1_hist         (hist_snapshot.folded_hist),
+      .s1_path         (hist_snapshot.path_hist),
+      .s3_provider     (s3_ittage),
+      .train_valid     (ittage_train),
+      .train_pc        (train_q.start_pc),
+      .train_hist      (target_train_q.folded_hist),
+      .train_path      (target_train_q.path_hist),
+      .train_target    (train_q.cfi_target),
+      .train_mispredict(target_train_q.mispredict),
+      .train_base_right(target_train_q.base_right),
+      .train_meta      (target_train_q.ittage_meta)
+  );
+
+  assign ittage_train = train_done && train_q.cfi_valid && train_q.cfi_taken &&
+      train_q.cfi_kind == CFI_JALR && !target_train_q.cfi_is_ret;
 
   // Training: one request at a time, applied to every table in one cycle
   assign train_done = train_valid_q && !(train_q.ftb_write && ftb_wbuf_full[ftb_bank(
@@ -558,6 +718,24 @@ module lvf_bpu
     $error("lvf_bpu: TAGE or SC meta width does not match lvf_bpu_pkg");
   end
 
+  // Hold what the return stack and ITTAGE train from
+  always_ff @(posedge clk) begin
+    if (train_accept) begin
+      target_train_q.cfi_is_call <= update.cfi_is_call;
+      target_train_q.cfi_is_ret <= update.cfi_is_ret;
+      target_train_q.cfi_return <= update.start_pc + VADDR_W'({update.cfi_offset, 1'b0}) +
+          (update.cfi_is_rvc ? VADDR_W'(2) : VADDR_W'(4));
+      target_train_q.mispredict <= update.mispredict;
+      target_train_q.base_right <= update.old_hit && update.old_entry.slot[1].valid &&
+          update.old_entry.slot[1].offset == update.cfi_offset &&
+          update.old_entry.slot[1].target == update.cfi_target;
+      target_train_q.path_hist <= update.snapshot.path_hist;
+      target_train_q.folded_hist <= update.snapshot.folded_hist;
+      target_train_q.ittage_meta <= update.meta.ittage_meta;
+      target_train_q.ras_tosw <= {update.snapshot.ras_tosw_wrap, update.snapshot.ras_tosw};
+    end
+  end
+
   // Derive what the tables need from the held packet
   always_comb begin
     train_payload = ftb_pack(train_q.start_pc, train_q.entry);
@@ -581,35 +759,28 @@ module lvf_bpu
     end
   end
 
-  // Collect the inputs that only the return stack, TAGE, SC and ITTAGE will read
+  // Collect the inputs that only TAGE and SC will read
   // verilator lint_off UNUSEDSIGNAL
   logic unused_inputs;
   assign unused_inputs = ^{
       cfg.uop_cache,
       cfg.prefetch,
-      cfg.ittage,
-      cfg.ras,
       cfg.fusion,
       ftq.restart.backend,
       ftq.restart.ptr,
-      ftq.restart.cfi_is_call,
-      ftq.restart.cfi_is_ret,
-      ftq.restart.cfi_is_rvc,
-      ftq.restart.cfi_pc,
-      ftq.restart.snapshot.ras_ssp,
       ftq.restart.snapshot.ras_sctr,
-      ftq.restart.snapshot.ras_tosr,
-      ftq.restart.snapshot.ras_tosw,
-      ftq.restart.snapshot.ras_top,
-      update.snapshot,
+      update.snapshot.ghist_ptr,
+      update.snapshot.hist_oldest,
+      update.snapshot.ras_ssp,
+      update.snapshot.ras_sctr,
+      update.snapshot.ras_tosr,
+      update.snapshot.ras_top,
+      update.snapshot.ras_tosr_wrap,
+      update.snapshot.ras_tosr_valid,
       update.meta.nlp_hit,
       update.meta.ubtb_hit,
       update.meta.ftb_hit,
       update.meta.bim_ctr,
-      update.meta.ittage_meta,
-      update.cfi_is_call,
-      update.cfi_is_ret,
-      update.mispredict,
       update.false_hit,
       update.pred
   };
