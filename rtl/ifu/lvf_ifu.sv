@@ -746,6 +746,7 @@ module lvf_ifu
       f5_lanes      <= u3_lanes;
       f5_lane_count <= u3_lane_count;
       f5_pred       <= ftq.chk_pred;
+      f5_ras_top    <= ftq.chk_ras_top;
     end else if (f5_load) begin
       f5_block      <= f4_block;
       f5_skip       <= f4_skip;
