@@ -716,7 +716,7 @@ micro-op cache are given in Event bundles below.
      - ``IFU_MISSED_RETURNS``
      - The same, reason missed return.
      - 1
-     - Exact 0 on this design, because the IFU does not raise the reason.
+     - Bound, as above.
    * - 13
      - 0x168
      - ``IFU_CUT_ENDS``
@@ -728,7 +728,7 @@ micro-op cache are given in Event bundles below.
      - ``IFU_SHORT_LINES``
      - The same, reason short lines.
      - 1
-     - Exact 0 on this design, as for missed return.
+     - Bound, as above.
    * - 15
      - 0x178
      - ``ICACHE_LOOKUPS``
