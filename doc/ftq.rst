@@ -231,7 +231,9 @@ when ``req_valid`` and ``req_ready`` are high, and it marks the entry sent.
 ``pf_req_valid`` is high while ``pf_ptr`` is older than ``bpu_ptr``, and
 ``pf_req_ptr`` and ``pf_req_start_pc`` describe the entry at ``pf_ptr``.
 ``pf_ptr`` never falls behind ``ifu_ptr``: when ``ifu_ptr`` passes it,
-``pf_ptr`` moves with it and the skipped entries are not offered.
+``pf_ptr`` moves with it and the skipped entries are not offered. In the
+block, the memory side's prefetcher drives ``pf_req_ready``, and it holds it
+low while it is busy or disabled (see the memory side's document, Prefetcher).
 
 Check read
 ~~~~~~~~~~

@@ -5,8 +5,10 @@ The memory side turns the IFU's window requests into 34-byte windows of
 instruction bytes. It translates the window's lines in a 48-entry ITLB,
 checks them against 16 PMP entries, and reads them from a 64 KiB instruction
 cache. Misses go to the L2 over a 256-bit AXI4 read master through four
-MSHRs, and ITLB misses go to the shared page walker. The unit is
-``lvf_fetch_mem`` and contains these modules:
+MSHRs, and ITLB misses go to the shared page walker. A fetch-directed
+prefetcher reads the blocks that the FTQ holds ahead of the IFU and starts
+the reads of their lines early. The unit is ``lvf_fetch_mem`` and contains
+these modules:
 
 .. list-table::
    :header-rows: 1
@@ -28,6 +30,8 @@ MSHRs, and ITLB misses go to the shared page walker. The unit is
      - four MSHRs with fill buffers, merge and allocation
    * - ``lvf_axi_read``
      - AR channel register and R channel intake
+   * - ``lvf_prefetch``
+     - prefetch stages P1 to P3, prefetch walk wait
 
 Ports
 -----
@@ -47,8 +51,7 @@ Ports
        next reset.
    * - ``cfg``
      - in
-     - Configuration enables. ``cfg.prefetch`` is reserved for the
-       prefetcher and has no effect yet.
+     - Configuration enables. Only ``cfg.prefetch`` is used.
    * - ``be_redirect``
      - in
      - The back-end redirect as received at the top-level port. Only
@@ -56,10 +59,18 @@ Ports
    * - ``ifu``
      - ``lvf_fetch_mem_if.mem``
      - Window requests, responses and kills.
+   * - ``pf_req_valid``, ``pf_req_ready``, ``pf_req_ptr``,
+       ``pf_req_start_pc``
+     - in, out, in, in
+     - The FTQ's prefetch request, the block at ``pf_ptr``.
    * - ``parity_error``
      - out
-     - One-cycle pulse, in the cycle after a lookup that finds a tag or data
-       parity error.
+     - One-cycle pulse for each parity event (see Parity).
+   * - ``events``
+     - out
+     - ``lvf_pkg::mem_events_t``, one-cycle pulses for the performance
+       counters, with the meanings that the block's interface specification
+       gives in Event bundles.
    * - ``ptw_*``
      - out, in
      - Page-walker request and response, as the top-level ports.
@@ -295,7 +306,7 @@ for the line that needed it, until that request is answered or killed.
 
 Replacement takes an invalid entry first, else the pseudo-LRU victim. The
 pseudo-LRU state is touched by each fill and, one cycle late, by each line 0
-hit.
+hit of a demand lookup. Lookups on the prefetch port touch nothing.
 
 sfence.vma
 ~~~~~~~~~~
@@ -415,8 +426,23 @@ used. Otherwise, or when the hit way's data has an error, that way is
 invalidated and the line is treated as a miss, so it is read again from the
 L2. The checks take effect when the request leaves F2, also when a kill
 removes it in that cycle, and not while ``resp_ready`` holds it.
-``parity_error`` pulses once in the next cycle.
 Two flips in one 64-bit word, or in one tag, are not detected.
+
+The invalidations of a lookup are written in the cycle after it leaves F2,
+and the parity event is decided in that cycle. The lookup makes one parity
+event when, at the start of that cycle, at least one of the ways it
+invalidates is still valid and no fill rewrites that way in the lookup's F2
+cycle or in the next one. ``parity_error`` and ``events.parity_error`` are
+then high for that one cycle. The event does not depend on a ``fence.i`` in
+the same cycle.
+
+A lookup therefore makes at most one event, however many ways and lines it
+drops. A lookup that reads F1 while an earlier lookup of the same way is in
+F2 sees the way as valid and finds the error again, but the way is already
+invalid when its invalidation is written, so it makes no event. A way
+corrupted once thus counts once when a lookup finds it, and not at all if a
+fill, a replacement or a ``fence.i`` removes it first. Prefetch probes check
+no parity and make no event.
 
 Fills
 ~~~~~
@@ -464,9 +490,8 @@ for the same set and is not marked to drop. It then waits for that fill, or,
 when that MSHR finishes in the same cycle, replays at once (or takes the
 access fault of a failed read). Otherwise it takes the lowest free MSHR, line
 0 before line 1. When no MSHR is free, the request waits until any MSHR
-finishes and tries again. A prefetch takes an MSHR only
-while more than two are free, and a prefetch for a line already in an MSHR is
-dropped.
+finishes and tries again. Prefetches take MSHRs as the Prefetcher section
+describes, and a demand miss joins a prefetch's MSHR like any other.
 
 The AR register takes the MSHR in ``ADDR`` that was allocated first. Each
 read is one INCR burst of two 32-byte beats:
@@ -498,6 +523,149 @@ the second beat, and each waiting request reports an access fault on the
 line. A request answered this way keeps the fault only for itself, so a later
 fetch of the line reads the L2 again.
 
+Prefetcher
+----------
+
+The prefetcher (``lvf_prefetch``) takes the blocks that the FTQ offers at
+``pf_ptr`` and prefetches, for each block, the line that holds its start PC.
+It translates the address on the ITLB's prefetch port, probes the cache tags
+in a cycle in which the demand path leaves them idle, and takes an MSHR when
+the line is neither in the cache nor already being read. From then on the
+read is an ordinary fill. The line is installed when it arrives, and a demand
+miss on the line joins the MSHR and waits for it. Only the line of the start
+PC is prefetched. In straight-line code every line holds the start of a
+block, because a block is at most 32 bytes long.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Work
+   * - P0
+     - 1
+     - The FTQ's request transfers (``pf_req_valid`` and ``pf_req_ready``
+       high), and the start PC is registered.
+   * - P1
+     - 1 or more
+     - ITLB lookup on the prefetch port, prefetch walk, read of the tag row
+       and the valid bits of the line's set.
+   * - P2
+     - 1
+     - Tag compare and PMP check.
+   * - P3
+     - 1
+     - MSHR request.
+
+``pf_req_ready`` is high while ``rst_n``, ``init_done`` and ``cfg.prefetch``
+are high and P1 is empty or its prefetch leaves P1 in that cycle. While it is
+low the FTQ holds ``pf_ptr``, which moves with ``ifu_ptr`` when the fetch
+passes it, so the blocks that the fetch has already requested are not
+prefetched.
+
+Translation and probe
+~~~~~~~~~~~~~~~~~~~~~
+
+In each cycle in which P1 holds a prefetch, the prefetch port of the ITLB
+looks up its address with the context of that cycle, under the rules of the
+demand ports. The first of these that applies decides:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lookup in P1
+     - Outcome
+   * - An exception of priority 1 or 2 in the Exceptions table
+     - The prefetch is skipped.
+   * - Miss, and the prefetch has not walked yet, and the prefetch walk is
+       free
+     - The prefetch walk (ID 1) is started. The prefetch waits in P1 until
+       the walk is free again and then looks up again.
+   * - Miss, and the prefetch walk is busy
+     - The prefetch waits while the walk was started by this prefetch, and
+       is skipped otherwise.
+   * - Miss after the prefetch's own walk
+     - The prefetch is skipped, because the response was a fault or was
+       dropped.
+   * - Hit
+     - The prefetch moves to P2 when the tag arrays are free in this cycle
+       and enough MSHRs are free (see below). Otherwise it waits in P1 and
+       looks up again in the next cycle.
+
+The tag arrays are free in a cycle in which F1 holds no request, no fill is
+written and ``init_done`` is high, so a probe never delays a demand lookup or
+a fill. The probe reads the tag row of the line's set and the set's valid
+bits, with the invalidations that are about to be written already applied,
+as an F1 read in the same cycle would see them. It does not touch the
+replacement state or the ITLB's replacement state, it checks no parity, and
+it is not a lookup for the performance counters.
+
+In P2 the line is in the cache when a valid way of its set holds the line's
+physical tag with correct tag parity, and the prefetch then ends. A line
+whose only copy has a tag parity error is prefetched again. When the PMP
+denies execution of the line in the current context, the prefetch is
+skipped. Otherwise it moves to P3.
+
+MSHR reserve
+~~~~~~~~~~~~
+
+Prefetches never take the last two free MSHRs, so that the two lines of a
+demand window always find theirs. Two rules keep this. A prefetch leaves P1
+only while more than two MSHRs are free at the start of the cycle, plus one
+for each prefetch in P2 and P3. In P3 the prefetch takes an MSHR only when
+more than two are free at the start of the cycle, plus one for each line that
+the request in F2 can allocate in that cycle: none when F2 is empty, one for
+a window that stays in line 0, two for one that crosses into line 1. P3 takes
+the highest-numbered free MSHR, and demand misses take the lowest. The
+prefetch's MSHR carries the privilege of the current context for
+``axi_arprot``.
+
+In P3, before the reserve is checked, the prefetch is dropped without a
+read when its line is already on its way:
+
+* an MSHR that is not marked to drop holds the same physical line for the
+  same set,
+* a line of the request in F2 has the same physical line and set, whether
+  or not it misses,
+* a fill of the same physical line and set was written in the prefetch's P2
+  cycle.
+
+A prefetch that passes these checks but finds too few free MSHRs is skipped.
+Each MSHR that a prefetch takes makes one ``events.prefetch`` pulse, in the
+P3 cycle. Every other outcome (a hit in P2, a skip or a drop) makes none.
+
+Prefetch walks
+~~~~~~~~~~~~~~
+
+A prefetch walk follows the rules of Walks. It carries the ASID, mode and
+root of the context of the cycle in which it starts, its response fills the
+ITLB like a demand response, and a fault installs nothing and is reported to
+no request. An ``sfence.vma`` marks an outstanding prefetch walk stale, and
+its response is then dropped, however late it arrives. The prefetch that
+started the walk then misses again and is skipped, and a later demand fetch
+of the page starts a demand walk. A demand walk and a prefetch walk can be
+outstanding for the same page. The second response overwrites the entry that
+the first one made.
+
+Redirects and enable
+~~~~~~~~~~~~~~~~~~~~
+
+The FTQ moves ``pf_ptr`` with the other pointers on back-end redirects, IFU
+redirects and overrides. A back-end redirect of any kind (``be_redirect.valid``
+high, with or without ``fence_i`` or ``sfence``) also empties P1 and P2 at the
+end of its cycle, together with the block taken from the FTQ in that cycle.
+A prefetch in P3 in the redirect cycle still makes its MSHR request, and a
+prefetch walk started in that cycle stays outstanding. IFU redirects and
+overrides do not reach the prefetcher, so a prefetch of a block that they
+remove can still read its line.
+
+While ``cfg.prefetch`` is 0, ``pf_req_ready`` is low, P1 and P2 are emptied
+at the end of every cycle, and P3 makes no request. An outstanding prefetch
+walk and the MSHRs that prefetches already hold complete normally. When
+``cfg.prefetch`` is set again, the prefetcher takes the block at ``pf_ptr``
+from the next cycle on. ``pf_ptr`` then equals ``ifu_ptr`` or lies ahead of
+it.
+
 Where requests meet
 -------------------
 
@@ -518,7 +686,17 @@ Where requests meet
      - The request replays and hits, or takes the access fault of a failed
        read. No second read is made.
    * - A demand miss and a prefetch of one line
-     - One AXI read is made.
+     - One AXI read is made. A demand miss in the prefetch's P3 cycle takes
+       the MSHR and the prefetch is dropped. A later demand miss joins the
+       prefetch's MSHR.
+   * - A prefetch in P3 and the fill of its line in the cycle before
+     - The prefetch is dropped.
+   * - A prefetch and an F1 read or a fill
+     - The demand path keeps the tag arrays and the prefetch waits in P1.
+   * - A prefetch walk and an ``sfence.vma``
+     - The walk is stale and its response is dropped.
+   * - A back-end redirect and prefetches in P1 and P2
+     - They are dropped. A prefetch in P3 makes its request.
    * - A fill of a way in which a lookup finds a parity error in the same
        cycle or in the cycle before
      - The way is valid with the new line.
@@ -543,8 +721,9 @@ Reset and initialization
 ------------------------
 
 While ``rst_n`` is low, ``axi_arvalid``, ``axi_rready``, ``ptw_req_valid``,
-``req_ready`` and ``resp_valid`` are low. Reset clears the valid bits, the
-replacement state, the ITLB, the MSHRs, the walks and the request queue, and
+``req_ready``, ``pf_req_ready`` and ``resp_valid`` are low. Reset clears the valid bits, the
+replacement state, the ITLB, the MSHRs, the walks, the request queue and the
+prefetch stages, and
 loads the context with machine mode, bare translation and every PMP entry off.
 
 After reset the tag arrays are cleared by a walk of 128 cycles, one row of
@@ -573,7 +752,15 @@ The bound checkers assert these properties while ``rst_n`` is high:
   low, unless the request is killed,
 * ``req_ready`` is low until ``init_done``,
 * at most one ITLB entry matches a lookup, and at most one valid way of a
-  line hits without a tag parity error.
+  line hits without a tag parity error,
+* a prefetch allocation leaves two MSHRs free after every allocation of its
+  cycle, and never takes an MSHR that a demand miss takes,
+* ``pf_req_ready`` is low until ``init_done`` and while ``cfg.prefetch`` is
+  0, and the prefetcher makes no MSHR request or walk while it is disabled,
+* a prefetch waits in P1 for a walk only while the prefetch walk is
+  outstanding, and reaches P3 only after an ITLB hit without an exception,
+* ``parity_error`` equals ``events.parity_error``, and each event follows a
+  lookup that left F2 with a parity error one cycle earlier.
 
 While ``rst_n`` is low they assert that ``axi_arvalid``, ``axi_rready`` and
 ``ptw_req_valid`` are low.
