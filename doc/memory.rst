@@ -534,7 +534,11 @@ the line is neither in the cache nor already being read. From then on the
 read is an ordinary fill. The line is installed when it arrives, and a demand
 miss on the line joins the MSHR and waits for it. Only the line of the start
 PC is prefetched. In straight-line code every line holds the start of a
-block, because a block is at most 32 bytes long.
+block, because a block is at most 32 bytes long. A block whose start PC lies
+in the same line as the start PC of the block taken just before it is taken
+from the FTQ and dropped at once, because that line was already handled.
+The comparison uses virtual line addresses, and it starts afresh after a
+back-end redirect and after the prefetcher is disabled.
 
 .. list-table::
    :header-rows: 1
@@ -554,8 +558,8 @@ block, because a block is at most 32 bytes long.
      - 1
      - Tag compare and PMP check.
    * - P3
-     - 1
-     - MSHR request.
+     - 1 or more
+     - MSHR request, waiting for a free MSHR.
 
 ``pf_req_ready`` is high while ``rst_n``, ``init_done`` and ``cfg.prefetch``
 are high and P1 is empty or its prefetch leaves P1 in that cycle. While it is
@@ -589,8 +593,8 @@ demand ports. The first of these that applies decides:
        dropped.
    * - Hit
      - The prefetch moves to P2 when the tag arrays are free in this cycle
-       and enough MSHRs are free (see below). Otherwise it waits in P1 and
-       looks up again in the next cycle.
+       and P2 and P3 are empty. Otherwise it waits in P1 and looks up again
+       in the next cycle.
 
 The tag arrays are free in a cycle in which F1 holds no request, no fill is
 written and ``init_done`` is high, so a probe never delays a demand lookup or
@@ -610,18 +614,17 @@ MSHR reserve
 ~~~~~~~~~~~~
 
 Prefetches never take the last two free MSHRs, so that the two lines of a
-demand window always find theirs. Two rules keep this. A prefetch leaves P1
-only while more than two MSHRs are free at the start of the cycle, plus one
-for each prefetch in P2 and P3. In P3 the prefetch takes an MSHR only when
-more than two are free at the start of the cycle, plus one for each line that
-the request in F2 can allocate in that cycle: none when F2 is empty, one for
-a window that stays in line 0, two for one that crosses into line 1. P3 takes
-the highest-numbered free MSHR, and demand misses take the lowest. The
-prefetch's MSHR carries the privilege of the current context for
+demand window always find theirs. In each cycle in P3 the prefetch takes an
+MSHR only when more than two are free at the start of the cycle, plus one for
+each line that the request in F2 can allocate in that cycle: none when F2 is
+empty, one for a window that stays in line 0, two for one that crosses into
+line 1. Otherwise it waits in P3, so that it takes the next MSHR that frees
+up. P3 takes the highest-numbered free MSHR, and demand misses take the
+lowest. The prefetch's MSHR carries the privilege of the current context for
 ``axi_arprot``.
 
-In P3, before the reserve is checked, the prefetch is dropped without a
-read when its line is already on its way:
+In every cycle in P3, before the reserve is checked, the prefetch is dropped
+without a read when its line is already on its way:
 
 * an MSHR that is not marked to drop holds the same physical line for the
   same set,
@@ -630,9 +633,9 @@ read when its line is already on its way:
 * a fill of the same physical line and set was written in the prefetch's P2
   cycle.
 
-A prefetch that passes these checks but finds too few free MSHRs is skipped.
 Each MSHR that a prefetch takes makes one ``events.prefetch`` pulse, in the
-P3 cycle. Every other outcome (a hit in P2, a skip or a drop) makes none.
+cycle in which P3 takes it. Every other outcome (a hit in P2, a skip or a
+drop) makes none.
 
 Prefetch walks
 ~~~~~~~~~~~~~~
@@ -652,14 +655,14 @@ Redirects and enable
 
 The FTQ moves ``pf_ptr`` with the other pointers on back-end redirects, IFU
 redirects and overrides. A back-end redirect of any kind (``be_redirect.valid``
-high, with or without ``fence_i`` or ``sfence``) also empties P1 and P2 at the
-end of its cycle, together with the block taken from the FTQ in that cycle.
-A prefetch in P3 in the redirect cycle still makes its MSHR request, and a
-prefetch walk started in that cycle stays outstanding. IFU redirects and
+high, with or without ``fence_i`` or ``sfence``) also empties P1, P2 and P3
+at the end of its cycle, together with the block taken from the FTQ in that
+cycle. A prefetch in P3 in the redirect cycle can still take an MSHR in that
+cycle, and a prefetch walk started in that cycle stays outstanding. IFU redirects and
 overrides do not reach the prefetcher, so a prefetch of a block that they
 remove can still read its line.
 
-While ``cfg.prefetch`` is 0, ``pf_req_ready`` is low, P1 and P2 are emptied
+While ``cfg.prefetch`` is 0, ``pf_req_ready`` is low, the stages are emptied
 at the end of every cycle, and P3 makes no request. An outstanding prefetch
 walk and the MSHRs that prefetches already hold complete normally. When
 ``cfg.prefetch`` is set again, the prefetcher takes the block at ``pf_ptr``
@@ -689,14 +692,15 @@ Where requests meet
      - One AXI read is made. A demand miss in the prefetch's P3 cycle takes
        the MSHR and the prefetch is dropped. A later demand miss joins the
        prefetch's MSHR.
-   * - A prefetch in P3 and the fill of its line in the cycle before
+   * - A prefetch in P2 and the fill of its line
      - The prefetch is dropped.
    * - A prefetch and an F1 read or a fill
      - The demand path keeps the tag arrays and the prefetch waits in P1.
    * - A prefetch walk and an ``sfence.vma``
      - The walk is stale and its response is dropped.
-   * - A back-end redirect and prefetches in P1 and P2
-     - They are dropped. A prefetch in P3 makes its request.
+   * - A back-end redirect and prefetches in P1, P2 and P3
+     - They are dropped. A prefetch in P3 makes its request in the redirect
+       cycle if it can.
    * - A fill of a way in which a lookup finds a parity error in the same
        cycle or in the cycle before
      - The way is valid with the new line.
@@ -758,7 +762,8 @@ The bound checkers assert these properties while ``rst_n`` is high:
 * ``pf_req_ready`` is low until ``init_done`` and while ``cfg.prefetch`` is
   0, and the prefetcher makes no MSHR request or walk while it is disabled,
 * a prefetch waits in P1 for a walk only while the prefetch walk is
-  outstanding, and reaches P3 only after an ITLB hit without an exception,
+  outstanding, a probe reads the tags only in a free cycle, and a prefetch
+  in P3 never names a line that an active MSHR holds,
 * ``parity_error`` equals ``events.parity_error``, and each event follows a
   lookup that left F2 with a parity error one cycle earlier.
 
