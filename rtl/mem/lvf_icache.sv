@@ -27,7 +27,13 @@ module lvf_icache
     // Fill from an MSHR, written in the cycle it is offered
     input logic                      fill_valid,
     input mshr_key_t                 fill_key,
-    input logic      [LINE_BITS-1:0] fill_data
+    input logic      [LINE_BITS-1:0] fill_data,
+
+    // Prefetch probe: tag read in a free cycle, compare in the next
+    input  logic probe_read,
+    input  set_t probe_set,
+    input  ppn_t probe_ppn,
+    output logic probe_hit
 );
 
   typedef logic [CACHE_WAYS-1:0] way_mask_t;
@@ -152,14 +158,21 @@ module lvf_icache
       tag_row_t row;
 
       assign write = init_q || (fill_here && fill_ways[w]);
-      assign row   = init_q ? init_row_q : (fill_valid ? fill_set[SET_W-1:1] : read_row);
+
+      // The probe only runs when F1 and the fill leave the array idle
+      always_comb begin
+        if (init_q) row = init_row_q;
+        else if (fill_valid) row = fill_set[SET_W-1:1];
+        else if (probe_read) row = probe_set[SET_W-1:1];
+        else row = read_row;
+      end
 
       lvf_sram_1rw #(
           .DEPTH(TAG_ROWS),
           .WIDTH(TAG_WORD_W)
       ) u_tag (
           .clk  (clk),
-          .en   (read || write),
+          .en   (read || write || probe_read),
           .we   (write),
           .addr (row),
           .wdata(init_q ? '0 : fill_tag_word),
@@ -350,10 +363,48 @@ module lvf_icache
     touch_way_q  <= touch_way;
   end
 
-  // Register the error pulse, one cycle after the lookup
+  // Count a lookup once, and only if it removes a way that is still valid. A second lookup
+  // that read the way before the first one's drop landed finds it invalid here.
+  always_comb begin
+    parity_error = 1'b0;
+    for (int l = 0; l < LINES; l++) begin
+      way_mask_t refill;
+      refill = (fill_set == update_set_q[l]) ? fill_ways : '0;
+      if ((drop_q[l] & valid_q[update_set_q[l]] & ~refill) != '0) parity_error = 1'b1;
+    end
+  end
+
+  // Probe of one set for the prefetcher, valid bits past the pending drops
+  logic      probe_bank_q;
+  way_mask_t probe_valid_q;
+  way_mask_t probe_valid;
+
+  always_comb begin
+    probe_valid = valid_q[probe_set];
+    for (int k = 0; k < LINES; k++) begin
+      if (update_set_q[k] == probe_set) probe_valid = probe_valid & ~drop_q[k];
+    end
+  end
+
   always_ff @(posedge clk) begin
-    if (!rst_n) parity_error <= 1'b0;
-    else parity_error <= f2_done && ((f2_parity & f2_used) != '0);
+    if (!rst_n || fence_i) begin
+      probe_valid_q <= '0;
+    end else if (probe_read) begin
+      probe_valid_q <= probe_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (probe_read) probe_bank_q <= probe_set[0];
+  end
+
+  always_comb begin
+    probe_hit = 1'b0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      logic [TAG_WORD_W-1:0] word;
+      word = tag_rdata[probe_bank_q][w];
+      if (probe_valid_q[w] && !(^word) && (word[TAG_W-1:0] == probe_ppn)) probe_hit = 1'b1;
+    end
   end
 
   for (genvar l = 0; l < LINES; l++) begin : g_touch

@@ -10,6 +10,7 @@ module lvf_icache_mshr
 
     // Demand line misses at F2
     input  logic        [LINES-1:0] dm_valid,
+    input  logic        [LINES-1:0] dm_pending,
     input  mshr_key_t   [LINES-1:0] dm_key,
     input  logic                    dm_user,
     output mshr_grant_t [LINES-1:0] dm_grant,
@@ -120,15 +121,28 @@ module lvf_icache_mshr
     end
   end
 
+  // Return the highest set bit as a one-hot mask
+  function automatic mshr_mask_t highest(mshr_mask_t mask);
+    mshr_mask_t pick;
+    pick = '0;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (mask[m]) pick = mshr_mask_t'(1) << m;
+    end
+    return pick;
+  endfunction
+
   // Merge with a live MSHR of the same line, or allocate the lowest free one
   mshr_mask_t [ALLOCS-1:0] alloc;
+  mshr_mask_t [ LINES-1:0] dm_alloc;
+  mshr_mask_t              pf_pick;
   mshr_mask_t [ LINES-1:0] dm_match;
-  logic       [       2:0] free_count;
+  logic       [       2:0] idle_count;
+  logic       [       2:0] pf_need;
 
   always_comb begin
     mshr_mask_t free;
-    free  = idle;
-    alloc = '0;
+    free     = idle;
+    dm_alloc = '0;
     for (int r = 0; r < LINES; r++) begin
       mshr_mask_t pick;
       for (int m = 0; m < MSHRS; m++) begin
@@ -144,17 +158,25 @@ module lvf_icache_mshr
         dm_grant[r].wait_valid = 1'b1;
         dm_grant[r].wait_id = encode(pick);
         if (dm_valid[r]) begin
-          alloc[r] = pick;
+          dm_alloc[r] = pick;
           free = free & ~pick;
         end
       end else begin
         dm_grant[r].full = 1'b1;
       end
     end
+  end
 
-    free_count = '0;
+  // Keep the prefetch off the demand path: it counts every line that F2 could allocate and takes
+  // the highest free MSHR, so the demand picks never need to be known first.
+  always_comb begin
+    idle_count = '0;
+    pf_need = 3'(MSHR_PREFETCH_RESERVE);
     for (int m = 0; m < MSHRS; m++) begin
-      free_count = free_count + 3'(free[m]);
+      idle_count = idle_count + 3'(idle[m]);
+    end
+    for (int r = 0; r < LINES; r++) begin
+      pf_need = pf_need + 3'(dm_pending[r]);
     end
 
     pf_present = 1'b0;
@@ -162,11 +184,14 @@ module lvf_icache_mshr
       pf_present = pf_present || (live[m] && (key_q[m] == pf_key));
     end
     for (int r = 0; r < LINES; r++) begin
-      pf_present = pf_present || (dm_valid[r] && (dm_key[r] == pf_key));
+      pf_present = pf_present || (dm_pending[r] && (dm_key[r] == pf_key));
     end
-    pf_alloc = pf_valid && !pf_present && (free_count > 3'(MSHR_PREFETCH_RESERVE));
-    if (pf_alloc) alloc[PF_ALLOC] = lowest(free);
+    pf_present = pf_present && pf_valid;
+    pf_alloc = pf_valid && !pf_present && (idle_count > pf_need);
+    pf_pick = pf_alloc ? highest(idle) : '0;
   end
+
+  assign alloc = {pf_pick, dm_alloc};
 
   // Offer the oldest MSHR waiting for the address channel
   mshr_mask_t ar_pick;

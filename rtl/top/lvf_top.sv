@@ -145,6 +145,10 @@ module lvf_top (
   logic        mem_init_done;
   logic        init_done;
   logic        parity_error;
+  // The register block does not read the memory events yet, so they stay open
+  /* verilator lint_off UNUSEDSIGNAL */
+  mem_events_t mem_events;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign init_done = bpu_init_done & mem_init_done;
 
@@ -182,13 +186,10 @@ module lvf_top (
   vaddr_t [PC_READ_PORTS-1:0] pcr_start_pc_int;
   vaddr_t [PC_READ_PORTS-1:0] pcr_next_pc_int;
   ftq_ptr_t [COMMIT_LANES-1:0] cm_ptr;
-  // Leave the prefetch request open, because the prefetcher is not built
-  // yet. The FTQ's prefetch pointer then follows the BPU pointer.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic pf_req_valid;
+  logic pf_req_ready;
   ftq_ptr_t pf_req_ptr;
   vaddr_t pf_req_start_pc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar lane = 0; lane < COMMIT_LANES; lane++) begin : g_commit_lane
     assign cm_ptr[lane] = ftq_ptr_t'(cm_ftq_ptr[lane]);
@@ -210,7 +211,7 @@ module lvf_top (
       .pcr_taken_offset(pcr_taken_offset),
       .pcr_next_pc     (pcr_next_pc_int),
       .pf_req_valid    (pf_req_valid),
-      .pf_req_ready    (1'b1),
+      .pf_req_ready    (pf_req_ready),
       .pf_req_ptr      (pf_req_ptr),
       .pf_req_start_pc (pf_req_start_pc)
   );
@@ -237,6 +238,11 @@ module lvf_top (
       .be_redirect     (be_redirect),
       .ifu             (fetch_mem.mem),
       .parity_error    (parity_error),
+      .events          (mem_events),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (pf_req_ready),
+      .pf_req_ptr      (pf_req_ptr),
+      .pf_req_start_pc (pf_req_start_pc),
       .ptw_req_valid   (ptw_req_valid),
       .ptw_req_ready   (ptw_req_ready),
       .ptw_req_id      (ptw_req_id),
