@@ -182,17 +182,21 @@ Kills
 ``kill_ptr`` (``lvf_pkg::ftq_younger``), and ``kill_all`` removes every
 request. Both apply to requests accepted before the kill cycle. A request
 accepted in the kill cycle is kept. A killed request is not answered in the
-kill cycle or later and starts no walk.
+kill cycle or later.
 
-The kill reaches only the response and the request queue in its own cycle.
-A request that leaves F2 in the kill cycle therefore still acts on its
-lookup like a prefetch of its lines: it touches the replacement state,
-invalidates ways with parity errors, and takes or joins MSHRs for its cache
-misses, so their lines are read and installed. A request that ``resp_ready``
-holds in F2 in the kill cycle does none of this. A request killed in F1 or
-while it waits in the queue starts no AXI read and changes no cache state.
-Reads and walks that a killed request started earlier complete normally, and
-their results are installed.
+In its own cycle the kill reaches only the response, the valid flags of F1
+and F2, and the room check of ``req_ready``. The request queue marks the
+killed requests and removes them in the next cycle, which keeps the kill
+ports off the queue's state. A request that leaves F2 in the kill cycle
+therefore still acts on its lookup like a prefetch of its lines: it touches
+the replacement state, invalidates ways with parity errors, takes or joins
+MSHRs for its cache misses, so their lines are read and installed, and starts
+the demand walk when a line needs one and the walk is free. A request that
+``resp_ready`` holds in F2 in the kill cycle does none of this. A request
+killed in F1 or while it waits in the queue starts no AXI read or walk and
+changes no cache state. Reads and walks that a killed request started
+complete normally, and their results are installed. A walker fault for a
+killed request is dropped.
 
 Exceptions
 ~~~~~~~~~~
@@ -596,9 +600,10 @@ demand ports. The first of these that applies decides:
        and P2 and P3 are empty. Otherwise it waits in P1 and looks up again
        in the next cycle.
 
-The tag arrays are free in a cycle in which F1 holds no request, no fill is
-written and ``init_done`` is high, so a probe never delays a demand lookup or
-a fill. The probe reads the tag row of the line's set and the set's valid
+The tag arrays are free in a cycle in which F1 holds no request, F2 holds no
+request that is the oldest one (which ``resp_ready`` could hold there, still
+reading the tag outputs), no fill is written and ``init_done`` is high, so a
+probe never delays or disturbs a demand lookup or a fill. The probe reads the tag row of the line's set and the set's valid
 bits, with the invalidations that are about to be written already applied,
 as an F1 read in the same cycle would see them. It does not touch the
 replacement state or the ITLB's replacement state, it checks no parity, and
@@ -714,8 +719,9 @@ Where requests meet
    * - A kill and a valid response of a killed request
      - ``resp_valid`` is low in the kill cycle.
    * - A kill and the F2 lookup of a request that it removes
-     - The request is not answered. Its touches, parity invalidations and
-       MSHR requests are made, unless ``resp_ready`` holds it in F2.
+     - The request is not answered. Its touches, parity invalidations,
+       MSHR requests and demand walk are made, unless ``resp_ready`` holds
+       it in F2.
    * - A kill and a new request
      - The request is kept.
    * - A redirect and a new request
@@ -750,8 +756,8 @@ The bound checkers assert these properties while ``rst_n`` is high:
   and at most one walk per ID is outstanding,
 * responses come in request order, no killed request is answered, and at
   most four requests are outstanding,
-* the request queue stays contiguous, and a kill removes only its youngest
-  requests,
+* the request queue stays contiguous, a kill removes only its youngest
+  requests, and a request marked killed is removed in the next cycle,
 * the response is stable while ``resp_valid`` is high and ``resp_ready`` is
   low, unless the request is killed,
 * ``req_ready`` is low until ``init_done``,

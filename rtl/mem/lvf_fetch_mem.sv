@@ -11,6 +11,13 @@ module lvf_fetch_mem
     input  lvf_pkg::be_redirect_t be_redirect,
            lvf_fetch_mem_if.mem   ifu,
     output logic                  parity_error,
+    output lvf_pkg::mem_events_t  events,
+
+    // Prefetch requests from the FTQ
+    input  logic              pf_req_valid,
+    output logic              pf_req_ready,
+    input  lvf_pkg::ftq_ptr_t pf_req_ptr,
+    input  lvf_pkg::vaddr_t   pf_req_start_pc,
 
     // Page walker
     output logic        ptw_req_valid,
@@ -68,8 +75,14 @@ module lvf_fetch_mem
   assign fence_i = be_redirect.valid && be_redirect.fence_i;
   assign sfence  = be_redirect.valid && be_redirect.sfence.valid;
 
+  logic ctx_translate;
+
+  assign ctx_translate = (ctx_q.priv != PRIV_M) &&
+      ((ctx_q.satp_mode == SATP_SV39) || (ctx_q.satp_mode == SATP_SV48));
+
   // Pipeline registers
   logic                                      f1_valid_q;
+  logic                                      f1_new_q;
   rq_idx_t                                   f1_idx_q;
   ftq_ptr_t                                  f1_ptr_q;
   vaddr_t                                    f1_vaddr_q;
@@ -81,6 +94,7 @@ module lvf_fetch_mem
   itlb_result_t [      LINES-1:0]            f2_tlb_q;
   vpn_t                                      f2_next_vpn_q;
   logic                                      f2_stale_q;
+  logic                                      f2_translate_q;
 
   // Unit connections
   logic                                      rq_space;
@@ -90,7 +104,6 @@ module lvf_fetch_mem
   rq_idx_t                                   replay_idx;
   ftq_ptr_t                                  replay_ptr;
   vaddr_t                                    replay_vaddr;
-  logic         [   RQ_DEPTH-1:0]            rq_killed;
   logic         [   RQ_DEPTH-1:0][LINES-1:0] rq_axi_error;
   line_fault_t  [   RQ_DEPTH-1:0][LINES-1:0] rq_walk_fault;
 
@@ -98,10 +111,22 @@ module lvf_fetch_mem
   logic                                      walk_ready;
   logic                                      walk_done;
   line_fault_t                               walk_result;
+  logic                                      pf_tlb_valid;
+  vaddr_t                                    pf_tlb_vaddr;
   itlb_result_t                              pf_tlb_result;
+  logic                                      pf_walk_valid;
+  vpn_t                                      pf_walk_vpn;
   logic                                      pf_walk_ready;
+  logic                                      probe_free;
+  logic                                      probe_read;
+  set_t                                      probe_set;
+  ppn_t                                      probe_ppn;
+  logic                                      probe_hit;
+  line_addr_t                                pf_line;
+  logic                                      pf_mshr_valid;
+  mshr_key_t                                 pf_mshr_key;
 
-  logic         [      LINES-1:0]            pmp_allow;
+  logic         [        LINES:0]            pmp_allow;
 
   logic         [      LINES-1:0]            cache_hit;
   logic         [      LINES-1:0]            cache_parity;
@@ -133,6 +158,7 @@ module lvf_fetch_mem
   logic                                      f1_page_cross;
   vaddr_t                                    f1_next_page;
   itlb_result_t [      LINES-1:0]            f1_tlb;
+  rq_idx_t                                   f1_idx;
   logic                                      f1_killed;
   logic                                      f1_read;
   logic                                      f1_free;
@@ -143,21 +169,30 @@ module lvf_fetch_mem
   assign f1_tlb[0] = tlb_result[0];
   assign f1_tlb[1] = f1_page_cross ? tlb_result[1] : tlb_result[0];
 
+  // Kills of this cycle reach only the stage valid flags, the room check and the response. The
+  // request queue drops its killed requests one cycle later.
+  function automatic logic kill_now(ftq_ptr_t ptr);
+    return ifu.kill_all || (ifu.kill_valid && ftq_younger(ptr, ifu.kill_ptr));
+  endfunction
+
   // F2 state needed by F1 and F0
   logic f2_killed;
   logic f2_head;
   logic f2_hold;
   logic f2_stall;
 
-  assign f2_killed = f2_valid_q && rq_killed[f2_idx_q];
+  assign f2_killed = f2_valid_q && kill_now(f2_ptr_q);
   assign f2_head   = (f2_idx_q == rq_head);
   assign f2_hold   = f2_head && !ifu.resp_ready;
-  assign f2_stall  = f2_valid_q && f2_hold && !f2_killed;
+  assign f2_stall  = f2_valid_q && f2_hold;
 
   // A fill owns the arrays for its cycle, and a held response owns the read data
-  assign f1_killed = f1_valid_q && rq_killed[f1_idx_q];
+  assign f1_killed = f1_valid_q && kill_now(f1_ptr_q);
   assign f1_read   = f1_valid_q && !fill_valid && !f2_stall;
   assign f1_free   = !f1_valid_q || f1_read || f1_killed;
+
+  // A new request takes its queue slot in its first F1 cycle
+  assign f1_idx    = f1_new_q ? rq_push_idx : f1_idx_q;
 
   // F0: a replay goes ahead of a new request
   logic replay_take;
@@ -178,23 +213,34 @@ module lvf_fetch_mem
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      f1_new_q <= 1'b0;
+    end else if (replay_take || accept) begin
+      f1_new_q <= accept && !replay_take;
+    end else begin
+      f1_new_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (replay_take) begin
       f1_idx_q   <= replay_idx;
       f1_ptr_q   <= replay_ptr;
       f1_vaddr_q <= replay_vaddr;
     end else if (accept) begin
-      f1_idx_q   <= rq_push_idx;
       f1_ptr_q   <= ifu.req_ptr;
       f1_vaddr_q <= ifu.req_vaddr;
+    end else begin
+      f1_idx_q <= f1_idx;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       f2_valid_q <= 1'b0;
-    end else if (f1_read && !f1_killed) begin
-      f2_valid_q <= 1'b1;
-    end else if (!f2_stall) begin
+    end else if (f1_read) begin
+      f2_valid_q <= !f1_killed;
+    end else if (!f2_stall || f2_killed) begin
       f2_valid_q <= 1'b0;
     end
   end
@@ -211,11 +257,12 @@ module lvf_fetch_mem
 
   always_ff @(posedge clk) begin
     if (f1_read) begin
-      f2_idx_q <= f1_idx_q;
+      f2_idx_q <= f1_idx;
       f2_ptr_q <= f1_ptr_q;
       f2_vaddr_q <= f1_vaddr_q;
       f2_tlb_q <= f1_tlb;
       f2_next_vpn_q <= f1_next_page[12+:VPN_W];
+      f2_translate_q <= ctx_translate;
     end
   end
 
@@ -269,9 +316,11 @@ module lvf_fetch_mem
   logic fire;
   logic to_wait;
 
+  // The queue takes an answer that this cycle's kill suppresses as answered, which removes the
+  // request just as the kill would, and keeps the kill off the queue's state.
   assign resp_valid = rst_n && f2_valid_q && f2_head && !f2_killed && complete;
-  assign answer = resp_valid && ifu.resp_ready;
-  assign fire = f2_valid_q && !f2_killed && !f2_stall;
+  assign answer = f2_valid_q && f2_head && complete && ifu.resp_ready;
+  assign fire = f2_valid_q && !f2_stall;
   assign to_wait = fire && !answer;
 
   // Let a lookup that leaves F2 update the cache and MSHRs even when this cycle's kill removes it.
@@ -319,9 +368,9 @@ module lvf_fetch_mem
   lvf_fetch_rq u_rq (
       .clk             (clk),
       .rst_n           (rst_n),
-      .push            (accept),
-      .push_ptr        (ifu.req_ptr),
-      .push_vaddr      (ifu.req_vaddr),
+      .push            (f1_valid_q && f1_new_q),
+      .push_ptr        (f1_ptr_q),
+      .push_vaddr      (f1_vaddr_q),
       .push_idx        (rq_push_idx),
       .space           (rq_space),
       .head            (rq_head),
@@ -347,11 +396,10 @@ module lvf_fetch_mem
       .mshr_error      (mshr_error),
       .kill_valid      (ifu.kill_valid),
       .kill_all        (ifu.kill_all),
-      .kill_ptr        (ifu.kill_ptr),
-      .killed          (rq_killed)
+      .kill_ptr        (ifu.kill_ptr)
   );
 
-  // ITLB, with the prefetch port idle until the prefetcher exists
+  // ITLB
   lvf_itlb u_itlb (
       .clk              (clk),
       .rst_n            (rst_n),
@@ -372,11 +420,11 @@ module lvf_fetch_mem
       .demand_walk_ready(walk_ready),
       .demand_walk_done (walk_done),
       .demand_walk_fault(walk_result),
-      .pf_lookup_valid  (1'b0),
-      .pf_lookup_vaddr  ('0),
+      .pf_lookup_valid  (pf_tlb_valid),
+      .pf_lookup_vaddr  (pf_tlb_vaddr),
       .pf_lookup_result (pf_tlb_result),
-      .pf_walk_valid    (1'b0),
-      .pf_walk_vpn      ('0),
+      .pf_walk_valid    (pf_walk_valid),
+      .pf_walk_vpn      (pf_walk_vpn),
       .pf_walk_ready    (pf_walk_ready),
       .ptw_req_valid    (ptw_req_valid),
       .ptw_req_ready    (ptw_req_ready),
@@ -396,14 +444,16 @@ module lvf_fetch_mem
   );
 
   // PMP, decoded in the cycle after the context loads
-  lvf_pmp u_pmp (
+  lvf_pmp #(
+      .PORTS(LINES + 1)
+  ) u_pmp (
       .clk      (clk),
       .rst_n    (rst_n),
       .load     (ctx_load_q),
       .priv     (ctx_q.priv),
       .pmpcfg   (ctx_q.pmpcfg),
       .pmpaddr  (ctx_q.pmpaddr),
-      .line_addr(f2_line),
+      .line_addr({pf_line, f2_line}),
       .allow    (pmp_allow)
   );
 
@@ -424,21 +474,26 @@ module lvf_fetch_mem
       .parity_error(parity_error),
       .fill_valid  (fill_valid),
       .fill_key    (fill_key),
-      .fill_data   (fill_data)
+      .fill_data   (fill_data),
+      .probe_read  (probe_read),
+      .probe_set   (probe_set),
+      .probe_ppn   (probe_ppn),
+      .probe_hit   (probe_hit)
   );
 
-  // Miss registers, with the prefetch port idle until the prefetcher exists
+  // Miss registers
   lvf_icache_mshr u_mshr (
       .clk         (clk),
       .rst_n       (rst_n),
       .fence_i     (fence_i),
       .dm_valid    (fill_want),
+      .dm_pending  ({f2_valid_q && f2_cross, f2_valid_q}),
       .dm_key      ({{f2_tlb_q[1].ppn, f2_set[1]}, {f2_tlb_q[0].ppn, f2_set[0]}}),
       .dm_user     (ctx_q.priv == PRIV_U),
       .dm_grant    (grant),
-      .pf_valid    (1'b0),
-      .pf_key      ('0),
-      .pf_user     (1'b0),
+      .pf_valid    (pf_mshr_valid),
+      .pf_key      (pf_mshr_key),
+      .pf_user     (ctx_q.priv == PRIV_U),
       .pf_present  (pf_present),
       .pf_alloc    (pf_alloc),
       .ar_req_valid(ar_req_valid),
@@ -491,11 +546,63 @@ module lvf_fetch_mem
       .axi_rlast   (axi_rlast)
   );
 
-  // Inputs and outputs kept for the prefetcher and for the other units
+  // Prefetcher, probing the tags only in cycles the demand path leaves free. The oldest request in
+  // F2 can be held and keeps reading the tag outputs, so the probe waits for it too.
+  assign probe_free = !f1_valid_q && !(f2_valid_q && f2_head) && !fill_valid && init_done;
+
+  lvf_prefetch u_prefetch (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .enable         (cfg.prefetch && init_done),
+      .flush          (be_redirect.valid),
+      .pf_req_valid   (pf_req_valid),
+      .pf_req_ready   (pf_req_ready),
+      .pf_req_start_pc(pf_req_start_pc),
+      .tlb_valid      (pf_tlb_valid),
+      .tlb_vaddr      (pf_tlb_vaddr),
+      .tlb_result     (pf_tlb_result),
+      .walk_valid     (pf_walk_valid),
+      .walk_vpn       (pf_walk_vpn),
+      .walk_ready     (pf_walk_ready),
+      .probe_free     (probe_free),
+      .probe_read     (probe_read),
+      .probe_set      (probe_set),
+      .probe_ppn      (probe_ppn),
+      .probe_hit      (probe_hit),
+      .pmp_line       (pf_line),
+      .pmp_allow      (pmp_allow[LINES]),
+      .fill_valid     (fill_valid),
+      .fill_key       (fill_key),
+      .mshr_valid     (pf_mshr_valid),
+      .mshr_key       (pf_mshr_key),
+      .mshr_present   (pf_present),
+      .mshr_alloc     (pf_alloc)
+  );
+
+  // Events for the performance counters
+  logic lookup_done;
+  logic page_cross;
+
+  assign lookup_done = f2_done && lookup[0];
+  assign page_cross  = &f2_vaddr_q[11:LINE_OFFSET_W-1];
+
+  always_comb begin
+    events = '0;
+    events.icache_lookup = lookup_done;
+    events.icache_miss = lookup_done && ((used & ~cache_hit) != '0);
+    events.itlb_lookup[0] = f2_done && f2_translate_q;
+    events.itlb_lookup[1] = f2_done && f2_translate_q && page_cross && lookup[0];
+    events.itlb_miss[0] = events.itlb_lookup[0] && f2_tlb_q[0].miss;
+    events.itlb_miss[1] = events.itlb_lookup[1] && f2_tlb_q[1].miss;
+    events.walk = ptw_req_valid && ptw_req_ready;
+    events.prefetch = pf_alloc;
+    events.parity_error = parity_error;
+  end
+
+  // Inputs and outputs kept for the other units
   logic unused_ports;
   assign unused_ports = ^{cfg, be_redirect.kind, be_redirect.ptr, be_redirect.offset,
       be_redirect.target, be_redirect.taken, be_redirect.sfence.addr[XLEN-1:12+VPN_W],
-      be_redirect.sfence.addr[11:0], pf_tlb_result, pf_walk_ready, pf_present, pf_alloc,
-      fill_id, cache_parity};
+      be_redirect.sfence.addr[11:0], pf_req_ptr, fill_id, cache_parity};
 
 endmodule

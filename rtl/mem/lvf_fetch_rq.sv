@@ -7,12 +7,14 @@ module lvf_fetch_rq
     input logic clk,
     input logic rst_n,
 
-    // New request from the IFU
+    // New request, written from F1 in the cycle after it was accepted
     input  logic     push,
     input  ftq_ptr_t push_ptr,
     input  vaddr_t   push_vaddr,
     output rq_idx_t  push_idx,
-    output logic     space,
+
+    // Room for a request accepted this cycle, after this cycle's answer and kills
+    output logic space,
 
     // Oldest request
     output rq_idx_t head,
@@ -48,15 +50,15 @@ module lvf_fetch_rq
     input logic [MSHRS-1:0] mshr_error,
 
     // Kills
-    input  logic                    kill_valid,
-    input  logic                    kill_all,
-    input  ftq_ptr_t                kill_ptr,
-    output logic     [RQ_DEPTH-1:0] killed
+    input logic     kill_valid,
+    input logic     kill_all,
+    input ftq_ptr_t kill_ptr
 );
 
   typedef logic [RQ_DEPTH-1:0] rq_mask_t;
 
   rq_mask_t                                valid_q;
+  rq_mask_t                                dead_q;
   rq_mask_t                                waiting_q;
   ftq_ptr_t    [  RQ_DEPTH-1:0]            ptr_q;
   vaddr_t      [  RQ_DEPTH-1:0]            vaddr_q;
@@ -76,19 +78,46 @@ module lvf_fetch_rq
   assign axi_error = axi_error_q;
   assign walk_fault = walk_fault_q;
 
-  // Kills remove the youngest requests, so the queue stays contiguous
-  logic [RQ_COUNT_W-1:0] kill_count;
+  // Register the kill of each request and remove it in the next cycle, so that the kill ports
+  // drive only the dead flags and the room check. Kills remove the youngest requests, so the dead
+  // ones always sit at the end of the queue.
+  rq_mask_t              live;
+  rq_mask_t              killed;
+  rq_mask_t              answered;
+  rq_mask_t              younger;
+  logic [RQ_COUNT_W-1:0] dead_count;
+  logic [RQ_COUNT_W-1:0] live_count;
+  logic [RQ_COUNT_W-1:0] younger_count;
+  logic                  push_younger;
 
   always_comb begin
-    kill_count = '0;
+    dead_count = '0;
     for (int i = 0; i < RQ_DEPTH; i++) begin
-      killed[i]  = valid_q[i] && (kill_all || (kill_valid && ftq_younger(ptr_q[i], kill_ptr)));
-      kill_count = kill_count + RQ_COUNT_W'(killed[i]);
+      answered[i] = f2_answer && (f2_idx == rq_idx_t'(i));
+      live[i] = valid_q[i] && !dead_q[i];
+      younger[i] = live[i] && !answered[i] && ftq_younger(ptr_q[i], kill_ptr);
+      killed[i] = live[i] && !answered[i] && (kill_all || (kill_valid && younger[i]));
+      dead_count = dead_count + RQ_COUNT_W'(dead_q[i]);
     end
   end
 
-  assign push_idx = head_q + rq_idx_t'(count_q - kill_count);
-  assign space = (count_q - kill_count) < RQ_COUNT_W'(RQ_DEPTH);
+  assign push_idx = head_q + rq_idx_t'(count_q - dead_count);
+  assign push_younger = ftq_younger(push_ptr, kill_ptr);
+
+  // Count both outcomes of a pointer kill ahead of the kill itself
+  always_comb begin
+    live_count = count_q - dead_count - RQ_COUNT_W'(f2_answer) + RQ_COUNT_W'(push);
+    younger_count = RQ_COUNT_W'(push && push_younger);
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      younger_count = younger_count + RQ_COUNT_W'(younger[i]);
+    end
+  end
+
+  always_comb begin
+    if (kill_all) space = 1'b1;
+    else if (kill_valid) space = (live_count - younger_count) < RQ_COUNT_W'(RQ_DEPTH);
+    else space = live_count < RQ_COUNT_W'(RQ_DEPTH);
+  end
 
   // Replay the first waiting request once its fills and walk are done
   rq_mask_t ready;
@@ -108,7 +137,7 @@ module lvf_fetch_rq
     for (int k = 0; k < RQ_DEPTH; k++) begin
       rq_idx_t i;
       i = head_q + rq_idx_t'(k);
-      if (!found && valid_q[i] && waiting_q[i]) begin
+      if (!found && live[i] && waiting_q[i]) begin
         found = 1'b1;
         replay_idx = i;
         replay_valid = ready[i] && !killed[i];
@@ -130,7 +159,7 @@ module lvf_fetch_rq
       count_q <= '0;
     end else begin
       head_q  <= head_q + rq_idx_t'(f2_answer);
-      count_q <= count_q - kill_count - RQ_COUNT_W'(f2_answer) + RQ_COUNT_W'(push);
+      count_q <= count_q - dead_count - RQ_COUNT_W'(f2_answer) + RQ_COUNT_W'(push);
     end
   end
 
@@ -140,11 +169,12 @@ module lvf_fetch_rq
     logic at_f2;
 
     assign pushed = push && (push_idx == rq_idx_t'(i));
-    assign at_f2  = (f2_idx == rq_idx_t'(i)) && !killed[i];
+    assign at_f2  = (f2_idx == rq_idx_t'(i));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
         valid_q[i] <= 1'b0;
+        dead_q[i] <= 1'b0;
         waiting_q[i] <= 1'b0;
         retry_q[i] <= 1'b0;
         walk_wait_q[i] <= 1'b0;
@@ -152,12 +182,19 @@ module lvf_fetch_rq
       end else begin
         if (pushed) begin
           valid_q[i] <= 1'b1;
-        end else if (killed[i] || (at_f2 && f2_answer)) begin
+        end else if (dead_q[i] || (at_f2 && f2_answer)) begin
           valid_q[i] <= 1'b0;
         end
 
+        // A request pushed in the kill cycle is older than the kill and dies with it
+        if (pushed) begin
+          dead_q[i] <= kill_all || (kill_valid && push_younger);
+        end else begin
+          dead_q[i] <= killed[i];
+        end
+
         // Wait flags
-        if (pushed || killed[i] || (replay_take && (replay_idx == rq_idx_t'(i)))) begin
+        if (pushed || dead_q[i] || (replay_take && (replay_idx == rq_idx_t'(i)))) begin
           waiting_q[i] <= 1'b0;
         end else if (at_f2 && f2_wait) begin
           waiting_q[i] <= 1'b1;
@@ -231,7 +268,7 @@ module lvf_fetch_rq
       owner_valid_q <= 1'b1;
       owner_idx_q   <= f2_idx;
       owner_lines_q <= walk_issue_lines;
-    end else if (walk_done || (owner_valid_q && killed[owner_idx_q])) begin
+    end else if (walk_done || (owner_valid_q && dead_q[owner_idx_q])) begin
       owner_valid_q <= 1'b0;
     end
   end
