@@ -7,6 +7,7 @@ module lvf_mem_tb;
 
   localparam int unsigned DRAIN_LIMIT = 20000;
   localparam int unsigned RESPONSE_LIMIT = 4000;
+  localparam int unsigned MSHRS_TOTAL = 4;
 
   // Address spaces
   localparam logic [SATP_PPN_W-1:0] ROOT_A = 44'h100;
@@ -42,6 +43,11 @@ module lvf_mem_tb;
   logic                  rst_n;
   logic                  init_done;
   logic                  parity_error;
+  mem_events_t           events;
+  logic                  pf_req_valid;
+  logic                  pf_req_ready;
+  ftq_ptr_t              pf_req_ptr;
+  vaddr_t                pf_req_start_pc;
   cfg_enable_t           cfg;
   be_redirect_t          be_redirect;
 
@@ -87,6 +93,11 @@ module lvf_mem_tb;
       .be_redirect     (be_redirect),
       .ifu             (ifu.mem),
       .parity_error    (parity_error),
+      .events          (events),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (pf_req_ready),
+      .pf_req_ptr      (pf_req_ptr),
+      .pf_req_start_pc (pf_req_start_pc),
       .ptw_req_valid   (ptw_req_valid),
       .ptw_req_ready   (ptw_req_ready),
       .ptw_req_id      (ptw_req_id),
@@ -214,6 +225,17 @@ module lvf_mem_tb;
   logic [1:0]       hold_exc;
   exc_cause_e [1:0] hold_cause;
 
+  // Prefetch driver state: blocks offered at pf_ptr, and what the prefetcher did
+  vaddr_t           pf_q[$];
+  bit               pf_live;
+  bit               pf_req_ready_seen;
+  int unsigned      pf_taken;
+  int unsigned      pf_events;
+  int unsigned      pf_walks;
+  int unsigned      demand_walks;
+  int unsigned      pf_alloc_busy;
+  longint unsigned  last_pf_activity;
+
   // Driver requests, set by the test between clock edges
   vaddr_t           issue_q[$];
   bit               fast_q[$];
@@ -336,7 +358,32 @@ module lvf_mem_tb;
 
         if (parity_error) env.fail("parity_error with no fault injected");
         if (ifu.req_ready && !init_done) env.fail("req_ready high before init_done");
-        if (ptw_req_valid && ptw_req_id != 0) env.fail("prefetch walk requested while the prefetcher is not built");
+        if (ptw_req_valid && ptw_req_id != 0 && pf_taken == 0) env.fail("prefetch walk requested with no block offered");
+        if (pf_req_valid || ptw_req_valid || ptw_resp_valid) last_pf_activity = env.cycle;
+        if (ptw_req_valid && ptw_req_ready) begin
+          if (ptw_req_id != 0) pf_walks++;
+          else demand_walks++;
+        end
+
+        // Prefetch handshake: the block's line becomes legal to read
+        pf_req_ready_seen = pf_req_valid && pf_req_ready;
+        if (pf_req_valid && pf_req_ready) begin
+          line_ref_t line;
+          pf_taken++;
+          line = line_ref(env.world, ctx_now, pf_req_start_pc & ~vaddr_t'(LINE_BYTES - 1));
+          if (line.fetch && !line.exc) begin
+            if (!legal_lines.exists(line.paddr)) legal_lines[line.paddr] = 2'b00;
+            legal_lines[line.paddr] |= (ctx_now.priv == PRIV_U) ? 2'b01 : 2'b10;
+          end
+        end
+        if (pf_req_ready && !cfg.prefetch) env.fail("pf_req_ready high while cfg.prefetch is 0");
+        // A prefetch never takes one of the last two MSHRs, and each read outstanding holds one
+        if (events.prefetch) begin
+          pf_events++;
+          if (env.reads_busy > MSHRS_TOTAL - 2)
+            env.fail($sformatf("prefetch took an MSHR while %0d reads were outstanding", env.reads_busy));
+          if (env.reads_busy > pf_alloc_busy) pf_alloc_busy = env.reads_busy;
+        end
 
         // Held response must not change while resp_ready is low, unless a kill removes it
         if (resp_hold_check && !kill.valid && !(ifu.resp_valid && ifu.resp_ptr == hold_ptr && ifu.resp_vaddr == hold_vaddr
@@ -446,6 +493,8 @@ module lvf_mem_tb;
   always @(negedge clk) begin
     if (env != null) begin
       if (!rst_n) begin
+        pf_req_valid    <= 1'b0;
+        pf_live         = 1'b0;
         ifu.req_valid   <= 1'b0;
         ifu.kill_valid  <= 1'b0;
         ifu.kill_all    <= 1'b0;
@@ -481,6 +530,17 @@ module lvf_mem_tb;
         end
         ifu.req_valid  <= req_live;
         ifu.resp_ready <= env.rng.chance(resp_ready_percent);
+
+        // Prefetch requests, held until taken like the FTQ's pf_ptr
+        if (pf_live && pf_req_ready_seen) begin
+          pf_live = 1'b0;
+        end
+        if (!pf_live && pf_q.size() > 0) begin
+          pf_req_start_pc <= pf_q.pop_front();
+          pf_req_ptr      <= next_ptr;
+          pf_live = 1'b1;
+        end
+        pf_req_valid <= pf_live;
       end
     end
   end
@@ -688,6 +748,11 @@ module lvf_mem_tb;
     ifu.kill_valid     = 1'b0;
     ifu.kill_all       = 1'b0;
     ifu.kill_ptr       = '0;
+    pf_req_valid       = 1'b0;
+    pf_req_ptr         = '0;
+    pf_req_start_pc    = '0;
+    pf_live            = 1'b0;
+    pf_req_ready_seen  = 1'b0;
     $display("%s: seed %0d", test_name, seed);
     step(8);
     rst_n = 1'b1;

@@ -600,6 +600,204 @@
     issue_gap_percent = 20;
   endtask
 
+  // Offer blocks to the prefetcher and wait until it has taken them and the L2 is quiet
+  task automatic prefetch(vaddr_t vaddr);
+    pf_q.push_back(vaddr);
+  endtask
+
+  task automatic prefetch_drain();
+    int unsigned waited;
+    waited = 0;
+    while (pf_q.size() > 0 || pf_live || env.cycle - last_axi_activity < 80 || env.walks_busy > 0
+           || env.reads_busy > 0 || ptw_req_valid || env.cycle - last_pf_activity < 40) begin
+      step();
+      waited++;
+      if (waited > DRAIN_LIMIT) begin
+        env.fail("prefetch blocks not taken");
+        break;
+      end
+    end
+    step(20);
+  endtask
+
+  // Prefetched lines are read once and then hit; lines repeated in a row and lines
+  // already in flight make no second read
+  task automatic test_prefetch();
+    vaddr_t base;
+    int unsigned reads_before;
+    int unsigned events_before;
+    base = vaddr_t'(CODE_PA) + vaddr_t'(16'h3000);
+    issue_gap_percent = 0;
+
+    $display("%s: eight cold lines, two blocks each", test_name);
+    reads_before  = ar_total;
+    events_before = pf_events;
+    for (int line = 0; line < 8; line++) begin
+      prefetch(base + vaddr_t'(line * LINE_BYTES));
+      prefetch(base + vaddr_t'(line * LINE_BYTES + 32));
+    end
+    prefetch_drain();
+    if (ar_total - reads_before != 8) env.fail($sformatf("eight prefetched lines made %0d reads", ar_total - reads_before));
+    if (pf_events - events_before != 8) env.fail($sformatf("eight prefetched lines made %0d prefetch events", pf_events - events_before));
+    for (int line = 0; line < 8; line++) issue(base + vaddr_t'(line * LINE_BYTES + 4), 1'b1);
+    drain();
+    if (ar_total - reads_before != 8) env.fail("prefetched lines missed on the demand fetch");
+
+    $display("%s: prefetch of resident lines", test_name);
+    reads_before  = ar_total;
+    events_before = pf_events;
+    for (int line = 0; line < 8; line++) prefetch(base + vaddr_t'(line * LINE_BYTES + 16));
+    prefetch_drain();
+    if (ar_total != reads_before || pf_events != events_before)
+      env.fail($sformatf("prefetch of resident lines made %0d reads", ar_total - reads_before));
+
+    $display("%s: demand misses and prefetches of the same lines", test_name);
+    for (int round = 0; round < 6; round++) begin
+      vaddr_t lines;
+      lines = base + vaddr_t'(16'h1000 + round * 16'h200);
+      env.read_latency_min = 10 + 10 * round;
+      env.read_latency_max = 20 + 20 * round;
+      reads_before = ar_total;
+      for (int line = 0; line < 6; line++) begin
+        if (env.rng.chance(50)) begin
+          prefetch(lines + vaddr_t'(line * LINE_BYTES));
+          issue(lines + vaddr_t'(line * LINE_BYTES + 8));
+        end else begin
+          issue(lines + vaddr_t'(line * LINE_BYTES + 8));
+          prefetch(lines + vaddr_t'(line * LINE_BYTES));
+        end
+      end
+      prefetch_drain();
+      drain();
+      if (ar_total - reads_before != 6)
+        env.fail($sformatf("six lines fetched and prefetched together made %0d reads", ar_total - reads_before));
+    end
+    env.read_latency_min = 4;
+    env.read_latency_max = 40;
+
+    $display("%s: reserve with every MSHR busy", test_name);
+    env.read_latency_min = 150;
+    env.read_latency_max = 200;
+    reads_before  = ar_total;
+    events_before = pf_events;
+    for (int line = 0; line < 4; line++) issue(base + vaddr_t'(16'h2000 + line * 2 * LINE_BYTES + 2));
+    wait_issued();
+    while (env.reads_busy < 4) step();
+    for (int line = 0; line < 6; line++) prefetch(base + vaddr_t'(16'h2800 + line * LINE_BYTES));
+    step(100);
+    if (pf_events != events_before) env.fail("prefetch took an MSHR while all four were busy");
+    env.read_latency_min = 4;
+    env.read_latency_max = 40;
+    prefetch_drain();
+    drain();
+    prefetch_drain();
+    if (pf_events - events_before != 6) env.fail($sformatf("six prefetches behind busy MSHRs made %0d events", pf_events - events_before));
+    if (ar_total - reads_before != 10) env.fail($sformatf("reserve case made %0d reads, expected 10", ar_total - reads_before));
+
+    $display("%s: enable cleared and set in mid-run", test_name);
+    reads_before = ar_total;
+    cfg.prefetch = 1'b0;
+    for (int line = 0; line < 4; line++) prefetch(base + vaddr_t'(16'h3000 + line * LINE_BYTES));
+    step(200);
+    if (ar_total != reads_before) env.fail("prefetcher read lines while disabled");
+    cfg.prefetch = 1'b1;
+    prefetch_drain();
+    if (ar_total - reads_before != 4) env.fail($sformatf("prefetch enabled again made %0d reads, expected 4", ar_total - reads_before));
+
+    $display("%s: back-end redirect with prefetches in the stages", test_name);
+    for (int round = 0; round < 8; round++) begin
+      prefetch(base + vaddr_t'(16'h3800 + round * 16'h100));
+      step(env.rng.range(1, 4));
+      redirect(machine_ctx());
+      prefetch_drain();
+    end
+  endtask
+
+  // Prefetch walks: ID 1, faults, a busy walk, and an sfence.vma by ASID with the answer after it
+  task automatic test_prefetch_walk();
+    fetch_ctx_t ctx_user;
+    fetch_ctx_t ctx_super;
+    int unsigned reads_before;
+    int unsigned pf_walks_before;
+    int unsigned demand_before;
+    ctx_user  = space_ctx(PRIV_U, 0);
+    ctx_super = space_ctx(PRIV_S, 0);
+    issue_gap_percent = 0;
+
+    $display("%s: prefetch of a page missing in the ITLB", test_name);
+    set_context(ctx_user);
+    sfence_case(ctx_user, 1'b0, 1'b0, '0, '0);
+    pf_walks_before = pf_walks;
+    reads_before = ar_total;
+    prefetch(CODE_VA + vaddr_t'(3 * 4096 + 64));
+    prefetch_drain();
+    if (pf_walks - pf_walks_before != 1) env.fail($sformatf("prefetch ITLB miss made %0d prefetch walks", pf_walks - pf_walks_before));
+    if (ar_total - reads_before != 1) env.fail($sformatf("prefetch after its walk made %0d reads", ar_total - reads_before));
+    demand_before = demand_walks;
+    issue(CODE_VA + vaddr_t'(3 * 4096 + 64 + 4));
+    drain();
+    if (demand_walks != demand_before) env.fail("demand fetch walked a page that the prefetch walk installed");
+
+    $display("%s: prefetch walks that fault", test_name);
+    set_context(ctx_super);
+    for (int index = 0; index < 4; index++) begin
+      int page;
+      page = (index == 3) ? 8 : 9 + index;
+      pf_walks_before = pf_walks;
+      reads_before = ar_total;
+      prefetch(CODE_VA + vaddr_t'(page * 4096 + 128));
+      prefetch_drain();
+      if (ar_total != reads_before) env.fail($sformatf("faulting prefetch in page %0d made a read", page));
+      demand_before = demand_walks;
+      issue(CODE_VA + vaddr_t'(page * 4096 + 128));
+      drain();
+      if (page != 8 && demand_walks == demand_before)
+        env.fail($sformatf("page %0d: a prefetch walk fault was installed", page));
+    end
+
+    $display("%s: prefetch skipped while the prefetch walk is busy", test_name);
+    set_context(ctx_user);
+    sfence_case(ctx_user, 1'b0, 1'b0, '0, '0);
+    env.walk_latency_min = 80;
+    env.walk_latency_max = 100;
+    pf_walks_before = pf_walks;
+    reads_before = ar_total;
+    prefetch(CODE_VA + vaddr_t'(1 * 4096));
+    while (pf_walks == pf_walks_before) step();
+    redirect(ctx_user);
+    prefetch(CODE_VA + vaddr_t'(2 * 4096));
+    step(150);
+    if (pf_walks - pf_walks_before != 1) env.fail("second prefetch walk started while the first was outstanding");
+    env.walk_latency_min = 2;
+    env.walk_latency_max = 30;
+    prefetch_drain();
+
+    $display("%s: sfence.vma by ASID during a prefetch walk, answer after it", test_name);
+    for (int round = 0; round < 6; round++) begin
+      vaddr_t page;
+      page = CODE_VA + vaddr_t'((round % 5) * 4096);
+      set_context(ctx_user);
+      sfence_case(ctx_user, 1'b0, 1'b0, '0, '0);
+      env.walk_latency_min = 40;
+      env.walk_latency_max = 60;
+      pf_walks_before = pf_walks;
+      reads_before = ar_total;
+      prefetch(page + vaddr_t'(256));
+      while (pf_walks == pf_walks_before) step();
+      step(env.rng.range(1, 20));
+      sfence_case(ctx_user, 1'b0, 1'b1, '0, ASID_A);
+      while (env.walks_busy > 0) step();
+      step(10);
+      if (ar_total != reads_before) env.fail("prefetch used a walk answered after an sfence.vma");
+      env.walk_latency_min = 2;
+      env.walk_latency_max = 30;
+      demand_before = demand_walks;
+      issue(page + vaddr_t'(256 + 6));
+      drain();
+      if (demand_walks == demand_before) env.fail("a prefetch walk answered after an sfence.vma was installed");
+    end
+  endtask
+
   task automatic run_test(string name);
     wait_init();
     last_response_cycle = env.cycle;
@@ -618,6 +816,8 @@
       "mem_reset":         test_reset();
       "mem_itlb_modes":    test_itlb_modes();
       "mem_fill_wait":     test_fill_wait();
+      "mem_prefetch":      test_prefetch();
+      "mem_prefetch_walk": test_prefetch_walk();
       default: env.fail($sformatf("unknown test %s", name));
     endcase
   endtask
@@ -648,6 +848,11 @@
       "mem_noncanonical": require("exception answered in two cycles", fast_checked, 40);
       "mem_itlb_modes":   require("return to a mode whose entries were kept", cover_mode_return, 8);
       "mem_fill_wait":    require("cycle checked while a request waits", cover_wait_cycles, 400);
+      "mem_prefetch": begin
+        require("prefetch taken", pf_taken, 60);
+        require("prefetch with a read outstanding", pf_alloc_busy, 1);
+      end
+      "mem_prefetch_walk": require("prefetch walk", pf_walks, 12);
       "mem_reset": begin
         require("request in the first cycle after reset", cover_first_cycle_request, 6);
         require("read beat after reset for an earlier read", env.stale_beats, 1);

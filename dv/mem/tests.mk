@@ -17,3 +17,5 @@ $(call lvf_sim_test,mem_itlb_modes,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem
 $(call lvf_sim_test,mem_fill_wait,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_fill_wait)
 $(call lvf_sim_test,mem_reset,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_reset)
 $(call lvf_sim_test,mem_random_init,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_random @random-init=lvf_fetch_mem)
+$(call lvf_sim_test,mem_prefetch,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_prefetch)
+$(call lvf_sim_test,mem_prefetch_walk,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_prefetch_walk)

@@ -62,8 +62,29 @@ module lvf_mem_checker
     input logic        [     LINES-1:0][  CACHE_WAYS-1:0] cache_hit_ways,
     input logic        [  RQ_DEPTH-1:0]                   rq_valid,
     input logic        [  RQ_DEPTH-1:0]                   rq_killed,
+    input logic        [  RQ_DEPTH-1:0]                   rq_dead,
     input rq_idx_t                                        rq_head,
-    input logic        [RQ_COUNT_W-1:0]                   rq_count
+    input logic        [RQ_COUNT_W-1:0]                   rq_count,
+
+    // Prefetcher
+    input logic                         cfg_prefetch,
+    input logic                         pf_req_valid,
+    input logic                         pf_req_ready,
+    input logic                         pf_tlb_valid,
+    input logic                         pf_walk_valid,
+    input logic                         pf_walk_ready,
+    input logic                         pf_p1_valid,
+    input logic                         pf_p1_walked,
+    input logic                         pf_p3_valid,
+    input logic                         pf_mshr_valid,
+    input logic                         pf_probe_read,
+    input logic                         f1_valid,
+    input logic                         f2_oldest,
+    input logic                         fill_valid,
+    input logic                         lookup_parity,
+    input logic                         parity_error,
+    input logic                         event_parity_error,
+    input logic                         event_prefetch
 );
 
   // Outputs held low in reset
@@ -298,8 +319,8 @@ module lvf_mem_checker
       rq_idx_t i;
       i = rq_head + rq_idx_t'(k);
       if (rq_valid[i] != (k < int'(rq_count))) rq_contiguous = 1'b0;
-      if (rq_valid[i] && !rq_killed[i] && seen_kill) rq_suffix = 1'b0;
-      if (rq_killed[i]) seen_kill = 1'b1;
+      if (rq_valid[i] && !rq_killed[i] && !rq_dead[i] && seen_kill) rq_suffix = 1'b0;
+      if (rq_killed[i] || rq_dead[i]) seen_kill = 1'b1;
     end
   end
 
@@ -308,6 +329,81 @@ module lvf_mem_checker
   endproperty
   assert property (rq_order)
   else $error("request queue not contiguous, or a kill left a younger request");
+
+  // A killed request is marked in its kill cycle and gone in the next one
+  for (genvar i = 0; i < RQ_DEPTH; i++) begin : g_rq_entry
+    property rq_dead_once;
+      @(posedge clk) disable iff (!rst_n) rq_dead[i] |-> rq_valid[i] && !rq_killed[i];
+    endproperty
+    assert property (rq_dead_once)
+    else $error("request queue entry %0d marked killed while empty or killed again", i);
+
+    property rq_killed_marked;
+      @(posedge clk) disable iff (!rst_n) rq_killed[i] |=> rq_dead[i];
+    endproperty
+    assert property (rq_killed_marked)
+    else $error("killed request queue entry %0d not marked in the next cycle", i);
+  end
+
+  // Prefetcher: enable, walk wait, probe slots and events
+  property pf_ready_rules;
+    @(posedge clk) pf_req_valid && pf_req_ready |-> rst_n && init_done && cfg_prefetch;
+  endproperty
+  assert property (pf_ready_rules)
+  else $error("prefetch request taken in reset, before init_done or while disabled");
+
+  property pf_disabled_quiet;
+    @(posedge clk) disable iff (!rst_n)
+    !cfg_prefetch |-> !pf_tlb_valid && !pf_walk_valid && !pf_mshr_valid;
+  endproperty
+  assert property (pf_disabled_quiet)
+  else $error("prefetcher active while disabled");
+
+  property pf_walk_own;
+    @(posedge clk) disable iff (!rst_n) pf_walk_valid |-> pf_walk_ready && !pf_p1_walked;
+  endproperty
+  assert property (pf_walk_own)
+  else $error("prefetch walk started while busy, or twice for one prefetch");
+
+  property pf_probe_free;
+    @(posedge clk) disable iff (!rst_n)
+    pf_probe_read |-> pf_p1_valid && !f1_valid && !f2_oldest && !fill_valid && init_done;
+  endproperty
+  assert property (pf_probe_free)
+  else $error("prefetch probe took the tag arrays from F1 or a fill");
+
+  property pf_event;
+    @(posedge clk) disable iff (!rst_n) event_prefetch == mshr_pf_alloc;
+  endproperty
+  assert property (pf_event)
+  else $error("prefetch event differs from the prefetch allocation");
+
+  property pf_alloc_apart;
+    @(posedge clk) disable iff (!rst_n)
+    (mshr_alloc[LINES] & (mshr_alloc[0] | mshr_alloc[1])) == '0;
+  endproperty
+  assert property (pf_alloc_apart)
+  else $error("prefetch and demand miss took the same MSHR");
+
+  property pf_alloc_new_line;
+    @(posedge clk) disable iff (!rst_n)
+    mshr_pf_alloc |-> pf_p3_valid && cfg_prefetch && $onehot(mshr_alloc[LINES]);
+  endproperty
+  assert property (pf_alloc_new_line)
+  else $error("prefetch allocation without a prefetch in P3");
+
+  // Parity events: one signal, and only after a lookup left F2
+  property parity_event_same;
+    @(posedge clk) disable iff (!rst_n) parity_error == event_parity_error;
+  endproperty
+  assert property (parity_event_same)
+  else $error("parity_error differs from the parity event");
+
+  property parity_after_lookup;
+    @(posedge clk) disable iff (!rst_n) parity_error |-> $past(lookup_parity);
+  endproperty
+  assert property (parity_after_lookup)
+  else $error("parity event without a lookup that found an error");
 
   // Single matches in the ITLB and the cache
   for (genvar p = 0; p < ITLB_PORTS; p++) begin : g_itlb_port
