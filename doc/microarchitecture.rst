@@ -288,9 +288,10 @@ logic that the IFU registers at the end of that cycle. A miss answers later,
 after the fill. A kill drops every request younger than the kill pointer, or
 every request with ``kill_all``, that was accepted before the kill cycle. A
 request made in the kill cycle is kept. A killed request is never answered,
-but a request that leaves F2 in the kill cycle still starts its fills and
-updates the cache's replacement and valid bits, like a prefetch of its lines.
-This keeps the redirect out of the cache state's timing. Requests arrive in FTQ order, because
+but a request that leaves F2 in the kill cycle still starts its fills and its
+demand walk and updates the cache's replacement and valid bits, like a
+prefetch of its lines. The request queue removes killed requests one cycle
+after the kill. This keeps the redirect out of the cache state's timing. Requests arrive in FTQ order, because
 a kill removes the youngest ones. The memory side's ``req_ready`` depends in
 the same cycle on ``resp_ready`` and the kill inputs, so the IFU must not
 derive those from ``req_ready``. Each of the two lines of a window

@@ -306,7 +306,11 @@ a stale translation or a stale line shows up as wrong data.
    * - Walker
      - Request held until ready, one walk per ID, mode Sv39 or Sv48, root
        and ASID of an existing address space, Sv39 VPN sign-extended, no
-       prefetch walk while the prefetcher is not built
+       prefetch walk before a block was offered to the prefetcher
+   * - Prefetcher
+     - ``pf_req_ready`` low in reset, before ``init_done`` and while
+       ``cfg.prefetch`` is 0, and no prefetch event while three or more reads
+       are outstanding
    * - Reset
      - ``req_ready``, ``resp_valid``, ARVALID, RREADY and the walker request
        low in every reset cycle, ``init_done`` low from the second reset
@@ -381,6 +385,22 @@ Memory-side tests
        and walker; ``req_ready`` checked while a request waits, and each
        answer no earlier than its line's last beat allows
      - 400 cycles with a request waiting
+   * - ``mem_prefetch``
+     - Prefetches of cold and resident lines, prefetches that race demand
+       misses to the same lines, prefetches behind four busy MSHRs, the
+       enable cleared and set again, resets with prefetches in flight and a
+       block offered in the first cycle after each, back-end redirects with
+       prefetches in flight. Exact read and event counts, and the prefetched
+       lines hit
+     - 60 blocks taken, a prefetch event with a read outstanding, three
+       blocks offered in the first cycle after a reset
+   * - ``mem_prefetch_walk``
+     - Sv39 prefetch walks with ID 1, walks that fault or give no execute
+       permission, a prefetch while the prefetch walk is busy, and an
+       ``sfence.vma`` by ASID during a prefetch walk whose answer arrives
+       after it. The demand fetch that follows must walk again exactly when
+       the prefetch walk installed nothing
+     - 12 prefetch walks
    * - ``mem_random_init``
      - ``mem_random`` with ``lvf_fetch_mem`` started from a random
        two-state initial state (``@random-init=lvf_fetch_mem``)

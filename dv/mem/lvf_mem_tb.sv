@@ -210,6 +210,7 @@ module lvf_mem_tb;
   int unsigned      cover_kill_response;
   int unsigned      cover_kill_request;
   int unsigned      cover_first_cycle_request;
+  int unsigned      cover_first_cycle_prefetch;
   int unsigned      cover_mode_return;
   int unsigned      cover_wait_cycles;
   longint unsigned  last_response_cycle;
@@ -342,6 +343,7 @@ module lvf_mem_tb;
 
       if (!rst_n) begin
         if (ifu.req_ready) env.fail("req_ready high in reset");
+        if (pf_req_ready) env.fail("pf_req_ready high in reset");
         if (ifu.resp_valid) env.fail("resp_valid high in reset");
         if (init_done && in_reset) env.fail("init_done high after a reset edge");
         pending.delete();
@@ -377,6 +379,8 @@ module lvf_mem_tb;
           end
         end
         if (pf_req_ready && !cfg.prefetch) env.fail("pf_req_ready high while cfg.prefetch is 0");
+        if (pf_req_ready && !init_done) env.fail("pf_req_ready high before init_done");
+        if (pf_req_valid && env.cycle == rst_release_cycle) cover_first_cycle_prefetch++;
         // A prefetch never takes one of the last two MSHRs, and each read outstanding holds one
         if (events.prefetch) begin
           pf_events++;
@@ -559,6 +563,7 @@ module lvf_mem_tb;
     rst_n = 1'b0;
     issue_q.delete();
     fast_q.delete();
+    pf_q.delete();
     kill_next     = '0;
     redirect_next = '0;
     step(cycles);

@@ -704,6 +704,16 @@
     prefetch_drain();
     if (ar_total - reads_before != 4) env.fail($sformatf("prefetch enabled again made %0d reads, expected 4", ar_total - reads_before));
 
+    $display("%s: reset with prefetches in flight, and a block offered right after it", test_name);
+    for (int round = 0; round < 3; round++) begin
+      for (int line = 0; line < 6; line++) prefetch(base + vaddr_t'(16'h5000 + round * 16'h400 + line * LINE_BYTES));
+      step(env.rng.range(3, 40));
+      do_reset(env.rng.range(1, 4));
+      prefetch(base + vaddr_t'(16'h6000 + round * LINE_BYTES));
+      wait_init();
+      prefetch_drain();
+    end
+
     $display("%s: back-end redirect with prefetches in the stages", test_name);
     for (int round = 0; round < 8; round++) begin
       prefetch(base + vaddr_t'(16'h3800 + round * 16'h100));
@@ -850,6 +860,7 @@
       "mem_fill_wait":    require("cycle checked while a request waits", cover_wait_cycles, 400);
       "mem_prefetch": begin
         require("prefetch taken", pf_taken, 60);
+        require("prefetch offered in the first cycle after reset", cover_first_cycle_prefetch, 3);
         require("prefetch with a read outstanding", pf_alloc_busy, 1);
       end
       "mem_prefetch_walk": require("prefetch walk", pf_walks, 12);
