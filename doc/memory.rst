@@ -538,11 +538,21 @@ the line is neither in the cache nor already being read. From then on the
 read is an ordinary fill. The line is installed when it arrives, and a demand
 miss on the line joins the MSHR and waits for it. Only the line of the start
 PC is prefetched. In straight-line code every line holds the start of a
-block, because a block is at most 32 bytes long. A block whose start PC lies
-in the same line as the start PC of the block taken just before it is taken
-from the FTQ and dropped at once, because that line was already handled.
-The comparison uses virtual line addresses, and it starts afresh after a
-back-end redirect and after the prefetcher is disabled.
+block, because a block is at most 32 bytes long.
+
+Two kinds of block are taken from the FTQ and dropped at once, without a
+lookup:
+
+* a block whose pointer is at most 8 entries younger than the pointer of the
+  latest request that the memory side accepted from the IFU (the difference
+  of the two pointers, wrap flag included, modulo 128, is 8 or less). The
+  demand fetch asks for such a block soon, and its miss then takes one of
+  the MSHRs that prefetches leave free, while the prefetches read further
+  ahead. That pointer is wrap 0, index 0 after reset.
+* a block whose start PC lies in the same line as the start PC of the block
+  taken just before it, because that line was already handled. The
+  comparison uses virtual line addresses, and it starts afresh after a
+  back-end redirect and after the prefetcher is disabled.
 
 .. list-table::
    :header-rows: 1

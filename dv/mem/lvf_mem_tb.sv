@@ -228,6 +228,7 @@ module lvf_mem_tb;
 
   // Prefetch driver state: blocks offered at pf_ptr, and what the prefetcher did
   vaddr_t           pf_q[$];
+  ftq_ptr_t         pf_ahead_q[$];
   bit               pf_live;
   bit               pf_req_ready_seen;
   int unsigned      pf_taken;
@@ -541,7 +542,7 @@ module lvf_mem_tb;
         end
         if (!pf_live && pf_q.size() > 0) begin
           pf_req_start_pc <= pf_q.pop_front();
-          pf_req_ptr      <= next_ptr;
+          pf_req_ptr      <= pf_ahead_q.pop_front();
           pf_live = 1'b1;
         end
         pf_req_valid <= pf_live;
@@ -564,6 +565,7 @@ module lvf_mem_tb;
     issue_q.delete();
     fast_q.delete();
     pf_q.delete();
+    pf_ahead_q.delete();
     kill_next     = '0;
     redirect_next = '0;
     step(cycles);

@@ -601,8 +601,13 @@
   endtask
 
   // Offer blocks to the prefetcher and wait until it has taken them and the L2 is quiet
-  task automatic prefetch(vaddr_t vaddr);
+  // The block's pointer lies the given number of entries after the last demand request
+  task automatic prefetch(vaddr_t vaddr, int unsigned ahead = 20);
+    ftq_ptr_t ptr;
+    ptr = ptr_before(next_ptr);
+    for (int step_index = 0; step_index < ahead; step_index++) ptr = ftq_ptr_inc(ptr);
     pf_q.push_back(vaddr);
+    pf_ahead_q.push_back(ptr);
   endtask
 
   task automatic prefetch_drain();
@@ -642,6 +647,14 @@
     for (int line = 0; line < 8; line++) issue(base + vaddr_t'(line * LINE_BYTES + 4), 1'b1);
     drain();
     if (ar_total - reads_before != 8) env.fail("prefetched lines missed on the demand fetch");
+
+    $display("%s: blocks close behind the demand fetch are left to it", test_name);
+    reads_before = ar_total;
+    for (int line = 0; line < 8; line++) prefetch(base + vaddr_t'(16'h4000 + line * LINE_BYTES), 1 + line);
+    prefetch(base + vaddr_t'(16'h4000 + 8 * LINE_BYTES), 9);
+    prefetch_drain();
+    if (ar_total - reads_before != 1)
+      env.fail($sformatf("blocks 1 to 9 entries ahead of the demand fetch made %0d reads, expected 1", ar_total - reads_before));
 
     $display("%s: prefetch of resident lines", test_name);
     reads_before  = ar_total;

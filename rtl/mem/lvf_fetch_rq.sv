@@ -95,7 +95,7 @@ module lvf_fetch_rq
     for (int i = 0; i < RQ_DEPTH; i++) begin
       answered[i] = f2_answer && (f2_idx == rq_idx_t'(i));
       live[i] = valid_q[i] && !dead_q[i];
-      younger[i] = live[i] && !answered[i] && ftq_younger(ptr_q[i], kill_ptr);
+      younger[i] = live[i] && ftq_younger(ptr_q[i], kill_ptr);
       killed[i] = live[i] && !answered[i] && (kill_all || (kill_valid && younger[i]));
       dead_count = dead_count + RQ_COUNT_W'(dead_q[i]);
     end
@@ -104,9 +104,10 @@ module lvf_fetch_rq
   assign push_idx = head_q + rq_idx_t'(count_q - dead_count);
   assign push_younger = ftq_younger(push_ptr, kill_ptr);
 
-  // Count both outcomes of a pointer kill ahead of the kill itself
+  // Count both outcomes of a pointer kill ahead of the kill itself. An answer in this cycle is not
+  // counted, which keeps the F2 lookup off req_ready.
   always_comb begin
-    live_count = count_q - dead_count - RQ_COUNT_W'(f2_answer) + RQ_COUNT_W'(push);
+    live_count = count_q - dead_count + RQ_COUNT_W'(push);
     younger_count = RQ_COUNT_W'(push && push_younger);
     for (int i = 0; i < RQ_DEPTH; i++) begin
       younger_count = younger_count + RQ_COUNT_W'(younger[i]);

@@ -32,6 +32,7 @@ package lvf_mem_pkg;
   localparam int unsigned MSHRS = 4;
   localparam int unsigned MSHR_ID_W = AXI_ID_W;
   localparam int unsigned MSHR_PREFETCH_RESERVE = 2;
+  localparam int unsigned PREFETCH_DISTANCE = 8;
   localparam int unsigned RQ_DEPTH = 4;
   localparam int unsigned RQ_IDX_W = 2;
   localparam int unsigned RQ_COUNT_W = 3;

@@ -10,9 +10,14 @@ module lvf_prefetch
     input logic flush,
 
     // Blocks offered by the FTQ at pf_ptr
-    input  logic   pf_req_valid,
-    output logic   pf_req_ready,
-    input  vaddr_t pf_req_start_pc,
+    input  logic     pf_req_valid,
+    output logic     pf_req_ready,
+    input  ftq_ptr_t pf_req_ptr,
+    input  vaddr_t   pf_req_start_pc,
+
+    // Demand requests accepted by the memory side
+    input logic     demand_valid,
+    input ftq_ptr_t demand_ptr,
 
     // ITLB prefetch port and walk
     output logic         tlb_valid,
@@ -43,6 +48,7 @@ module lvf_prefetch
 );
 
   typedef logic [VADDR_W-LINE_OFFSET_W-1:0] vline_t;
+  typedef logic [FTQ_IDX_W:0] ftq_pos_t;
 
   // Stage registers
   logic      last_valid_q;
@@ -63,6 +69,23 @@ module lvf_prefetch
 
   assign pf_line = pf_req_start_pc[VADDR_W-1:LINE_OFFSET_W];
   assign take = pf_req_valid && pf_req_ready;
+
+  // Leave the next blocks to the demand fetch, which asks for them soon. Its own misses then take
+  // the reserved MSHRs while the prefetches read further ahead.
+  ftq_ptr_t demand_q;
+  ftq_pos_t ahead;
+  logic     near;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      demand_q <= '0;
+    end else if (demand_valid) begin
+      demand_q <= demand_ptr;
+    end
+  end
+
+  assign ahead = ftq_pos_t'(pf_req_ptr) - ftq_pos_t'(demand_q);
+  assign near = ahead <= ftq_pos_t'(PREFETCH_DISTANCE);
   assign same_line = last_valid_q && (pf_line == last_line_q);
 
   always_ff @(posedge clk) begin
@@ -109,7 +132,7 @@ module lvf_prefetch
     if (!rst_n || flush || !enable) begin
       p1_valid_q <= 1'b0;
     end else if (take) begin
-      p1_valid_q <= !same_line;
+      p1_valid_q <= !same_line && !near;
     end else if (p1_leave) begin
       p1_valid_q <= 1'b0;
     end
