@@ -120,7 +120,8 @@ module lvf_fetch_rq
     else space = live_count < RQ_COUNT_W'(RQ_DEPTH);
   end
 
-  // Replay the first waiting request once its fills and walk are done
+  // Replay the first waiting request once its fills and walk are done. A waiting request is never
+  // in F2, so its kill needs no answer term, which keeps the F2 lookup off req_ready.
   rq_mask_t ready;
 
   always_comb begin
@@ -141,7 +142,7 @@ module lvf_fetch_rq
       if (!found && live[i] && waiting_q[i]) begin
         found = 1'b1;
         replay_idx = i;
-        replay_valid = ready[i] && !killed[i];
+        replay_valid = ready[i] && !kill_all && !(kill_valid && younger[i]);
       end
     end
   end

@@ -287,7 +287,6 @@ module lvf_itlb
   end
 
   // Install over an entry that already holds the page, else a free one, else the victim
-  entry_mask_t same_page;
   logic        same_page_any;
   entry_idx_t  same_page_idx;
   logic        free_any;
@@ -295,22 +294,32 @@ module lvf_itlb
   entry_idx_t  fill_idx;
   itlb_entry_t fill_entry;
 
+  // Compare both walk slots with the entries ahead of the response, so that the response ID only
+  // picks one of two finished results. This keeps the ID port off the 48 compares.
+  entry_mask_t [WALK_SLOTS-1:0] slot_same_page;
+  logic        [WALK_SLOTS-1:0] slot_same_any;
+  entry_idx_t  [WALK_SLOTS-1:0] slot_same_idx;
+
   always_comb begin
-    for (int i = 0; i < ITLB_ENTRIES; i++) begin
-      same_page[i] = valid_q[i] && (entry_q[i].sv48 == resp_sv48) &&
-          (entry_q[i].global_page || (entry_q[i].asid == resp_asid)) &&
-          page_hit(entry_q[i].vpn, entry_q[i].level, resp_vpn);
+    for (int s = 0; s < WALK_SLOTS; s++) begin
+      slot_same_idx[s] = '0;
+      for (int i = 0; i < ITLB_ENTRIES; i++) begin
+        slot_same_page[s][i] = valid_q[i] && (entry_q[i].sv48 == walk_q[s].sv48) &&
+            (entry_q[i].global_page || (entry_q[i].asid == walk_q[s].asid)) &&
+            page_hit(entry_q[i].vpn, entry_q[i].level, walk_q[s].vpn);
+        slot_same_idx[s] = slot_same_idx[s] |
+            (entry_idx_t'(i) & {ITLB_IDX_W{slot_same_page[s][i]}});
+      end
+      slot_same_any[s] = slot_same_page[s] != '0;
     end
   end
 
+  assign same_page_any = slot_same_any[ptw_resp_id];
+  assign same_page_idx = slot_same_idx[ptw_resp_id];
+
   always_comb begin
-    same_page_any = same_page != '0;
-    same_page_idx = '0;
     free_any = 1'b0;
     free_idx = '0;
-    for (int i = 0; i < ITLB_ENTRIES; i++) begin
-      same_page_idx = same_page_idx | (entry_idx_t'(i) & {ITLB_IDX_W{same_page[i]}});
-    end
     for (int i = ITLB_ENTRIES - 1; i >= 0; i--) begin
       if (!valid_q[i]) begin
         free_any = 1'b1;
