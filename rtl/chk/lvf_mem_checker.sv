@@ -67,24 +67,24 @@ module lvf_mem_checker
     input logic        [RQ_COUNT_W-1:0]                   rq_count,
 
     // Prefetcher
-    input logic                         cfg_prefetch,
-    input logic                         pf_req_valid,
-    input logic                         pf_req_ready,
-    input logic                         pf_tlb_valid,
-    input logic                         pf_walk_valid,
-    input logic                         pf_walk_ready,
-    input logic                         pf_p1_valid,
-    input logic                         pf_p1_walked,
-    input logic                         pf_p3_valid,
-    input logic                         pf_mshr_valid,
-    input logic                         pf_probe_read,
-    input logic                         f1_valid,
-    input logic                         f2_oldest,
-    input logic                         fill_valid,
-    input logic                         lookup_parity,
-    input logic                         parity_error,
-    input logic                         event_parity_error,
-    input logic                         event_prefetch
+    input logic cfg_prefetch,
+    input logic pf_req_valid,
+    input logic pf_req_ready,
+    input logic pf_tlb_valid,
+    input logic pf_walk_valid,
+    input logic pf_walk_ready,
+    input logic pf_p1_valid,
+    input logic pf_p1_walked,
+    input logic pf_p3_valid,
+    input logic pf_mshr_valid,
+    input logic pf_probe_read,
+    input logic f1_valid,
+    input logic f2_oldest,
+    input logic fill_valid,
+    input logic lookup_parity,
+    input logic parity_error,
+    input logic event_parity_error,
+    input logic event_prefetch
 );
 
   // Outputs held low in reset
@@ -379,15 +379,15 @@ module lvf_mem_checker
   else $error("prefetch event differs from the prefetch allocation");
 
   property pf_alloc_apart;
-    @(posedge clk) disable iff (!rst_n)
-    (mshr_alloc[LINES] & (mshr_alloc[0] | mshr_alloc[1])) == '0;
+    @(posedge clk) disable iff (!rst_n) (mshr_alloc[LINES] & (mshr_alloc[0] | mshr_alloc[1])) == '0;
   endproperty
   assert property (pf_alloc_apart)
   else $error("prefetch and demand miss took the same MSHR");
 
   property pf_alloc_new_line;
-    @(posedge clk) disable iff (!rst_n)
-    mshr_pf_alloc |-> pf_p3_valid && cfg_prefetch && $onehot(mshr_alloc[LINES]);
+    @(posedge clk) disable iff (!rst_n) mshr_pf_alloc |-> pf_p3_valid && cfg_prefetch && $onehot(
+        mshr_alloc[LINES]
+    );
   endproperty
   assert property (pf_alloc_new_line)
   else $error("prefetch allocation without a prefetch in P3");
@@ -400,7 +400,9 @@ module lvf_mem_checker
   else $error("parity_error differs from the parity event");
 
   property parity_after_lookup;
-    @(posedge clk) disable iff (!rst_n) parity_error |-> $past(lookup_parity);
+    @(posedge clk) disable iff (!rst_n) parity_error |-> $past(
+        lookup_parity
+    );
   endproperty
   assert property (parity_after_lookup)
   else $error("parity event without a lookup that found an error");

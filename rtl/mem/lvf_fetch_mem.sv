@@ -171,8 +171,9 @@ module lvf_fetch_mem
 
   // Kills of this cycle reach only the stage valid flags, the room check and the response. The
   // request queue drops its killed requests one cycle later.
-  function automatic logic kill_now(ftq_ptr_t ptr);
-    return ifu.kill_all || (ifu.kill_valid && ftq_younger(ptr, ifu.kill_ptr));
+  function automatic logic kill_now(ftq_ptr_t ptr, logic kill_all, logic kill_valid,
+                                    ftq_ptr_t kill_ptr);
+    return kill_all || (kill_valid && ftq_younger(ptr, kill_ptr));
   endfunction
 
   // F2 state needed by F1 and F0
@@ -181,13 +182,15 @@ module lvf_fetch_mem
   logic f2_hold;
   logic f2_stall;
 
-  assign f2_killed = f2_valid_q && kill_now(f2_ptr_q);
+  assign f2_killed = f2_valid_q &&
+      kill_now(f2_ptr_q, ifu.kill_all, ifu.kill_valid, ifu.kill_ptr);
   assign f2_head   = (f2_idx_q == rq_head);
   assign f2_hold   = f2_head && !ifu.resp_ready;
   assign f2_stall  = f2_valid_q && f2_hold;
 
   // A fill owns the arrays for its cycle, and a held response owns the read data
-  assign f1_killed = f1_valid_q && kill_now(f1_ptr_q);
+  assign f1_killed = f1_valid_q &&
+      kill_now(f1_ptr_q, ifu.kill_all, ifu.kill_valid, ifu.kill_ptr);
   assign f1_read   = f1_valid_q && !fill_valid && !f2_stall;
   assign f1_free   = !f1_valid_q || f1_read || f1_killed;
 

@@ -81,14 +81,14 @@ module lvf_fetch_rq
   // Register the kill of each request and remove it in the next cycle, so that the kill ports
   // drive only the dead flags and the room check. Kills remove the youngest requests, so the dead
   // ones always sit at the end of the queue.
-  rq_mask_t              live;
-  rq_mask_t              killed;
-  rq_mask_t              answered;
-  rq_mask_t              younger;
-  logic [RQ_COUNT_W-1:0] dead_count;
-  logic [RQ_COUNT_W-1:0] live_count;
-  logic [RQ_COUNT_W-1:0] younger_count;
-  logic                  push_younger;
+  rq_mask_t                  live;
+  rq_mask_t                  killed;
+  rq_mask_t                  answered;
+  rq_mask_t                  younger;
+  logic     [RQ_COUNT_W-1:0] dead_count;
+  logic     [RQ_COUNT_W-1:0] live_count;
+  logic     [RQ_COUNT_W-1:0] younger_count;
+  logic                      push_younger;
 
   always_comb begin
     dead_count = '0;

@@ -287,12 +287,12 @@ module lvf_itlb
   end
 
   // Install over an entry that already holds the page, else a free one, else the victim
-  logic        same_page_any;
-  entry_idx_t  same_page_idx;
-  logic        free_any;
-  entry_idx_t  free_idx;
-  entry_idx_t  fill_idx;
-  itlb_entry_t fill_entry;
+  logic                         same_page_any;
+  entry_idx_t                   same_page_idx;
+  logic                         free_any;
+  entry_idx_t                   free_idx;
+  entry_idx_t                   fill_idx;
+  itlb_entry_t                  fill_entry;
 
   // Compare both walk slots with the entries ahead of the response, so that the response ID only
   // picks one of two finished results. This keeps the ID port off the 48 compares.

@@ -95,14 +95,20 @@ module lvf_pmp
       end
     end
 
-    // Take the lowest matching entry
+    // Take the lowest matching entry as a one-hot AND-OR, not a chain of muxes, because this
+    // check gates the MSHR allocation at F2
+    logic [PMP_ENTRIES-1:0] lower;
+    logic [PMP_ENTRIES-1:0] first;
+    logic [PMP_ENTRIES-1:0] entry_allow;
+
     always_comb begin
-      allow[p] = (priv_q == PRIV_M);
-      for (int i = PMP_ENTRIES - 1; i >= 0; i--) begin
-        if (match[i]) begin
-          allow[p] = exec_q[i] || ((priv_q == PRIV_M) && !lock_q[i]);
-        end
+      for (int i = 0; i < PMP_ENTRIES; i++) begin
+        lower[i] = 1'b0;
+        for (int k = 0; k < i; k++) lower[i] = lower[i] || match[k];
+        first[i] = match[i] && !lower[i];
+        entry_allow[i] = exec_q[i] || ((priv_q == PRIV_M) && !lock_q[i]);
       end
+      allow[p] = ((first & entry_allow) != '0) || ((match == '0) && (priv_q == PRIV_M));
     end
   end
 

@@ -63,9 +63,9 @@ module lvf_prefetch
   mshr_key_t p3_key_q;
 
   // P0: take a block, but probe each line only once in a row
-  vline_t pf_line;
-  logic   take;
-  logic   same_line;
+  vline_t    pf_line;
+  logic      take;
+  logic      same_line;
 
   assign pf_line = pf_req_start_pc[VADDR_W-1:LINE_OFFSET_W];
   assign take = pf_req_valid && pf_req_ready;
@@ -160,8 +160,8 @@ module lvf_prefetch
   logic p3_leave;
 
   assign mshr_valid = p3_valid_q && enable;
-  assign mshr_key = p3_key_q;
-  assign p3_leave = mshr_present || mshr_alloc;
+  assign mshr_key   = p3_key_q;
+  assign p3_leave   = mshr_present || mshr_alloc;
 
   always_ff @(posedge clk) begin
     if (!rst_n || flush || !enable) begin
