@@ -777,9 +777,9 @@ The bound checkers assert these properties while ``rst_n`` is high:
   cycle, and never takes an MSHR that a demand miss takes,
 * ``pf_req_ready`` is low until ``init_done`` and while ``cfg.prefetch`` is
   0, and the prefetcher makes no MSHR request or walk while it is disabled,
-* a prefetch waits in P1 for a walk only while the prefetch walk is
-  outstanding, a probe reads the tags only in a free cycle, and a prefetch
-  in P3 never names a line that an active MSHR holds,
+* a prefetch starts the prefetch walk only while it is free and at most
+  once, a probe reads the tags only in a free cycle, and each
+  ``events.prefetch`` pulse is one MSHR taken by the prefetch in P3,
 * ``parity_error`` equals ``events.parity_error``, and each event follows a
   lookup that left F2 with a parity error one cycle earlier.
 
