@@ -87,7 +87,6 @@ module lvf_fetch_rq
   rq_mask_t                  younger;
   logic     [RQ_COUNT_W-1:0] dead_count;
   logic     [RQ_COUNT_W-1:0] live_count;
-  logic     [RQ_COUNT_W-1:0] younger_count;
   logic                      push_younger;
 
   always_comb begin
@@ -104,21 +103,16 @@ module lvf_fetch_rq
   assign push_idx = head_q + rq_idx_t'(count_q - dead_count);
   assign push_younger = ftq_younger(push_ptr, kill_ptr);
 
-  // Count both outcomes of a pointer kill ahead of the kill itself. An answer in this cycle is not
-  // counted, which keeps the F2 lookup off req_ready.
-  always_comb begin
-    live_count = count_q - dead_count + RQ_COUNT_W'(push);
-    younger_count = RQ_COUNT_W'(push && push_younger);
-    for (int i = 0; i < RQ_DEPTH; i++) begin
-      younger_count = younger_count + RQ_COUNT_W'(younger[i]);
-    end
-  end
+  // Check room from flops, and let a kill only widen it. An answer in this cycle is not counted,
+  // which keeps the F2 lookup off req_ready. At most four requests are live, so a pointer kill
+  // makes room exactly when it removes one of them, which needs no count.
+  logic room;
+  logic any_younger;
 
-  always_comb begin
-    if (kill_all) space = 1'b1;
-    else if (kill_valid) space = (live_count - younger_count) < RQ_COUNT_W'(RQ_DEPTH);
-    else space = live_count < RQ_COUNT_W'(RQ_DEPTH);
-  end
+  assign live_count = count_q - dead_count + RQ_COUNT_W'(push);
+  assign room = live_count < RQ_COUNT_W'(RQ_DEPTH);
+  assign any_younger = (younger != '0) || (push && push_younger);
+  assign space = room || kill_all || (kill_valid && any_younger);
 
   // Replay the first waiting request once its fills and walk are done. A waiting request is never
   // in F2, so its kill needs no answer term, which keeps the F2 lookup off req_ready.
