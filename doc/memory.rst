@@ -613,7 +613,9 @@ demand ports. The first of these that applies decides:
 The tag arrays are free in a cycle in which F1 holds no request, F2 holds no
 request that is the oldest one (which ``resp_ready`` could hold there, still
 reading the tag outputs), no fill is written and ``init_done`` is high, so a
-probe never delays or disturbs a demand lookup or a fill. The probe reads the tag row of the line's set and the set's valid
+probe never delays or disturbs a demand lookup or a fill. The tags are read
+in every free cycle in which P1 holds a prefetch and P2 and P3 are empty,
+also when the lookup of that cycle misses, and the read is then unused. The probe reads the tag row of the line's set and the set's valid
 bits, with the invalidations that are about to be written already applied,
 as an F1 read in the same cycle would see them. It does not touch the
 replacement state or the ITLB's replacement state, it checks no parity, and

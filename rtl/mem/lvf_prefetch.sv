@@ -116,14 +116,14 @@ module lvf_prefetch
   assign p1_walk = tlb_result.miss && !p1_walked_q && walk_ready;
   assign p1_wait_walk = tlb_result.miss && p1_walked_q && !walk_ready;
   assign p1_skip = tlb_result.exc_valid || (tlb_result.miss && !p1_walk && !p1_wait_walk);
-  assign p1_advance = !tlb_result.miss && !tlb_result.exc_valid && probe_free && !p2_valid_q &&
-      !p3_valid_q;
+  assign p1_advance = probe_read && !tlb_result.miss && !tlb_result.exc_valid;
   assign p1_leave = p1_skip || p1_advance;
 
   assign walk_valid = tlb_valid && p1_walk;
   assign walk_vpn = p1_vaddr_q[12+:VPN_W];
 
-  assign probe_read = tlb_valid && p1_advance;
+  // Read the tags whether or not the lookup hits, which keeps the ITLB off the tag addresses
+  assign probe_read = tlb_valid && probe_free && !p2_valid_q && !p3_valid_q;
   assign probe_set = p1_set;
 
   assign pf_req_ready = rst_n && enable && (!p1_valid_q || p1_leave);
@@ -168,14 +168,14 @@ module lvf_prefetch
       p2_valid_q <= 1'b0;
       p3_valid_q <= 1'b0;
     end else begin
-      p2_valid_q <= probe_read;
+      p2_valid_q <= p1_advance;
       if (p2_valid_q) p3_valid_q <= !probe_hit && pmp_allow && !p2_refilled;
       else if (p3_leave) p3_valid_q <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (probe_read) begin
+    if (p1_advance) begin
       p2_ppn_q <= tlb_result.ppn;
       p2_set_q <= p1_set;
     end
