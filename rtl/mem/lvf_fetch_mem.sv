@@ -225,12 +225,13 @@ module lvf_fetch_mem
     end
   end
 
+  // Load the request fields whenever F1 is free, so that the IFU's valid stays off their enables
   always_ff @(posedge clk) begin
     if (replay_take) begin
       f1_idx_q   <= replay_idx;
       f1_ptr_q   <= replay_ptr;
       f1_vaddr_q <= replay_vaddr;
-    end else if (accept) begin
+    end else if (f1_free) begin
       f1_ptr_q   <= ifu.req_ptr;
       f1_vaddr_q <= ifu.req_vaddr;
     end else begin
