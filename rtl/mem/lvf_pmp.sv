@@ -71,6 +71,30 @@ module lvf_pmp
     end
   end
 
+  // Return a < b from a tree of chunk compares, not a ripple chain, because the bounds check gates
+  // the MSHR allocation at F2
+  localparam int unsigned CHUNK_W = 8;
+  localparam int unsigned CHUNKS = (GRANULE_W + CHUNK_W - 1) / CHUNK_W;
+
+  function automatic logic less(granule_t a, granule_t b);
+    logic [CHUNKS*CHUNK_W-1:0] wide_a;
+    logic [CHUNKS*CHUNK_W-1:0] wide_b;
+    logic [CHUNKS-1:0] chunk_less;
+    logic [CHUNKS-1:0] chunk_equal;
+    logic result;
+    wide_a = (CHUNKS * CHUNK_W)'(a);
+    wide_b = (CHUNKS * CHUNK_W)'(b);
+    for (int c = 0; c < CHUNKS; c++) begin
+      chunk_less[c]  = wide_a[c*CHUNK_W+:CHUNK_W] < wide_b[c*CHUNK_W+:CHUNK_W];
+      chunk_equal[c] = wide_a[c*CHUNK_W+:CHUNK_W] == wide_b[c*CHUNK_W+:CHUNK_W];
+    end
+    result = 1'b0;
+    for (int c = 0; c < CHUNKS; c++) begin
+      result = chunk_less[c] || (chunk_equal[c] && result);
+    end
+    return result;
+  endfunction
+
   // Match and decide per line
   for (genvar p = 0; p < PORTS; p++) begin : g_port
     granule_t                   granule;
@@ -81,7 +105,7 @@ module lvf_pmp
 
     always_comb begin
       for (int i = 0; i < PMP_ENTRIES; i++) begin
-        below[i] = granule < bound_q[i];
+        below[i] = less(granule, bound_q[i]);
       end
     end
 
