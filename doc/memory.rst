@@ -434,11 +434,13 @@ Two flips in one 64-bit word, or in one tag, are not detected.
 
 The invalidations of a lookup are written in the cycle after it leaves F2,
 and the parity event is decided in that cycle. The lookup makes one parity
-event when, at the start of that cycle, at least one of the ways it
-invalidates is still valid and no fill rewrites that way in the lookup's F2
-cycle or in the next one. ``parity_error`` and ``events.parity_error`` are
-then high for that one cycle. The event does not depend on a ``fence.i`` in
-the same cycle.
+event when, at the start of that cycle, at least one of the ways it drops is
+still valid. ``parity_error`` and ``events.parity_error`` are then high for
+that one cycle. A way that a fill rewrites in the lookup's F2 cycle is not
+dropped (see Fills) and does not count. A fill of the way in the next cycle
+keeps the way valid with the new line, but the event is still made, because
+the lookup found the error in a valid way. The event does not depend on a
+``fence.i`` in the same cycle.
 
 A lookup therefore makes at most one event, however many ways and lines it
 drops. A lookup that reads F1 while an earlier lookup of the same way is in

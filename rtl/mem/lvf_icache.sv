@@ -363,14 +363,13 @@ module lvf_icache
     touch_way_q  <= touch_way;
   end
 
-  // Count a lookup once, and only if it removes a way that is still valid. A second lookup
-  // that read the way before the first one's drop landed finds it invalid here.
+  // Count a lookup once, and only if it drops a way that is still valid. A second lookup that
+  // read the way before the first one's drop landed finds it invalid here. A fill in this cycle
+  // is left out, which keeps the fill's victim choice off the counter.
   always_comb begin
     parity_error = 1'b0;
     for (int l = 0; l < LINES; l++) begin
-      way_mask_t refill;
-      refill = (fill_set == update_set_q[l]) ? fill_ways : '0;
-      if ((drop_q[l] & valid_q[update_set_q[l]] & ~refill) != '0) parity_error = 1'b1;
+      if ((drop_q[l] & valid_q[update_set_q[l]]) != '0) parity_error = 1'b1;
     end
   end
 
