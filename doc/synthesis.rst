@@ -116,10 +116,13 @@ run of the whole block.
 Results
 -------
 
-The table lists the results per top. All rows come from ``make synth`` and
-``make synth-units``, started together on the same RTL, and each row names
-the target that produced it. ``make synth-table`` prints the same
-table, from which these rows were copied.
+The table lists the results per top, and each row names the target that
+produced it. The ``lvf_top`` row comes from a run of ``make synth`` started
+2026-12-20 at 18:11 UTC, on the RTL with the prefetcher and with the request
+queue's kills taken one cycle late. The unit rows come from ``make
+synth-units``, started at 15:51 UTC on the RTL before those changes, so the
+``lvf_fetch_mem`` and ``lvf_ftq`` rows do not include them. ``make
+synth-table`` prints the same table, from which these rows were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
   in square micrometres.
@@ -132,7 +135,7 @@ table, from which these rows were copied.
 * Synthesis trades spare time for area, so the slack of a top that meets the
   clock is usually small and says little about how much faster it could run.
 
-.. list-table:: Synthesis at the slow corner, runs started 2026-12-20 at 15:51 UTC
+.. list-table:: Synthesis at the slow corner
    :header-rows: 1
 
    * - Top
@@ -148,13 +151,13 @@ table, from which these rows were copied.
    * - ``lvf_top``
      - ``make synth``
      - met
-     - 430,415
-     - 81,023
+     - 441,218
+     - 81,214
      - 68
-     - 93,322.7
-     - 70
-     - 4
-     - port ``rd_ftq_ptr[1]`` to ``u_fetch_mem.u_rq.line_wait_q[11]``
+     - 94,646.7
+     - 9
+     - 1
+     - ``u_bpu.s1_pc_q[9]`` to ``u_bpu.u_ubtb.plru_q[26]``
    * - ``lvf_bpu``
      - ``make synth-lvf_bpu``
      - met
@@ -241,56 +244,56 @@ counts the bits of the group among the thousand worst endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 70
+   * - 9
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.line_wait_q[11]``
+     - ``u_bpu.s1_pc_q``
+     - ``u_bpu.u_ubtb.plru_q``
      - 24
    * - 78
      - ``lvf_ftq``
      - port ``be_redirect[1212]``
      - ``u_redirect.restart_data[47]``
      - 35
-   * - 95
+   * - 160
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_wait_q[1]``
+     - ``u_bpu.train_q``
+     - ``u_bpu.u_ubtb.write_q``
      - 2
-   * - 95
+   * - 163
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.retry_q[1]``
-     - 4
-   * - 102
+     - port ``rd_ftq_ptr``
+     - ``u_ftq.u_entry_state.sent_q``
+     - 41
+   * - 198
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.axi_error_q[2]``
-     - 8
-   * - 110
+     - ``u_bpu.train_q``
+     - ``u_bpu.u_nlp.useful_q``
+     - 127
+   * - 199
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.state_q[7]``
-     - 9
-   * - 124
+     - ``u_bpu.train_q``
+     - ``u_bpu.u_ftb.g_bank.u_wbuf.entries``
+     - 16
+   * - 209
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.walk_fault_q[0]``
-     - 17
-   * - 128
+     - port ``rd_ftq_ptr``
+     - ``u_ftq.u_control.ifu_ptr_q``
+     - 7
+   * - 247
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_ifu.f3_data[237]``
-     - 159
-   * - 138
+     - ``u_bpu.s1_pc_q``
+     - ``u_bpu.u_ubtb.write_q``
+     - 1
+   * - 250
      - ``lvf_top``
-     - ``u_fetch_mem.f2_vaddr_q[10]``
-     - ``u_fetch_mem.u_mshr.error_q[3]``
-     - 3
-   * - 143
+     - ``u_bpu.s1_pc_q``
+     - ``u_ftq.u_targets.entries``
+     - 138
+   * - 252
      - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - ``u_fetch_mem.u_rq.ptr_q[2]``
-     - 28
+     - ``u_bpu.train_q``
+     - ``u_bpu.u_nlp.valid_q``
+     - 120
 
 Start and end points are registers unless they are named as ports.
 
@@ -317,17 +320,41 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 70 ps, from the
-   back-end redirect port (``rd_ftq_ptr``) through the FTQ's kill of younger
-   requests to the fetch memory request queue
-   (``u_fetch_mem.u_rq.line_wait_q``). The fetch memory holds 505 of the
-   thousand worst endpoints, from the redirect port and from
-   ``u_fetch_mem.f2_vaddr_q``. The worst BPU endpoint (199 ps) is the
-   training path from ``u_bpu.train_q`` to the uBTB write register and the
-   FTB write buffers. In earlier runs with the same fetch memory and FTQ RTL,
-   the redirect port path had 146 ps, and the worst path was
-   ``u_fetch_mem.f2_vaddr_q`` to ``u_fetch_mem.u_mshr.older_q`` at 99 ps
-   (see item 2).
+1. In ``make synth`` the whole block meets the clock by 9 ps, on the
+   uBTB touch path from ``u_bpu.s1_pc_q`` to ``u_bpu.u_ubtb.plru_q``, and the
+   estimate after layout is 1 ps, from ``u_ifu.f5_block`` to
+   ``u_ifu.f5_lanes``. Neither path changed in this RTL. The same uBTB path
+   ranged from -6 ps to 120 ps in the runs of the intermediate RTL below,
+   whose BPU RTL was the same (see item 2).
+
+   The back-end redirect port no longer reaches the fetch memory's request
+   queue. The queue marks the requests that a kill removes and drops them in
+   the next cycle, and it checks its room for a new request from flops, so
+   the kill inputs reach only the queue's kill marks, the valid flags of F1
+   and F2, ``req_ready`` and the F1 request fields. Before this change the
+   port reached ``u_fetch_mem.u_rq.line_wait_q`` through the kill count and
+   the push index, at 70 ps (estimate 4 ps). In the run of the table, the
+   worst path from the port ends at ``u_ftq.u_entry_state.sent_q`` (163 ps),
+   no path from the port into the fetch memory is among the thousand worst
+   endpoints (the last has 346 ps), and the fetch memory holds 38 of them,
+   the worst at 259 ps from ``u_fetch_mem.f1_vaddr_q`` to
+   ``u_fetch_mem.f2_tlb_q``. The back-end redirect latency is unchanged (at
+   most 6 cycles, ``make test-top_latency_cache``).
+
+   Intermediate runs of ``make synth`` on the way found three paths that the
+   prefetcher and the changes above had made critical, each fixed before the
+   run of the table. With the prefetch walk in use, the path from
+   ``ptw_resp_id`` to the ITLB entries met the clock by 24 ps, so the ITLB
+   now compares both walk slots with its entries ahead of a response. The
+   prefetch probe's tag address missed the clock by 152 ps while it waited
+   for the prefetch ITLB lookup, so the probe now reads the tags without it.
+   The path from ``u_fetch_mem.f2_vaddr_q`` through the PMP bounds check to
+   ``u_fetch_mem.u_mshr.state_q`` missed by 197 ps and by 62 ps in runs
+   that differed elsewhere in the fetch memory, so the PMP now picks its
+   entry as a one-hot AND-OR and compares bounds in 8-bit chunks. The parity
+   event left out a fill in the cycle of the event, which put the fill's
+   victim choice on the path to ``u_regs.parity_errors_q`` with an estimate
+   of 0 ps, so the event no longer does.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area

@@ -45,13 +45,13 @@ and commits real programs, with every port of its final interface.
 | BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block |
-| Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
+| Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master, fetch-directed prefetcher |
 | IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, check stage with IFU redirects |
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
 | Registers | APB slave with ID, version, enables, status and a parity error counter; C header in `include/lvf_regs.h` |
 
-The micro-op cache, TAGE-SC, ITTAGE, the return stack, the prefetcher and the
-performance counters other than the parity error counter are not built yet.
+The micro-op cache, TAGE-SC, ITTAGE, the return stack and the performance
+counters other than the parity error counter are not built yet.
 The known issues below list them.
 
 ## Measured results
@@ -69,7 +69,7 @@ named beside it, on the RTL of this commit.
 | BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 70 ps before layout (`make synth`), and every unit meets it alone
+corner by 9 ps before layout (`make synth`), and every unit meets it alone
 (`make synth-UNIT`). The tables are in `doc/synthesis.rst`. Place and route
 has not been run.
 
@@ -132,10 +132,6 @@ Features not built yet:
 - The return stack. Returns are predicted from the FTB's last target, an
   unpredicted return ends its block without an IFU redirect, and the committed
   return stack is not checked against the call stack.
-- The prefetcher. The FTQ's prefetch port is tied off, and the ITLB prefetch
-  port, walk ID 1 and the MSHR reserve rule for prefetches are built but not
-  exercised. The `sfence.vma` during a prefetch miss is tested only in its
-  demand-miss form (`top_sfence_miss`).
 - The performance counters, other than the parity error counter.
 - The `coverage` target, and place and route (`make pnr`) with the
   equivalence check of the routed netlist. The top-level tests run under
@@ -151,13 +147,18 @@ Misses and weaknesses:
   8 MiB region away is still allocated to the micro-BTB, which stores its
   target in the same form and so can only mispredict it. This costs a
   micro-BTB entry, never correctness.
+- Prefetches may hold only two of the four MSHRs, so on their own they keep
+  at most two lines in flight, and the tag probe runs only in cycles in which
+  the demand path leaves the tag arrays idle. Prefetches of blocks that an
+  IFU redirect or an override removes still read their lines
+  (Memory side, Prefetcher).
 - The scattered benchmark placements close their loop with a `bne` farther
   away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
   an IFU redirect per iteration that a real program would not have.
-- The whole block's synthesis margin is 70 ps, on the path from the
-  back-end redirect port to the fetch memory's request queue, and synthesis
-  slack moves by tens of picoseconds between runs that differ only in
-  unrelated RTL (`doc/synthesis.rst`).
+- The whole block's synthesis margin is 9 ps, on the uBTB touch path, and
+  the slack of that path ranged from -6 ps to 120 ps between runs that
+  differed only in the fetch memory's RTL, so a run of unchanged BPU RTL can
+  miss the clock (Synthesis, Known issues).
 - `PARITY_ERRORS` is checked against bounds, not an exact count, because a
   lookup that was already in flight when the first one found the error counts
   it again (`top_parity_*`, `doc/verification.rst`).
