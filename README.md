@@ -63,7 +63,7 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 8.00, but served by the cache path, because the micro-op cache is not built | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
-| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.75 | `make test-top_latency_cache` |
+| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.57 | `make test-top_latency_cache` |
 | Back-end redirect to first op, micro-op hit | at most 5 cycles | not met: 6, from the cache path | `make test-top_latency_uop` |
 | Direction mispredictions after warm-up | under 2% | not met: 30.4% with the bimodal base alone | `make test-top_direction` |
 | BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
