@@ -144,19 +144,10 @@ module lvf_top (
   logic        bpu_init_done;
   logic        mem_init_done;
   logic        init_done;
-  logic        parity_error;
   uop_events_t uop_events;
-
-  assign init_done = bpu_init_done & mem_init_done;
-
-  // Counter events of the memory side. Until it drives them, only the
-  // parity event is taken, from the cache's own output.
   mem_events_t mem_events;
 
-  always_comb begin
-    mem_events              = '0;
-    mem_events.parity_error = parity_error;
-  end
+  assign init_done = bpu_init_done & mem_init_done;
 
   lvf_perf_pkg::top_events_t top_events;
 
@@ -196,13 +187,10 @@ module lvf_top (
   vaddr_t [PC_READ_PORTS-1:0] pcr_start_pc_int;
   vaddr_t [PC_READ_PORTS-1:0] pcr_next_pc_int;
   ftq_ptr_t [COMMIT_LANES-1:0] cm_ptr;
-  // Leave the prefetch request open, because the prefetcher is not built
-  // yet. The FTQ's prefetch pointer then follows the BPU pointer.
-  /* verilator lint_off UNUSEDSIGNAL */
   logic pf_req_valid;
+  logic pf_req_ready;
   ftq_ptr_t pf_req_ptr;
   vaddr_t pf_req_start_pc;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   for (genvar lane = 0; lane < COMMIT_LANES; lane++) begin : g_commit_lane
     assign cm_ptr[lane] = ftq_ptr_t'(cm_ftq_ptr[lane]);
@@ -224,7 +212,7 @@ module lvf_top (
       .pcr_taken_offset(pcr_taken_offset),
       .pcr_next_pc     (pcr_next_pc_int),
       .pf_req_valid    (pf_req_valid),
-      .pf_req_ready    (1'b1),
+      .pf_req_ready    (pf_req_ready),
       .pf_req_ptr      (pf_req_ptr),
       .pf_req_start_pc (pf_req_start_pc)
   );
@@ -250,7 +238,12 @@ module lvf_top (
       .cfg             (cfg),
       .be_redirect     (be_redirect),
       .ifu             (fetch_mem.mem),
-      .parity_error    (parity_error),
+      .parity_error    (),
+      .events          (mem_events),
+      .pf_req_valid    (pf_req_valid),
+      .pf_req_ready    (pf_req_ready),
+      .pf_req_ptr      (pf_req_ptr),
+      .pf_req_start_pc (pf_req_start_pc),
       .ptw_req_valid   (ptw_req_valid),
       .ptw_req_ready   (ptw_req_ready),
       .ptw_req_id      (ptw_req_id),
