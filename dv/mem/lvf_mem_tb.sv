@@ -42,7 +42,6 @@ module lvf_mem_tb;
   logic                  clk;
   logic                  rst_n;
   logic                  init_done;
-  logic                  parity_error;
   mem_events_t           events;
   logic                  pf_req_valid;
   logic                  pf_req_ready;
@@ -92,7 +91,6 @@ module lvf_mem_tb;
       .cfg             (cfg),
       .be_redirect     (be_redirect),
       .ifu             (ifu.mem),
-      .parity_error    (parity_error),
       .events          (events),
       .pf_req_valid    (pf_req_valid),
       .pf_req_ready    (pf_req_ready),
@@ -359,7 +357,7 @@ module lvf_mem_tb;
         kill.all   = ifu.kill_all;
         kill.ptr   = ifu.kill_ptr;
 
-        if (parity_error) env.fail("parity_error with no fault injected");
+        if (events.parity_error) env.fail("parity_error with no fault injected");
         if (ifu.req_ready && !init_done) env.fail("req_ready high before init_done");
         if (ptw_req_valid && ptw_req_id != 0 && pf_taken == 0) env.fail("prefetch walk requested with no block offered");
         if (pf_req_valid || ptw_req_valid || ptw_resp_valid) last_pf_activity = env.cycle;

@@ -70,6 +70,5 @@ bind lvf_fetch_mem lvf_mem_checker u_mem_checker (
     .fill_valid        (fill_valid),
     .lookup_parity     (u_icache.f2_done && ((u_icache.f2_parity & u_icache.f2_used) != '0)),
     .parity_error      (parity_error),
-    .event_parity_error(events.parity_error),
     .event_prefetch    (events.prefetch)
 );

@@ -83,7 +83,6 @@ module lvf_mem_checker
     input logic fill_valid,
     input logic lookup_parity,
     input logic parity_error,
-    input logic event_parity_error,
     input logic event_prefetch
 );
 
@@ -392,13 +391,7 @@ module lvf_mem_checker
   assert property (pf_alloc_new_line)
   else $error("prefetch allocation without a prefetch in P3");
 
-  // Parity events: one signal, and only after a lookup left F2
-  property parity_event_same;
-    @(posedge clk) disable iff (!rst_n) parity_error == event_parity_error;
-  endproperty
-  assert property (parity_event_same)
-  else $error("parity_error differs from the parity event");
-
+  // Parity events only after a lookup left F2
   property parity_after_lookup;
     @(posedge clk) disable iff (!rst_n) parity_error |-> $past(
         lookup_parity

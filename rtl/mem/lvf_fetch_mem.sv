@@ -10,7 +10,6 @@ module lvf_fetch_mem
     input  lvf_pkg::cfg_enable_t  cfg,
     input  lvf_pkg::be_redirect_t be_redirect,
            lvf_fetch_mem_if.mem   ifu,
-    output logic                  parity_error,
     output lvf_pkg::mem_events_t  events,
 
     // Prefetch requests from the FTQ
@@ -53,6 +52,8 @@ module lvf_fetch_mem
     input  logic [  1:0] axi_rresp,
     input  logic         axi_rlast
 );
+
+  logic parity_error;
 
   // Context, loaded with every redirect
   fetch_ctx_t ctx_q;

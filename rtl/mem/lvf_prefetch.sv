@@ -182,8 +182,10 @@ module lvf_prefetch
     if (p2_valid_q) p3_key_q <= p2_key;
   end
 
-  // A skip needs no cause
+  // A skip needs no cause, and a prefetch no G bit
   exc_cause_e unused_cause;
-  assign unused_cause = tlb_result.exc_cause;
+  logic       unused_global;
+  assign unused_cause  = tlb_result.exc_cause;
+  assign unused_global = tlb_result.global_page;
 
 endmodule

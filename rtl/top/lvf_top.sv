@@ -238,7 +238,6 @@ module lvf_top (
       .cfg             (cfg),
       .be_redirect     (be_redirect),
       .ifu             (fetch_mem.mem),
-      .parity_error    (),
       .events          (mem_events),
       .pf_req_valid    (pf_req_valid),
       .pf_req_ready    (pf_req_ready),
