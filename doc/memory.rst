@@ -63,9 +63,6 @@ Ports
        ``pf_req_start_pc``
      - in, out, in, in
      - The FTQ's prefetch request, the block at ``pf_ptr``.
-   * - ``parity_error``
-     - out
-     - One-cycle pulse for each parity event (see Parity).
    * - ``events``
      - out
      - ``lvf_pkg::mem_events_t``, one-cycle pulses for the performance
@@ -437,8 +434,7 @@ Two flips in one 64-bit word, or in one tag, are not detected.
 The invalidations of a lookup are written in the cycle after it leaves F2,
 and the parity event is decided in that cycle. The lookup makes one parity
 event when, at the start of that cycle, at least one of the ways it drops is
-still valid. ``parity_error`` and ``events.parity_error`` are then high for
-that one cycle. A way that a fill rewrites in the lookup's F2 cycle is not
+still valid. ``events.parity_error`` is then high for that one cycle. A way that a fill rewrites in the lookup's F2 cycle is not
 dropped (see Fills) and does not count. A fill of the way in the next cycle
 keeps the way valid with the new line, but the event is still made, because
 the lookup found the error in a valid way. The event does not depend on a
@@ -786,7 +782,7 @@ The bound checkers assert these properties while ``rst_n`` is high:
 * a prefetch starts the prefetch walk only while it is free and at most
   once, a probe reads the tags only in a free cycle, and each
   ``events.prefetch`` pulse is one MSHR taken by the prefetch in P3,
-* ``parity_error`` equals ``events.parity_error``, and each event follows a
+* each ``events.parity_error`` pulse follows a
   lookup that left F2 with a parity error one cycle earlier.
 
 While ``rst_n`` is low they assert that ``axi_arvalid``, ``axi_rready`` and
