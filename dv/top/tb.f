@@ -5,4 +5,6 @@ dv/top/lvf_tb_walker.sv
 dv/top/lvf_tb_backend.sv
 dv/top/lvf_tb_reach.sv
 dv/top/lvf_tb_parity.sv
+dv/top/lvf_tb_counters.sv
+dv/top/lvf_tb_prefetch.sv
 dv/top/tb.sv

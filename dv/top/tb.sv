@@ -196,6 +196,10 @@ module tb;
 
   lvf_tb_parity parity (.*);
 
+  lvf_tb_counters counters (.*);
+
+  lvf_tb_prefetch prefetch (.*);
+
   // Knobs
   string       elf_path;
   string       trace_path;
@@ -383,6 +387,8 @@ module tb;
 
   task automatic finish_test();
     parity.finish();
+    counters.finish();
+    prefetch.finish();
     lvf_report();
     $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
              cycle, backend.delivered_ops, backend.dropped_ops, backend.committed_ops, backend.redirects,
