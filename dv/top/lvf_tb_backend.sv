@@ -101,6 +101,7 @@ module lvf_tb_backend
   bit          full_queue_mid = 0;
   bit          full_queue_second = 1;
   int unsigned full_queue_stall = 0;
+  bit          hold_delivery = 0;
   int          verbosity = 0;
 
   // State
@@ -683,7 +684,7 @@ module lvf_tb_backend
         commit_ops(victim_flush ? 8 : int'(commit_full ? commit_width : pick(1, commit_width)),
                    victim_flush);
       issue_reads();
-      ready_now = !chance(stall_percent) && rob.size() + 8 <= rob_max && !full_stalling();
+      ready_now = !chance(stall_percent) && rob.size() + 8 <= rob_max && !full_stalling() && !hold_delivery;
       ready_low_cycles = ready_now ? 0 : ready_low_cycles + 1;
       dlv_ready <= ready_now;
     end

@@ -42,6 +42,7 @@ module lvf_tb_walker
   int unsigned ready_percent = 70;
   int unsigned fault_permille = 0;
   int unsigned spurious_permille = 0;
+  int unsigned prefetch_fault_permille = 0;
   bit          stale_after_reset = 0;
   int          verbosity = 0;
 
@@ -49,6 +50,7 @@ module lvf_tb_walker
   longint      now = 0;
   int          requests = 0;
   int          faults_injected = 0;
+  int          prefetch_faults_injected = 0;
 
   initial begin
     void'($value$plusargs("ptw_latency_min=%d", latency_min));
@@ -56,6 +58,7 @@ module lvf_tb_walker
     void'($value$plusargs("ptw_ready_pct=%d", ready_percent));
     void'($value$plusargs("ptw_fault_permille=%d", fault_permille));
     void'($value$plusargs("ptw_spurious_permille=%d", spurious_permille));
+    void'($value$plusargs("ptw_prefetch_fault_permille=%d", prefetch_fault_permille));
     void'($value$plusargs("ptw_stale_after_reset=%d", stale_after_reset));
     void'($value$plusargs("verbose=%d", verbosity));
     foreach (walks[i]) walks[i].busy = 0;
@@ -87,6 +90,12 @@ module lvf_tb_walker
       fault = chance(50) ? 1 : 2;
       faults_injected++;
       lvf_note_walk_fault(longint'(walks[id].vpn));
+    end
+
+    // A prefetch walk's fault reaches no op, so the model is not told
+    if (id == 1 && fault == 0 && prefetch_fault_permille != 0 && ($urandom % 1000) < prefetch_fault_permille) begin
+      fault = chance(50) ? 1 : 2;
+      prefetch_faults_injected++;
     end
     ptw_resp_valid <= 1;
     ptw_resp_id <= 1'(id);

@@ -1,0 +1,477 @@
+// Prefetcher monitor and cold-code measurement
+
+module lvf_tb_prefetch
+  import lvf_tb_pkg::*;
+(
+    input logic                  clk,
+    input logic                  rst_n,
+
+    input logic [7:0]            dlv_valid,
+    input logic                  dlv_ready,
+    input logic [7:0][63:0]      dlv_pc,
+    input logic [7:0][6:0]       dlv_ftq_ptr,
+    input logic [7:0][3:0]       dlv_ftq_offset,
+
+    input logic                  rd_valid,
+    input logic                  rd_fence_i,
+    input logic                  rd_sfence_valid,
+    input logic                  rd_sfence_addr_valid,
+    input logic                  rd_sfence_asid_valid,
+    input logic [63:0]           rd_sfence_addr,
+    input logic [15:0]           rd_sfence_asid,
+    input logic [1:0]            rd_priv,
+    input logic [3:0]            rd_satp_mode,
+
+    input logic [7:0]            cm_valid,
+    input logic [7:0][6:0]       cm_ftq_ptr,
+    input logic [7:0][3:0]       cm_ftq_offset,
+
+    input logic                  ptw_req_valid,
+    input logic                  ptw_req_ready,
+    input logic                  ptw_req_id,
+    input logic [35:0]           ptw_req_vpn,
+    input logic [3:0]            ptw_req_mode,
+    input logic [15:0]           ptw_req_asid,
+    input logic [43:0]           ptw_req_root_ppn,
+    input logic                  ptw_resp_valid,
+    input logic                  ptw_resp_id,
+    input logic [35:0]           ptw_resp_ppn,
+    input logic [1:0]            ptw_resp_fault,
+
+    input logic                  axi_arvalid,
+    input logic                  axi_arready,
+    input logic [1:0]            axi_arid,
+    input logic [47:0]           axi_araddr,
+    input logic                  axi_rvalid,
+    input logic                  axi_rready,
+    input logic [1:0]            axi_rid,
+    input logic                  axi_rlast
+);
+
+  localparam int CTRL_PREFETCH = 1;
+
+  // The demand fetch holds at most about 480 bytes of straight code beyond the
+  // youngest op at the port (IBuffer, delivery stage, F3 to F5 and four
+  // requests), so a read further ahead than this was made by a prefetch
+  localparam longint DEMAND_REACH = 1024;
+
+  // Cycles the front end must have waited before the fill for a race to count
+  localparam longint RACE_WAIT = 4;
+
+  typedef struct {
+    bit          busy;
+    longint      addr;
+    longint      accepted;
+    bit          prefetch;
+    bit          dropped;
+  } read_t;
+
+  typedef struct {
+    bit          outstanding;
+    logic [35:0] vpn;
+    logic [3:0]  mode;
+    logic [15:0] asid;
+    logic [43:0] root;
+    bit          cut;
+    longint      ppn_now;
+    int          fault_now;
+  } walk_t;
+
+  typedef struct {
+    longint      addr;
+    longint      filled;
+  } race_t;
+
+  // Knobs
+  bit          absent = 0;
+  string       scenario = "";
+  bit          measure = 0;
+  int unsigned passes_on = 'b10100;
+  int unsigned hold_every = 0;
+  int unsigned hold_cycles = 0;
+  int          verbosity = 0;
+
+  // Ports seen so far
+  longint      now = 0;
+  longint      op_pc[int];
+  longint      youngest_pc = -1;
+  longint      last_transfer = -1;
+  longint      last_not_ready = -1;
+  bit          in_reset = 1;
+  bit          translated = 0;
+  read_t       reads[4];
+  walk_t       walks[2];
+  race_t       races_pending[$];
+
+  // Program symbols
+  longint      straight_start = -1;
+  longint      straight_end = -1;
+  longint      window_va = -1;
+  longint      fault_va = -1;
+  longint      cold_start = -1;
+  longint      cold_end = -1;
+
+  // Counts
+  int          prefetch_reads = 0;
+  int          reserve_checks = 0;
+  longint      all_busy_cycles = 0;
+  int          prefetch_after_all_busy = 0;
+  bit          all_busy_seen = 0;
+  int          duplicate_checks = 0;
+  int          races = 0;
+  int          walks_cut = 0;
+  int          walks_cut_stale = 0;
+  bit          cut_answered = 0;
+  int          window_ops_after_cut = 0;
+  int          prefetch_walks = 0;
+  int          prefetch_walk_faults = 0;
+  int          prefetch_walk_faults_at_symbol = 0;
+  int          resets_seen = 0;
+  int          resets_with_prefetch = 0;
+  int          resets_with_reads = 0;
+  longint      held_cycles = 0;
+
+  // Cold-code passes, measured from the commit at cold_start to the commit at cold_end
+  int          pass = 0;
+  bit          in_pass = 0;
+  longint      pass_start;
+  longint      pass_ops;
+  longint      pass_empty;
+  longint      pass_cycles[$];
+  longint      pass_ops_list[$];
+  longint      pass_empty_list[$];
+  bit          pass_prefetch[$];
+  bit          ctrl_pending = 0;
+
+  function automatic int key(int ptr, int offset);
+    return ptr * 16 + offset;
+  endfunction
+
+  function automatic longint symbol(string name);
+    longint value = lvf_symbol(name);
+    if (value == 0) tb_error($sformatf("prefetch: the program has no symbol %s", name));
+    return value;
+  endfunction
+
+  function automatic int outstanding_reads();
+    int n = 0;
+    foreach (reads[id]) if (reads[id].busy) n++;
+    return n;
+  endfunction
+
+  function automatic bit in_straight(longint addr);
+    return straight_start >= 0 && addr >= straight_start && addr < straight_end;
+  endfunction
+
+  // Follow AXI reads, check that a line is never read twice at once, and
+  // check the MSHR reserve at each read that only a prefetch can have made
+  task automatic take_reads();
+    if (axi_rvalid && axi_rready && axi_rlast) begin
+      int id = int'(axi_rid);
+      if (reads[id].busy && reads[id].prefetch) races_pending.push_back('{reads[id].addr, now});
+      reads[id].busy = 0;
+    end
+    if (outstanding_reads() == 4) begin
+      all_busy_cycles++;
+      all_busy_seen = 1;
+    end
+    if (axi_arvalid && axi_arready) begin
+      int id = int'(axi_arid);
+      longint addr = longint'(axi_araddr);
+      bit prefetch = in_straight(addr) && in_straight(youngest_pc) && addr >= youngest_pc + DEMAND_REACH;
+
+      // In bare and machine mode a line has one set, so a second read of it
+      // while the first is in flight is a duplicate, unless fence.i dropped the first
+      if (!translated) begin
+        foreach (reads[other]) begin
+          if (!reads[other].busy || reads[other].addr != addr || reads[other].dropped) continue;
+          tb_error($sformatf("prefetch: line %h read on ID %0d while its read on ID %0d, accepted in cycle %0d, is in flight",
+                             addr, id, other, reads[other].accepted));
+        end
+        duplicate_checks++;
+      end
+      reads[id] = '{1, addr, now, prefetch, 0};
+      if (prefetch) begin
+        int busy = outstanding_reads();
+        prefetch_reads++;
+        reserve_checks++;
+        if (all_busy_seen) prefetch_after_all_busy++;
+        all_busy_seen = 0;
+        if (verbosity > 0)
+          $display("prefetch: %0d prefetch read %h on ID %0d, %0d bytes ahead of the port, %0d reads in flight", now,
+                   addr, id, addr - youngest_pc, busy);
+        if (busy > 2)
+          tb_error($sformatf("prefetch: prefetch read of %h on ID %0d with %0d reads in flight, so it took one of the last two free MSHRs",
+                             addr, id, busy));
+      end
+    end
+  endtask
+
+  // A race: the front end delivered everything before a prefetched line and
+  // then waited, with the back end ready, until that line's read finished
+  task automatic take_delivery(int lane);
+    longint pc = longint'(dlv_pc[lane]);
+    op_pc[key(int'(dlv_ftq_ptr[lane]), int'(dlv_ftq_offset[lane]))] = pc;
+    for (int i = races_pending.size() - 1; i >= 0; i--) begin
+      if (now - races_pending[i].filled > 5000) begin
+        races_pending.delete(i);
+        continue;
+      end
+      if ((pc & ~longint'(63)) != races_pending[i].addr) continue;
+      if (last_transfer >= 0 && last_transfer + RACE_WAIT < races_pending[i].filled && last_not_ready < last_transfer) begin
+        races++;
+        if (verbosity > 0)
+          $display("prefetch: %0d front end waited from cycle %0d for line %h, filled in cycle %0d", now, last_transfer,
+                   races_pending[i].addr, races_pending[i].filled);
+      end
+      races_pending.delete(i);
+    end
+    youngest_pc = pc;
+  endtask
+
+  task automatic take_commit(int lane);
+    int k = key(int'(cm_ftq_ptr[lane]), int'(cm_ftq_offset[lane]));
+    longint pc;
+    if (!op_pc.exists(k)) return;
+    pc = op_pc[k];
+    if (pc == window_va && cut_answered) begin
+      window_ops_after_cut++;
+      cut_answered = 0;
+    end
+    if (measure && pc == cold_start && !in_pass) begin
+      in_pass = 1;
+      pass_start = now;
+      pass_ops = 0;
+      pass_empty = 0;
+    end
+    if (measure && in_pass) pass_ops++;
+    if (measure && pc == cold_end && in_pass) begin
+      in_pass = 0;
+      pass_cycles.push_back(now - pass_start + 1);
+      pass_ops_list.push_back(pass_ops);
+      pass_empty_list.push_back(pass_empty);
+      pass_prefetch.push_back(tb.counters.ctrl[CTRL_PREFETCH]);
+      $display("prefetch: pass %0d, prefetcher %s: %0d cycles, %0d ops, %.2f ops per cycle, %0d cycles with the back end ready and no op",
+               pass, tb.counters.ctrl[CTRL_PREFETCH] ? "on" : "off", now - pass_start + 1, pass_ops,
+               real'(pass_ops) / real'(now - pass_start + 1), pass_empty);
+      pass++;
+      ctrl_pending = 1;
+    end
+  endtask
+
+  // Follow walks, and cut prefetch walks of the window at an sfence.vma
+  task automatic take_walks();
+    if (ptw_resp_valid) begin
+      int id = int'(ptw_resp_id);
+      if (walks[id].outstanding) begin
+        bit differs = int'(ptw_resp_fault) != walks[id].fault_now ||
+                      ptw_resp_fault == 0 && ptw_resp_ppn != 36'(walks[id].ppn_now);
+        if (id == 1 && ptw_resp_fault != 0) begin
+          prefetch_walk_faults++;
+          if (fault_va >= 0 && walks[id].vpn == 36'(fault_va >> 12)) prefetch_walk_faults_at_symbol++;
+        end
+        if (walks[id].cut && differs) begin
+          walks_cut_stale++;
+          cut_answered = 1;
+        end
+        walks[id].outstanding = 0;
+      end
+    end
+    if (ptw_req_valid && ptw_req_ready) begin
+      int id = int'(ptw_req_id);
+      walks[id] = '{1, ptw_req_vpn, ptw_req_mode, ptw_req_asid, ptw_req_root_ppn, 0, 0, 0};
+      if (id == 1) prefetch_walks++;
+    end
+  endtask
+
+  task automatic take_sfence();
+    if (!rd_sfence_valid || window_va < 0) return;
+    begin
+      longint ppn;
+      int level, fault;
+      bit x, u, g;
+      if (!walks[1].outstanding || walks[1].vpn != 36'(window_va >> 12)) return;
+      if (rd_sfence_asid_valid && rd_sfence_asid != walks[1].asid) return;
+      if (rd_sfence_addr_valid && rd_sfence_addr[47:12] != walks[1].vpn) return;
+
+      // Keep the translation the tables give now, to compare with the answer
+      lvf_walk(int'(walks[1].mode), longint'(walks[1].root), longint'(walks[1].vpn), ppn, level, x, u, g, fault);
+      walks[1].cut = 1;
+      walks[1].ppn_now = ppn;
+      walks[1].fault_now = fault;
+      walks_cut++;
+      if (verbosity > 0) $display("prefetch: %0d sfence.vma cuts the prefetch walk of %h", now, window_va);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    now++;
+    if (!rst_n) begin
+      if (!in_reset && (walks[1].outstanding || outstanding_reads() != 0)) begin
+        bit prefetch_read = 0;
+        foreach (reads[id]) if (reads[id].busy && reads[id].prefetch) prefetch_read = 1;
+        resets_seen++;
+        if (outstanding_reads() != 0) resets_with_reads++;
+        if (walks[1].outstanding || prefetch_read) resets_with_prefetch++;
+        if (verbosity > 0 || walks[1].outstanding || prefetch_read)
+          $display("prefetch: reset at cycle %0d with %0d reads in flight, prefetch read %0d, prefetch walk %0d", now,
+                   outstanding_reads(), prefetch_read, walks[1].outstanding);
+      end
+      foreach (reads[id]) reads[id].busy = 0;
+      foreach (walks[id]) walks[id].outstanding = 0;
+      races_pending.delete();
+      op_pc.delete();
+      youngest_pc = -1;
+      last_transfer = -1;
+      translated = 0;
+      in_pass = 0;
+      in_reset = 1;
+    end else begin
+      in_reset = 0;
+      if (!dlv_ready) last_not_ready = now;
+      for (int lane = 0; lane < 8; lane++) if (cm_valid[lane]) take_commit(lane);
+      if (in_pass && dlv_ready && !dlv_valid[0]) pass_empty++;
+      if (dlv_valid[0] && dlv_ready) begin
+        for (int lane = 0; lane < 8 && dlv_valid[lane]; lane++) take_delivery(lane);
+        last_transfer = now;
+      end
+      take_walks();
+      take_reads();
+      if (rd_valid) begin
+        translated = rd_priv != 2'd3 && (rd_satp_mode == 4'd8 || rd_satp_mode == 4'd9);
+        if (rd_fence_i) foreach (reads[id]) reads[id].dropped = 1;
+        take_sfence();
+      end
+      if (tb.backend.hold_delivery) held_cycles++;
+    end
+  end
+
+  // Hold delivery now and then, so that the prefetcher runs ahead of the fetch
+  initial begin
+    void'($value$plusargs("pf_hold_every=%d", hold_every));
+    void'($value$plusargs("pf_hold_cycles=%d", hold_cycles));
+    wait (tb.running);
+    if (hold_every != 0 && !absent) begin
+      forever begin
+        repeat (pick(hold_every / 2, hold_every)) @(posedge clk);
+        if (tb.backend.done) break;
+        tb.backend.hold_delivery = 1;
+        repeat (pick(hold_cycles / 2, hold_cycles)) @(posedge clk);
+        tb.backend.hold_delivery = 0;
+      end
+    end
+  end
+
+  // Switch the prefetcher for the next pass while the program spins between passes
+  initial begin
+    void'($value$plusargs("pf_absent=%d", absent));
+    void'($value$plusargs("pf_reach=%s", scenario));
+    void'($value$plusargs("pf_measure=%d", measure));
+    void'($value$plusargs("pf_passes_on=%b", passes_on));
+    void'($value$plusargs("verbose=%d", verbosity));
+    if (scenario != "" || measure || hold_every != 0) begin
+      wait (tb.running);
+      if (scenario == "race" || scenario == "reserve" || scenario == "reset" || measure) begin
+        straight_start = symbol("pf_straight");
+        straight_end = symbol("pf_straight_end");
+      end
+      if (scenario == "sfence_walk") window_va = symbol("window_va");
+      if (scenario == "walk_fault") fault_va = symbol("fault_va");
+      if (measure) begin
+        cold_start = symbol("cold_start");
+        cold_end = symbol("cold_end");
+        if (tb.ctrl_value[CTRL_PREFETCH] != passes_on[0])
+          tb_error("prefetch: +ctrl must set CTRL.PREFETCH as +pf_passes_on has it for pass 0");
+        forever begin
+          @(posedge clk);
+          if (tb.backend.done) break;
+          if (ctrl_pending) begin
+            logic [31:0] value = tb.ctrl_value;
+            ctrl_pending = 0;
+            value[CTRL_PREFETCH] = passes_on[pass];
+            tb.write_ctrl(value);
+          end
+        end
+      end
+    end
+  end
+
+  // Print what the run reached, and fail when the scenario was missed
+  task automatic finish();
+    if (absent) begin
+      $display("prefetch: +pf_absent=1, the prefetcher checks are skipped");
+      return;
+    end
+    if (hold_every != 0) $display("prefetch: delivery held for %0d cycles", held_cycles);
+    if (scenario == "" && !measure) return;
+    $display("prefetch: %0d prefetch walks, %0d of them answered with a fault (%0d injected), %0d reads checked for duplicates",
+             prefetch_walks, prefetch_walk_faults, tb.walker.prefetch_faults_injected, duplicate_checks);
+    case (scenario)
+      "sfence_walk": begin
+        $display("reached: prefetch walks of %h at an sfence.vma of their ASID: %0d, answered stale after it: %0d, %s: %0d",
+                 window_va, walks_cut, walks_cut_stale, "ops at the window committed after a stale answer",
+                 window_ops_after_cut);
+        if (walks_cut_stale == 0 || window_ops_after_cut == 0)
+          tb_error("reach: no stale prefetch walk cut by an sfence.vma was reached");
+      end
+      "walk_fault": begin
+        $display("reached: prefetch walks answered with a fault: %0d, at %h: %0d, injected by the walker: %0d",
+                 prefetch_walk_faults, fault_va, prefetch_walk_faults_at_symbol, tb.walker.prefetch_faults_injected);
+        if (prefetch_walk_faults_at_symbol == 0 || tb.walker.prefetch_faults_injected == 0)
+          tb_error("reach: no prefetch walk fault from the page tables and from the walker both");
+      end
+      "race": begin
+        $display("reached: prefetch reads: %0d, %s: %0d", prefetch_reads,
+                 "lines the front end waited for while their prefetch read was in flight", races);
+        if (races == 0) tb_error("reach: no demand fetch met a prefetch read in flight");
+      end
+      "reserve": begin
+        $display("reached: cycles with all four MSHRs in flight: %0d, prefetch reads: %0d, %s: %0d",
+                 all_busy_cycles, prefetch_reads, "of them after all four were in flight", prefetch_after_all_busy);
+        if (all_busy_cycles == 0 || prefetch_after_all_busy == 0)
+          tb_error("reach: no prefetch read after all four MSHRs were in flight");
+      end
+      "reset": begin
+        $display("reached: resets with reads in flight: %0d, with a prefetch read or walk in flight: %0d",
+                 resets_with_reads, resets_with_prefetch);
+        if (resets_with_prefetch == 0) tb_error("reach: no reset with a prefetch in flight");
+      end
+      "": ;
+      default: tb_error($sformatf("prefetch: unknown +pf_reach=%s", scenario));
+    endcase
+    if (measure) report_measure();
+  endtask
+
+  // Compare the passes with the prefetcher off and on
+  task automatic report_measure();
+    longint cycles[2], ops[2], empty[2];
+    int count[2];
+    foreach (cycles[i]) begin
+      cycles[i] = 0;
+      ops[i] = 0;
+      empty[i] = 0;
+      count[i] = 0;
+    end
+
+    // Pass 0 trains the predictors and is left out
+    for (int i = 1; i < pass_cycles.size(); i++) begin
+      int on = pass_prefetch[i];
+      cycles[on] += pass_cycles[i];
+      ops[on] += pass_ops_list[i];
+      empty[on] += pass_empty_list[i];
+      count[on]++;
+    end
+    if (count[0] == 0 || count[1] == 0) begin
+      tb_error($sformatf("measure: %0d passes with the prefetcher off and %0d with it on after pass 0", count[0],
+                         count[1]));
+      return;
+    end
+    for (int on = 0; on < 2; on++)
+      $display("measure: cold code, prefetcher %s: %0d cycles, %0d ops, %.2f ops per cycle, %0d cycles with the back end ready and no op (%0d passes)",
+               on ? "on" : "off", cycles[on], ops[on], real'(ops[on]) / real'(cycles[on]), empty[on], count[on]);
+    if (empty[1] >= empty[0] || cycles[1] >= cycles[0])
+      tb_error($sformatf("measure: the prefetcher does not cut the miss stalls (%0d against %0d empty cycles)",
+                         empty[1], empty[0]));
+  endtask
+
+endmodule
