@@ -111,3 +111,23 @@ $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +pa
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
 $(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=1FE +parity_inject=data_parity +parity_count=14)
 $(call lvf_top_test,top_parity_clean,parity,1,+ctrl=1FE +parity_inject=none)
+
+# Units that are not built yet, for example TOP_ABSENT="perf pf". Their tests
+# then skip the checks of that unit, and they fail without it.
+TOP_ABSENT ?=
+TOP_PERF_ARGS := +perf_check=1 $(if $(filter perf,$(TOP_ABSENT)),+perf_absent=1)
+
+# Performance counters against the counts the testbench makes at the ports
+$(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=1FE +stall_pct=20 +replay_permille=10 +perf_interval=200)
+$(call lvf_top_test,top_perf_counters_paging,paging,1,$(TOP_PERF_ARGS) +ptw_latency_max=60 +ptw_ready_pct=50 +perf_interval=150)
+$(call lvf_top_test,top_perf_counters_reset,random_1,1,$(TOP_PERF_ARGS) +perf_resets=2 +axi_stale_after_reset=1 +axi_latency_max=80 +perf_interval=200)
+$(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +ctrl=1FD +perf_interval=100)
+
+# Prefetcher: cold code measured off and on, races, the MSHR reserve, walks
+# cut by sfence.vma or faulting, enable toggles and resets
+TOP_PF_ARGS := $(if $(filter pf,$(TOP_ABSENT)),+pf_absent=1)
+TOP_PF_SLOW_L2 := +axi_latency_min=250 +axi_latency_max=400 +axi_arready_pct=100
+$(call lvf_top_test,top_pf_cold,pf_cold,1,$(TOP_PF_ARGS) +pf_measure=1 +ctrl=1FC +pf_passes_on=10100 +commit_full=1 +axi_latency_min=40 +axi_latency_max=40 +axi_arready_pct=100)
+$(call lvf_top_test,top_pf_race,pf_cold,1 2,$(TOP_PF_ARGS) +pf_reach=race +pf_hold_every=1500 +pf_hold_cycles=600 $(TOP_PF_SLOW_L2))
+$(call lvf_top_test,top_pf_reserve,pf_cold,3,$(TOP_PF_ARGS) +pf_reach=reserve +pf_hold_every=1000 +pf_hold_cycles=400 $(TOP_PF_SLOW_L2) +commit_full=1)
+$(call lvf_top_test,top_pf_reset,pf_cold,4,$(TOP_PF_ARGS) +pf_reach=reset +pf_hold_every=800 +pf_hold_cycles=500 +resets=4 +reset_after_ops=1500 +axi_stale_after_reset=1 $(TOP_PF_SLOW_L2))
