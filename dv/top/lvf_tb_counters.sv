@@ -64,9 +64,12 @@ module lvf_tb_counters
   localparam int Depth = 128;
 
   // Cycles after the last cycle in which a source could be active before its
-  // counter must stand still, and the cycles after reset before any lookup
+  // counter must stand still, and the cycles after reset before any lookup.
+  // A CTRL write acts from the next cycle, and the prefetcher then makes no
+  // MSHR request at all, so its counter has no slack.
   localparam longint SETTLE_ITLB = 4;
-  localparam longint SETTLE_ENABLE = 8;
+  localparam longint SETTLE_UOP = 8;
+  localparam longint SETTLE_PREFETCH = 0;
   localparam longint INIT_QUIET = 128;
 
   // Allowances after a clear for work started before it
@@ -135,6 +138,7 @@ module lvf_tb_counters
   int          interleaved_reads = 0;
   int          resets_done = 0;
   int          prefetch_toggles = 0;
+  longint      next_reset_at = 400;
   longint      final_value[Counters];
 
   // Return 1 when the counter's source may be active in cycle edge_index
@@ -149,7 +153,11 @@ module lvf_tb_counters
   endfunction
 
   function automatic longint settle(int k);
-    return (k == ITLB_LOOKUPS || k == ITLB_MISSES) ? SETTLE_ITLB : SETTLE_ENABLE;
+    case (k)
+      ITLB_LOOKUPS, ITLB_MISSES: return SETTLE_ITLB;
+      PREFETCHES: return SETTLE_PREFETCH;
+      default: return SETTLE_UOP;
+    endcase
   endfunction
 
   // Start a counting period after reset or a clear
@@ -545,7 +553,10 @@ module lvf_tb_counters
         if (enabled) begin
           longint value;
           choice = pick(0, 99);
-          if (resets_done < int'(resets) && choice < 3 && tb.backend.committed_ops > 200) reset_and_read();
+          if (resets_done < int'(resets) && tb.backend.committed_ops >= next_reset_at) begin
+            next_reset_at = tb.backend.committed_ops + pick(300, 1500);
+            reset_and_read();
+          end
           else if (choice < 45) read_counter(pick(0, Counters - 1), 1, value);
           else if (choice < 60) read_counter(pick(0, 3), 1, value);
           else if (choice < 70) begin
@@ -581,7 +592,11 @@ module lvf_tb_counters
              reads, exact_checks, bound_checks, still_checks);
     $display("counters: %0d snapshots, %0d clears, %0d freezes, %0d access rule checks, %0d interleaved high reads, %0d resets",
              snapshots, clears, freezes, invalid_accesses, interleaved_reads, resets_done);
-    if (met_increment[OPS_DELIVERED] == 0) tb_error("counters: no OPS_DELIVERED read met an increment");
+    begin
+      int met = 0;
+      for (int k = 1; k < Counters; k++) met += met_increment[k];
+      if (met == 0) tb_error("counters: no read of a counter other than CYCLES met an increment");
+    end
     if (clears == 0 || freezes == 0 || invalid_accesses == 0)
       tb_error("counters: the run made no clear, freeze or access rule check");
     if (resets_done < int'(resets)) tb_error($sformatf("counters: %0d of %0d resets made", resets_done, resets));

@@ -420,6 +420,10 @@ module lvf_tb_prefetch
         if (prefetch_walk_faults_at_symbol == 0 || tb.walker.prefetch_faults_injected == 0)
           tb_error("reach: no prefetch walk fault from the page tables and from the walker both");
       end
+      "injected_fault": begin
+        $display("reached: prefetch walk faults injected by the walker: %0d", tb.walker.prefetch_faults_injected);
+        if (tb.walker.prefetch_faults_injected == 0) tb_error("reach: no prefetch walk fault was injected");
+      end
       "race": begin
         $display("reached: prefetch reads: %0d, %s: %0d", prefetch_reads,
                  "lines the front end waited for while their prefetch read was in flight", races);
