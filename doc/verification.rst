@@ -301,6 +301,134 @@ upper bound is the number of F1 reads of the flipped word, seen at the macro
 model's port, before the refetch request, because a lookup that reads F1
 after the invalidation sees the way as invalid.
 
+Prefetcher and performance counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetch monitor (``lvf_tb_prefetch``) and the counter checker
+(``lvf_tb_counters``) work from the ports alone. Their tests fail on a build
+that lacks the unit. ``make test TOP_ABSENT="pf perf"`` passes
+``+pf_absent=1`` and ``+perf_absent=1``, which skip the checks of the named
+units and print that they were skipped.
+
+The prefetch monitor checks these properties:
+
+* In bare and machine mode, no line is read on AXI while a read of the same
+  line is in flight, unless a ``fence.i`` came after the first read. This is
+  the single read that a demand miss and a prefetch of one line must share.
+* A read that lies in the straight-line part of ``pf_cold`` more than 1 KiB
+  ahead of the youngest op at the delivery port cannot come from the demand
+  fetch, which holds at most about 480 bytes beyond it. Such a read is a
+  prefetch, and when its AR transfers at most one other read may be in flight,
+  because a prefetch leaves two MSHRs free after every allocation of its
+  cycle.
+* Injected faults on prefetch walks (``ptw_prefetch_fault_permille``) are
+  not reported to the model, so a fault that reaches an op fails the run.
+
+The back end holds ``dlv_ready`` low for ``pf_hold_cycles`` every
+``pf_hold_every`` cycles, so the fetch stops and the prefetcher runs ahead.
+``pf_reach`` names the scenario that must be reached:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Counted when
+   * - ``sfence_walk``
+     - A prefetch walk (ID 1) of ``window_va`` is in flight when an
+       ``sfence.vma`` of its ASID arrives, the answer then differs from the
+       page tables at the ``sfence.vma``, and an op at ``window_va`` commits
+       after that answer.
+   * - ``walk_fault``
+     - A prefetch walk of ``fault_va``, which is unmapped, is answered with a
+       fault, and the walker also injected a fault on a prefetch walk.
+   * - ``injected_fault``
+     - The walker injected a fault on a prefetch walk.
+   * - ``race``
+     - The front end delivered every op before a prefetched line, then had
+       nothing to deliver with ``dlv_ready`` high until at least four cycles
+       after that line's read had started, and finished with its last beat.
+   * - ``reserve``
+     - A prefetch read transfers after a cycle with all four reads in flight.
+   * - ``reset``
+     - A reset arrives with a prefetch read or a prefetch walk in flight.
+
+``top_pf_cold`` runs ``pf_cold`` five times, each pass after a ``fence.i``:
+a jump chain of 128 blocks in separate lines, then 8 KiB of straight-line
+code. Pass 0 trains the predictors, and ``pf_passes_on`` switches the
+prefetcher per pass, with a ``CTRL`` write while the program spins between
+passes. A pass runs from the commit of ``cold_start`` to the commit of
+``cold_end``. The test prints cycles, ops per cycle and the cycles with
+``dlv_ready`` high and no op for passes 1 and 3 (off) and 2 and 4 (on), and it
+fails unless the passes with the prefetcher on take fewer cycles and fewer
+such empty cycles.
+
+The counter checker keeps every counter's count from the ports, cycle by
+cycle, with the timing, ``FREEZE`` and ``CLEAR`` rules of the interface
+specification, and snoops the APB writes of ``PERF_CTRL`` and ``CTRL``. Every
+``perf_interval`` cycles or so it does one of these: reads a counter (low
+word, a random gap, sometimes the high word of another counter, then the high
+word), freezes and reads every counter, clears and reads in the second cycle
+after the clear, freezes and checks that nothing moves, reads unmapped and
+unaligned addresses and writes read-only counters, or resets the block
+(``perf_resets``). ``CYCLES``, ``OPS_DELIVERED``, ``BACKEND_STALL_CYCLES``,
+``EMPTY_CYCLES``, ``MISPREDICTS``, ``FLUSHES`` and ``WALKS`` must equal the
+count exactly, and the counters that the specification gives as 0 must read
+0. The others are checked against the specification's bounds, the bounds
+between counters in frozen snapshots taken with no freeze since the last
+reset or clear. After a clear, the checker allows 64 blocks for the lower
+bound of ``BLOCKS_PREDICTED`` and the upper bound of the IFU redirect
+counters, and two for the overrides, because the FTQ can hold 64 blocks that
+were predicted before the clear. The ITLB, micro-op cache and prefetch
+counters must stand still between two reads when translation, the micro-op
+cache or the prefetcher was off throughout, with 4, 8 and 0 cycles allowed
+after the last cycle it was on. ``prefetch_toggle`` gives the percentage of
+these steps that first flip ``CTRL.PREFETCH``. In a run whose APB is shared
+with resets, ``CTRL`` writes or the parity monitor, only the final snapshot is
+taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
+``UOP_PARITY_ERRORS`` with two reads of ``PARITY_ERRORS`` around it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and conditions
+     - Aimed at
+   * - ``top_pf_cold``
+     - ``pf_cold``, L2 latency 40, back end never stalls
+     - cold-code cycles with the prefetcher off and on
+   * - ``top_pf_sfence``
+     - ``pf_sfence``: the fetch waits for a demand walk of a bridge page
+       while the prefetcher walks the window, and a store remaps the window
+       before an ``sfence.vma`` by ASID, slow walker
+     - ``sfence.vma`` by ASID during a prefetch miss, answer after it
+   * - ``top_pf_walk_fault``, ``top_pf_walk_fault_paging``
+     - ``pf_walk_fault``: a trained ``jal`` into an unmapped page behind a
+       bridge page that misses, and ``paging``, with half the prefetch walks
+       answered with an injected fault
+     - prefetch walks that fault
+   * - ``top_pf_race``, ``top_pf_reserve``
+     - ``pf_cold`` with delivery holds and L2 latency 250 to 400
+     - demand misses on lines whose prefetch is in flight, the MSHR reserve
+       with every MSHR busy
+   * - ``top_pf_reset``
+     - ``pf_cold`` with delivery holds, four resets and stale L2 answers
+     - reset with prefetches in flight
+   * - ``top_pf_toggle``
+     - ``random_1`` with ``CTRL.PREFETCH`` flipped at random
+     - the enable in mid-run, ``PREFETCHES`` standing still while off
+   * - ``top_perf_counters``, ``top_perf_counters_paging``,
+       ``top_perf_counters_prefetch_off``
+     - ``random_2`` with stalls and replays, ``paging``, and ``straight`` with
+       the prefetcher off
+     - every counter, reset values, access types, freeze, clear, reads that
+       meet an increment, unmapped addresses
+   * - ``top_perf_counters_reset``
+     - ``random_1`` with two resets made by the checker
+     - counters after a reset in mid-traffic
+   * - ``top_perf_counters_parity``
+     - ``parity`` with 14 data flips
+     - the parity counters against ``PARITY_ERRORS``
+
 Tests
 -----
 

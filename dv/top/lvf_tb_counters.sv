@@ -80,6 +80,8 @@ module lvf_tb_counters
 
   typedef longint counts_t[Tracked];
 
+  int parity_counters[2] = '{ICACHE_PARITY_ERRORS, UOP_PARITY_ERRORS};
+
   string names[Counters] = '{
       "CYCLES", "OPS_DELIVERED", "BACKEND_STALL_CYCLES", "EMPTY_CYCLES", "BLOCKS_PREDICTED", "S2_OVERRIDES",
       "S3_OVERRIDES", "MISPREDICTS", "FLUSHES", "IFU_FALSE_HITS", "IFU_MISSED_JALS", "IFU_BAD_TARGETS",
@@ -126,6 +128,7 @@ module lvf_tb_counters
   // Results
   bit          busy = 0;
   bit          stopping = 0;
+  bit          final_only = 0;
   int          reads = 0;
   int          exact_checks = 0;
   int          bound_checks = 0;
@@ -534,17 +537,22 @@ module lvf_tb_counters
     if (enabled || prefetch_toggle != 0) begin
       wait (tb.running);
       @(posedge clk);
-      if (tb.resets != 0 || tb.ctrl_toggle_permille != 0 || tb.parity.enabled && !parity_clean)
-        tb_error("counters: +perf_check and +prefetch_toggle own the APB and cannot run with +resets, +ctrl_toggle_permille or parity flips");
       if (absent) enabled = 0;
       if (absent) $display("counters: +perf_absent=1, the performance counters are not checked");
-      if (enabled) begin
+
+      // Other users of the APB leave only the final snapshot to this checker
+      if (tb.resets != 0 || tb.ctrl_toggle_permille != 0 || tb.parity.enabled && !parity_clean) begin
+        if (prefetch_toggle != 0) tb_error("counters: +prefetch_toggle cannot share the APB with other users");
+        if (enabled) $display("counters: the APB is shared in this run, so only the final snapshot is taken");
+        final_only = 1;
+      end
+      if (enabled && !final_only) begin
         longint value;
         $display("counters: checking 25 counters from the ports, a read every %0d cycles or so", interval);
         for (int k = 0; k < Counters; k++) read_counter(k, 0, value);
         $display("counters: values after reset and initialization checked at cycle %0d", edge_index);
       end
-      while (!stopping && !tb.backend.done) begin
+      while (!stopping && !tb.backend.done && !final_only) begin
         int choice;
         repeat (pick(interval / 2, interval)) @(posedge clk);
         if (stopping || tb.backend.done || !rst_n) break;
@@ -554,7 +562,7 @@ module lvf_tb_counters
           longint value;
           choice = pick(0, 99);
           if (resets_done < int'(resets) && tb.backend.committed_ops >= next_reset_at) begin
-            next_reset_at = tb.backend.committed_ops + pick(300, 1500);
+            next_reset_at = tb.backend.committed_ops + pick(100, 400);
             reset_and_read();
           end
           else if (choice < 45) read_counter(pick(0, Counters - 1), 1, value);
@@ -577,6 +585,28 @@ module lvf_tb_counters
     end
   end
 
+  // PARITY_ERRORS counts the events of both parity counters, so read them
+  // between two reads of PARITY_ERRORS
+  task automatic compare_parity();
+    logic [31:0] first_read, last_read, low, high;
+    longint sum = 0;
+    bit slverr;
+    longint m;
+    access(0, REG_PARITY_ERRORS, 0, 0, first_read, slverr, m);
+    foreach (parity_counters[i]) begin
+      read_low(parity_counters[i], low, m);
+      read_high(parity_counters[i], high);
+      sum += longint'({high, low});
+    end
+    access(0, REG_PARITY_ERRORS, 0, 0, last_read, slverr, m);
+    bound_checks++;
+    $display("counters: PARITY_ERRORS %0d then %0d, ICACHE_PARITY_ERRORS and UOP_PARITY_ERRORS %0d between them%s",
+             first_read, last_read, sum, cleared_since_reset ? ", after a clear" : "");
+    if (!cleared_since_reset && (sum < longint'(first_read) || sum > longint'(last_read)))
+      tb_error($sformatf("counters: the parity counters add up to %0d, outside the PARITY_ERRORS reads %0d and %0d",
+                         sum, first_read, last_read));
+  endtask
+
   // Final snapshot and the table of counters, called at the end of the run
   task automatic finish();
     stopping = 1;
@@ -586,18 +616,19 @@ module lvf_tb_counters
       return;
     end
     snapshot("end of run");
+    if (!parity_clean) compare_parity();
     for (int k = 0; k < Counters; k++)
       $display("counters: %-22s %12d   reads meeting an increment %0d", names[k], final_value[k], met_increment[k]);
     $display("counters: %0d reads, %0d exact compares, %0d bound compares, %0d stand-still compares",
              reads, exact_checks, bound_checks, still_checks);
     $display("counters: %0d snapshots, %0d clears, %0d freezes, %0d access rule checks, %0d interleaved high reads, %0d resets",
              snapshots, clears, freezes, invalid_accesses, interleaved_reads, resets_done);
-    begin
+    if (!final_only) begin
       int met = 0;
       for (int k = 1; k < Counters; k++) met += met_increment[k];
       if (met == 0) tb_error("counters: no read of a counter other than CYCLES met an increment");
     end
-    if (clears == 0 || freezes == 0 || invalid_accesses == 0)
+    if (!final_only && (clears == 0 || freezes == 0 || invalid_accesses == 0))
       tb_error("counters: the run made no clear, freeze or access rule check");
     if (resets_done < int'(resets)) tb_error($sformatf("counters: %0d of %0d resets made", resets_done, resets));
   endtask
