@@ -673,3 +673,14 @@ The following are not checked, or are checked only in part.
 * The parity monitor writes arrays that the macro models and ``lvf_icache``
   write in their own processes, so the simulator warns in every top-level
   build that these arrays have a second writer.
+* The high words of the performance counters stay 0 in every run, because
+  2^32 events take far longer than a test. The high-word buffer is checked
+  with high halves of 0 only, so a read whose halves come from two different
+  cycles is not detected.
+* The events of the memory side and the micro-op cache are not seen at the
+  ports, so their counters are checked against the specification's bounds,
+  and against 0 or their last value where their source was off.
+* Prefetch reads are recognized only in the straight-line part of
+  ``pf_cold``, so the MSHR reserve is checked at those reads alone, and a
+  race is counted only where the front end visibly waited for a prefetched
+  line.
