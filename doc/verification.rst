@@ -662,8 +662,8 @@ The following are not checked, or are checked only in part.
   taken pass while the bimodal counter stays below 2, and the count of
   ``top_review_s4_ifu`` relies on the refetched block starting at a PC that
   no committed block started at, so that no predictor was trained on it.
-* The prefetcher is not built, so the walk that ``top_sfence_miss`` cuts is a
-  demand walk on the predicted path, not a prefetch walk.
+* The walk that ``top_sfence_miss`` cuts is a demand walk on the predicted
+  path. ``top_pf_sfence`` cuts a prefetch walk.
 * A run does not count as a pass unless the program reaches its end, so a
   test whose trace did not build fails when the model cannot load it.
 * The parity runs flip bits at random points of a hot loop. No test aims a
