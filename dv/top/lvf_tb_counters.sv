@@ -497,13 +497,25 @@ module lvf_tb_counters
     if (again != first[k]) tb_error($sformatf("counters: %s moved from %0d to %0d while frozen", names[k], first[k],
                                               again));
 
-    // Leave the freeze with a clear now and then, which makes the bounds hold again
-    if (chance(50)) begin
-      write_perf_ctrl(32'h2);
-      clears++;
-    end else begin
-      write_perf_ctrl(32'h0);
-    end
+    // Leave the freeze with a clear now and then, which makes the bounds hold
+    // again, or clear while frozen and check that every counter stays 0
+    case (pick(0, 2))
+      0: begin
+        write_perf_ctrl(32'h2);
+        clears++;
+      end
+      1: begin
+        write_perf_ctrl(32'h3);
+        clears++;
+        repeat (pick(0, 20)) @(posedge clk);
+        read_counter(k, 1, again);
+        if (again != 0) tb_error($sformatf("counters: %s reads %0d after a clear with FREEZE set", names[k], again));
+        read_counter(CYCLES, 0, again);
+        if (again != 0) tb_error($sformatf("counters: CYCLES reads %0d after a clear with FREEZE set", again));
+        write_perf_ctrl(32'h0);
+      end
+      default: write_perf_ctrl(32'h0);
+    endcase
   endtask
 
   // Reset in mid-traffic, then read in the first cycles after it
