@@ -358,9 +358,10 @@ code. Pass 0 trains the predictors, and ``pf_passes_on`` switches the
 prefetcher per pass, with a ``CTRL`` write while the program spins between
 passes. A pass runs from the commit of ``cold_start`` to the commit of
 ``cold_end``. The test prints cycles, ops per cycle and the cycles with
-``dlv_ready`` high and no op for passes 1 and 3 (off) and 2 and 4 (on), and it
-fails unless the passes with the prefetcher on take fewer cycles and fewer
-such empty cycles.
+``dlv_ready`` high and no op for passes 1 and 3 (off) and 2 and 4 (on). It
+fails unless the passes with the prefetcher on take fewer cycles and have more
+than 5% fewer such empty cycles. Passes of one setting differ by under 1%,
+from the random resolve delays, so an idle prefetcher cannot pass.
 
 The counter checker keeps every counter's count from the ports, cycle by
 cycle, with the timing, ``FREEZE`` and ``CLEAR`` rules of the interface

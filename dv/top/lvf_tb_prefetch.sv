@@ -58,6 +58,10 @@ module lvf_tb_prefetch
   // Cycles the front end must have waited before the fill for a race to count
   localparam longint RACE_WAIT = 4;
 
+  // Passes differ by under 1% with the prefetcher idle, from random resolve
+  // delays, so the prefetcher must cut the empty cycles by more than this
+  localparam int MIN_CUT_PERCENT = 5;
+
   typedef struct {
     bit          busy;
     longint      addr;
@@ -473,7 +477,10 @@ module lvf_tb_prefetch
     for (int on = 0; on < 2; on++)
       $display("measure: cold code, prefetcher %s: %0d cycles, %0d ops, %.2f ops per cycle, %0d cycles with the back end ready and no op (%0d passes)",
                on ? "on" : "off", cycles[on], ops[on], real'(ops[on]) / real'(cycles[on]), empty[on], count[on]);
-    if (empty[1] >= empty[0] || cycles[1] >= cycles[0])
+    $display("measure: the prefetcher cuts the empty cycles by %.1f%% and the cycles by %.1f%%, at least %0d%% wanted",
+             100.0 * real'(empty[0] - empty[1]) / real'(empty[0]), 100.0 * real'(cycles[0] - cycles[1]) / real'(cycles[0]),
+             MIN_CUT_PERCENT);
+    if (100 * (empty[0] - empty[1]) <= MIN_CUT_PERCENT * empty[0] || cycles[1] >= cycles[0])
       tb_error($sformatf("measure: the prefetcher does not cut the miss stalls (%0d against %0d empty cycles)",
                          empty[1], empty[0]));
   endtask
