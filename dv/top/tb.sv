@@ -190,15 +190,15 @@ module tb;
 
   lvf_tb_walker walker (.*);
 
+  lvf_tb_counters counters (.*);
+
+  lvf_tb_prefetch prefetch (.*);
+
   lvf_tb_apb apb (.*);
 
   lvf_tb_reach reach (.*);
 
   lvf_tb_parity parity (.*);
-
-  lvf_tb_counters counters (.*);
-
-  lvf_tb_prefetch prefetch (.*);
 
   // Knobs
   string       elf_path;

@@ -94,24 +94,6 @@ $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measur
 $(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 
-# Reference model checks that need no simulator
-.PHONY: test-model
-test-model: $(BUILD)/top/model/result
-	@$(SUMMARY) "model" $(KNOWN_ISSUES) $^
-$(BUILD)/top/model/result: FORCE
-	@mkdir -p $(@D)
-	@$(RUN_CHECK) model-rvc-expander $(@D) $(CHECK_TIMEOUT) python3 dv/model/check_rvc.py $(@D)
-LVF_TEST_RESULTS += $(BUILD)/top/model/result
-
-# Rewritten jump and branch targets that the FTB still predicts after fence.i
-$(call lvf_top_test,top_stale_target,stale_target,1 2,+stall_pct=10 +resolve_max=20)
-
-# Parity errors flipped into the instruction cache arrays, and a run without flips
-$(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
-$(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
-$(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=1FE +parity_inject=data_parity +parity_count=14)
-$(call lvf_top_test,top_parity_clean,parity,1,+ctrl=1FE +parity_inject=none)
-
 # Units that are not built yet, for example TOP_ABSENT="perf pf". Their tests
 # then skip the checks of that unit, and they fail without it.
 TOP_ABSENT ?=
@@ -136,3 +118,21 @@ $(call lvf_top_test,top_pf_walk_fault,pf_walk_fault,1 2,$(TOP_PF_ARGS) +pf_reach
 $(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=500 +ptw_latency_max=60 +pf_hold_every=800 +pf_hold_cycles=200)
 $(call lvf_top_test,top_pf_toggle,random_1,3,$(TOP_PF_ARGS) $(TOP_PERF_ARGS) +prefetch_toggle=60 +perf_interval=80 +axi_latency_max=80)
 $(call lvf_top_test,top_perf_counters_parity,parity,1,$(TOP_PERF_ARGS) +ctrl=1FE +parity_inject=data +parity_count=14)
+
+# Reference model checks that need no simulator
+.PHONY: test-model
+test-model: $(BUILD)/top/model/result
+	@$(SUMMARY) "model" $(KNOWN_ISSUES) $^
+$(BUILD)/top/model/result: FORCE
+	@mkdir -p $(@D)
+	@$(RUN_CHECK) model-rvc-expander $(@D) $(CHECK_TIMEOUT) python3 dv/model/check_rvc.py $(@D)
+LVF_TEST_RESULTS += $(BUILD)/top/model/result
+
+# Rewritten jump and branch targets that the FTB still predicts after fence.i
+$(call lvf_top_test,top_stale_target,stale_target,1 2,+stall_pct=10 +resolve_max=20)
+
+# Parity errors flipped into the instruction cache arrays, and a run without flips
+$(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
+$(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
+$(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=1FE +parity_inject=data_parity +parity_count=14)
+$(call lvf_top_test,top_parity_clean,parity,1,+ctrl=1FE +parity_inject=none)
