@@ -315,18 +315,19 @@ The prefetch monitor checks these properties:
 * In bare and machine mode, no line is read on AXI while a read of the same
   line is in flight, unless a ``fence.i`` came after the first read. This is
   the single read that a demand miss and a prefetch of one line must share.
-* A read that lies in the straight-line part of ``pf_cold`` more than 1 KiB
-  ahead of the youngest op at the delivery port cannot come from the demand
-  fetch, which holds at most about 480 bytes beyond it. Such a read is a
-  prefetch, and when its AR transfers at most one other read may be in flight,
-  because a prefetch leaves two MSHRs free after every allocation of its
-  cycle.
+* A demand miss takes the lowest-numbered free MSHR and a prefetch the
+  highest, and the MSHR number is the AXI ID. With ``axi_arready_pct=100`` a
+  read reaches the AR channel within 10 cycles of its allocation, so a read
+  whose AR transfers while a lower ID has been quiet for 20 cycles (no AR and
+  no last beat) was made by a prefetch. When such a read's AR transfers, at
+  most one other read may be in flight, because a prefetch leaves two MSHRs
+  free after every allocation of its cycle.
 * Injected faults on prefetch walks (``ptw_prefetch_fault_permille``) are
   not reported to the model, so a fault that reaches an op fails the run.
 
-The back end holds ``dlv_ready`` low for ``pf_hold_cycles`` every
-``pf_hold_every`` cycles, so the fetch stops and the prefetcher runs ahead.
-``pf_reach`` names the scenario that must be reached:
+The back end can hold ``dlv_ready`` low for ``pf_hold_cycles`` every
+``pf_hold_every`` cycles. ``pf_reach`` names the scenario that must be
+reached:
 
 .. list-table::
    :header-rows: 1
@@ -344,9 +345,9 @@ The back end holds ``dlv_ready`` low for ``pf_hold_cycles`` every
    * - ``injected_fault``
      - The walker injected a fault on a prefetch walk.
    * - ``race``
-     - The front end delivered every op before a prefetched line, then had
-       nothing to deliver with ``dlv_ready`` high until at least four cycles
-       after that line's read had started, and finished with its last beat.
+     - The front end delivered every op before a line read by a prefetch,
+       then had nothing to deliver, with ``dlv_ready`` high, until that
+       read's last beat came at least four cycles later.
    * - ``reserve``
      - A prefetch read transfers after a cycle with all four reads in flight.
    * - ``reset``
@@ -398,9 +399,10 @@ taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
      - ``pf_cold``, L2 latency 40, back end never stalls
      - cold-code cycles with the prefetcher off and on
    * - ``top_pf_sfence``
-     - ``pf_sfence``: the fetch waits for a demand walk of a bridge page
-       while the prefetcher walks the window, and a store remaps the window
-       before an ``sfence.vma`` by ASID, slow walker
+     - ``pf_sfence``: a store remaps the window and an ``sfence.vma`` by
+       ASID follows, behind a branch that resolves 150 to 250 cycles after
+       delivery, so the fetch and the prefetcher walk the window first,
+       walker latency 400 to 600
      - ``sfence.vma`` by ASID during a prefetch miss, answer after it
    * - ``top_pf_walk_fault``, ``top_pf_walk_fault_paging``
      - ``pf_walk_fault``: a trained ``jal`` into an unmapped page behind a
@@ -408,11 +410,12 @@ taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
        answered with an injected fault
      - prefetch walks that fault
    * - ``top_pf_race``, ``top_pf_reserve``
-     - ``pf_cold`` with delivery holds and L2 latency 250 to 400
+     - ``pf_cold`` with L2 latency 120 to 200, and delivery held for up to
+       300 cycles in 3,000 in the reserve test
      - demand misses on lines whose prefetch is in flight, the MSHR reserve
        with every MSHR busy
    * - ``top_pf_reset``
-     - ``pf_cold`` with delivery holds, four resets and stale L2 answers
+     - ``pf_cold`` with four resets and stale L2 answers
      - reset with prefetches in flight
    * - ``top_pf_toggle``
      - ``random_1`` with ``CTRL.PREFETCH`` flipped at random
@@ -681,7 +684,6 @@ The following are not checked, or are checked only in part.
 * The events of the memory side and the micro-op cache are not seen at the
   ports, so their counters are checked against the specification's bounds,
   and against 0 or their last value where their source was off.
-* Prefetch reads are recognized only in the straight-line part of
-  ``pf_cold``, so the MSHR reserve is checked at those reads alone, and a
-  race is counted only where the front end visibly waited for a prefetched
-  line.
+* Prefetch reads are recognized only where a lower AXI ID was quiet for 20
+  cycles, so the MSHR reserve is checked at those reads alone, and a race is
+  counted only where the front end visibly waited for a prefetched line.

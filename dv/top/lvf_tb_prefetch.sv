@@ -50,10 +50,12 @@ module lvf_tb_prefetch
 
   localparam int CTRL_PREFETCH = 1;
 
-  // The demand fetch holds at most about 480 bytes of straight code beyond the
-  // youngest op at the port (IBuffer, delivery stage, F3 to F5 and four
-  // requests), so a read further ahead than this was made by a prefetch
-  localparam longint DEMAND_REACH = 1024;
+  // A demand miss takes the lowest-numbered free MSHR and a prefetch the
+  // highest. An MSHR whose AXI ID has been quiet for this many cycles before
+  // an AR transfer was free when that read was allocated, because a read
+  // reaches the AR channel within 10 cycles of its allocation when ARREADY is
+  // always high, and an MSHR frees at most 5 cycles after its last beat.
+  localparam longint QUIET = 20;
 
   // Cycles the front end must have waited before the fill for a race to count
   localparam longint RACE_WAIT = 4;
@@ -88,6 +90,7 @@ module lvf_tb_prefetch
 
   // Knobs
   bit          absent = 0;
+  bit          arready_always = 0;
   string       scenario = "";
   bit          measure = 0;
   int unsigned passes_on = 'b10100;
@@ -104,12 +107,11 @@ module lvf_tb_prefetch
   bit          in_reset = 1;
   bit          translated = 0;
   read_t       reads[4];
+  longint      last_activity[4] = '{-1000, -1000, -1000, -1000};
   walk_t       walks[2];
   race_t       races_pending[$];
 
   // Program symbols
-  longint      straight_start = -1;
-  longint      straight_end = -1;
   longint      window_va = -1;
   longint      fault_va = -1;
   longint      cold_start = -1;
@@ -163,8 +165,12 @@ module lvf_tb_prefetch
     return n;
   endfunction
 
-  function automatic bit in_straight(longint addr);
-    return straight_start >= 0 && addr >= straight_start && addr < straight_end;
+  // Return 1 when a lower AXI ID than id was quiet, so its MSHR was free when
+  // the read on id was allocated, which only a prefetch does
+  function automatic bit lower_id_free(int id);
+    for (int other = 0; other < id; other++)
+      if (!reads[other].busy && now - last_activity[other] > QUIET) return 1;
+    return 0;
   endfunction
 
   // Follow AXI reads, check that a line is never read twice at once, and
@@ -174,6 +180,7 @@ module lvf_tb_prefetch
       int id = int'(axi_rid);
       if (reads[id].busy && reads[id].prefetch) races_pending.push_back('{reads[id].addr, now});
       reads[id].busy = 0;
+      last_activity[id] = now;
     end
     if (outstanding_reads() == 4) begin
       all_busy_cycles++;
@@ -182,7 +189,7 @@ module lvf_tb_prefetch
     if (axi_arvalid && axi_arready) begin
       int id = int'(axi_arid);
       longint addr = longint'(axi_araddr);
-      bit prefetch = in_straight(addr) && in_straight(youngest_pc) && addr >= youngest_pc + DEMAND_REACH;
+      bit prefetch = arready_always && lower_id_free(id);
 
       // In bare and machine mode a line has one set, so a second read of it
       // while the first is in flight is a duplicate, unless fence.i dropped the first
@@ -195,15 +202,16 @@ module lvf_tb_prefetch
         duplicate_checks++;
       end
       reads[id] = '{1, addr, now, prefetch, 0};
+      last_activity[id] = now;
+      if (verbosity > 0)
+        $display("prefetch: %0d read %h on ID %0d, %0d bytes ahead of the port, %0d reads in flight%s", now, addr, id,
+                 addr - youngest_pc, outstanding_reads(), prefetch ? ", made by a prefetch" : "");
       if (prefetch) begin
         int busy = outstanding_reads();
         prefetch_reads++;
         reserve_checks++;
         if (all_busy_seen) prefetch_after_all_busy++;
         all_busy_seen = 0;
-        if (verbosity > 0)
-          $display("prefetch: %0d prefetch read %h on ID %0d, %0d bytes ahead of the port, %0d reads in flight", now,
-                   addr, id, addr - youngest_pc, busy);
         if (busy > 2)
           tb_error($sformatf("prefetch: prefetch read of %h on ID %0d with %0d reads in flight, so it took one of the last two free MSHRs",
                              addr, id, busy));
@@ -323,6 +331,7 @@ module lvf_tb_prefetch
       end
       foreach (reads[id]) reads[id].busy = 0;
       foreach (walks[id]) walks[id].outstanding = 0;
+      foreach (last_activity[id]) last_activity[id] = now;
       races_pending.delete();
       op_pc.delete();
       youngest_pc = -1;
@@ -366,19 +375,18 @@ module lvf_tb_prefetch
     end
   end
 
+  int unsigned arready_percent;
+
   // Switch the prefetcher for the next pass while the program spins between passes
   initial begin
     void'($value$plusargs("pf_absent=%d", absent));
+    if ($value$plusargs("axi_arready_pct=%d", arready_percent)) arready_always = arready_percent >= 100;
     void'($value$plusargs("pf_reach=%s", scenario));
     void'($value$plusargs("pf_measure=%d", measure));
     void'($value$plusargs("pf_passes_on=%b", passes_on));
     void'($value$plusargs("verbose=%d", verbosity));
     if (scenario != "" || measure || hold_every != 0) begin
       wait (tb.running);
-      if (scenario == "race" || scenario == "reserve" || scenario == "reset" || measure) begin
-        straight_start = symbol("pf_straight");
-        straight_end = symbol("pf_straight_end");
-      end
       if (scenario == "sfence_walk") window_va = symbol("window_va");
       if (scenario == "walk_fault") fault_va = symbol("fault_va");
       if (measure) begin

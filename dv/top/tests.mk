@@ -108,14 +108,14 @@ $(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +
 # Prefetcher: cold code measured off and on, races, the MSHR reserve, walks
 # cut by sfence.vma or faulting, enable toggles and resets
 TOP_PF_ARGS := $(if $(filter pf,$(TOP_ABSENT)),+pf_absent=1)
-TOP_PF_SLOW_L2 := +axi_latency_min=250 +axi_latency_max=400 +axi_arready_pct=100
+TOP_PF_SLOW_L2 := +axi_latency_min=120 +axi_latency_max=200 +axi_arready_pct=100
 $(call lvf_top_test,top_pf_cold,pf_cold,1,$(TOP_PF_ARGS) +pf_measure=1 +ctrl=1FC +pf_passes_on=10100 +commit_full=1 +axi_latency_min=40 +axi_latency_max=40 +axi_arready_pct=100)
-$(call lvf_top_test,top_pf_race,pf_cold,1 2,$(TOP_PF_ARGS) +pf_reach=race +pf_hold_every=1500 +pf_hold_cycles=600 $(TOP_PF_SLOW_L2))
-$(call lvf_top_test,top_pf_reserve,pf_cold,3,$(TOP_PF_ARGS) +pf_reach=reserve +pf_hold_every=1000 +pf_hold_cycles=400 $(TOP_PF_SLOW_L2) +commit_full=1)
-$(call lvf_top_test,top_pf_reset,pf_cold,4,$(TOP_PF_ARGS) +pf_reach=reset +pf_hold_every=800 +pf_hold_cycles=500 +resets=4 +reset_after_ops=1500 +axi_stale_after_reset=1 $(TOP_PF_SLOW_L2))
-$(call lvf_top_test,top_pf_sfence,pf_sfence,1 2,$(TOP_PF_ARGS) +pf_reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=150 +ptw_latency_max=300 +resolve_min=20 +resolve_max=40)
+$(call lvf_top_test,top_pf_race,pf_cold,1 2,$(TOP_PF_ARGS) +pf_reach=race $(TOP_PF_SLOW_L2))
+$(call lvf_top_test,top_pf_reserve,pf_cold,3,$(TOP_PF_ARGS) +pf_reach=reserve +pf_hold_every=3000 +pf_hold_cycles=300 $(TOP_PF_SLOW_L2) +commit_full=1)
+$(call lvf_top_test,top_pf_reset,pf_cold,4,$(TOP_PF_ARGS) +pf_reach=reset +resets=4 +reset_after_ops=1500 +axi_stale_after_reset=1 $(TOP_PF_SLOW_L2))
+$(call lvf_top_test,top_pf_sfence,pf_sfence,1 2,$(TOP_PF_ARGS) +pf_reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=400 +ptw_latency_max=600 +axi_latency_min=60 +axi_latency_max=100 +resolve_min=150 +resolve_max=250)
 $(call lvf_top_test,top_pf_walk_fault,pf_walk_fault,1 2,$(TOP_PF_ARGS) +pf_reach=walk_fault +ptw_prefetch_fault_permille=500 +ptw_ready_pct=100 +ptw_latency_min=100 +ptw_latency_max=200)
-$(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=500 +ptw_latency_max=60 +pf_hold_every=800 +pf_hold_cycles=200)
+$(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=500 +ptw_latency_max=60)
 $(call lvf_top_test,top_pf_toggle,random_1,3,$(TOP_PF_ARGS) $(TOP_PERF_ARGS) +prefetch_toggle=60 +perf_interval=80 +axi_latency_max=80)
 $(call lvf_top_test,top_perf_counters_parity,parity,1,$(TOP_PERF_ARGS) +ctrl=1FE +parity_inject=data +parity_count=14)
 

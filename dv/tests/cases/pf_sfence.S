@@ -15,13 +15,13 @@ main:
   li s11, 0
   pmp_open_all t0
 
-  // The kernel is global, the window and bridge pages are not
+  // The kernel and the bridge are global, the window is not
   set_pte pt_root, 2, 0x80000000, (PTE_LEAF_KERNEL | PTE_G), t0, t1
   set_pte_table pt_root, 3, pt_l1, t0, t1
   set_pte_table pt_l1, 0, pt_l0, t0, t1
   map_label pt_l0, 0, code_one, PTE_LEAF_KERNEL, t0, t1
   map_label pt_l0, 1, kernel_page, (PTE_LEAF_KERNEL | PTE_G), t0, t1
-  map_label pt_l0, 2, bridge_page, PTE_LEAF_KERNEL, t0, t1
+  map_label pt_l0, 2, bridge_page, (PTE_LEAF_KERNEL | PTE_G), t0, t1
   set_satp SATP_SV39, pt_root, 1, t0, t1
 
   resume_at 1f, t0
@@ -78,10 +78,11 @@ code_one:
   .align 12
 kernel_page:
 kernel_loop:
-  // Drop the window and the bridge. The fetch then waits for a demand walk
-  // of the bridge with four requests queued, and the prefetcher walks the
-  // window ahead of it, before the store below commits.
+  // Drop the window and every line. The fetch then waits for the L2 with
+  // four requests queued, and the prefetcher walks the window ahead of it,
+  // before the store below commits.
   sfence.vma zero, s5
+  fence.i
   bnez s0, 3f
   jr s7
 3:
