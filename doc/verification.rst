@@ -341,7 +341,7 @@ reached:
        after that answer.
    * - ``walk_fault``
      - A prefetch walk of ``fault_va``, which is unmapped, is answered with a
-       fault, and the walker also injected a fault on a prefetch walk.
+       fault.
    * - ``injected_fault``
      - The walker injected a fault on a prefetch walk.
    * - ``race``
@@ -399,15 +399,16 @@ taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
      - ``pf_cold``, L2 latency 40, back end never stalls
      - cold-code cycles with the prefetcher off and on
    * - ``top_pf_sfence``
-     - ``pf_sfence``: a store remaps the window and an ``sfence.vma`` by
-       ASID follows, behind a branch that resolves 150 to 250 cycles after
-       delivery, so the fetch and the prefetcher walk the window first,
-       walker latency 400 to 600
+     - ``pf_sfence``: the fetch waits for a demand walk of a bridge page
+       while the prefetcher walks the window twelve blocks further on, and a
+       store remaps the window before an ``sfence.vma`` by ASID, walker
+       latency 300 to 500
      - ``sfence.vma`` by ASID during a prefetch miss, answer after it
    * - ``top_pf_walk_fault``, ``top_pf_walk_fault_paging``
      - ``pf_walk_fault``: a trained ``jal`` into an unmapped page behind a
-       bridge page that misses, and ``paging``, with half the prefetch walks
-       answered with an injected fault
+       bridge page that misses, with half the prefetch walks answered with an
+       injected fault, and ``paging`` with every prefetch walk answered with
+       an injected fault
      - prefetch walks that fault
    * - ``top_pf_race``, ``top_pf_reserve``
      - ``pf_cold`` with L2 latency 120 to 200, and delivery held for up to

@@ -429,8 +429,7 @@ module lvf_tb_prefetch
       "walk_fault": begin
         $display("reached: prefetch walks answered with a fault: %0d, at %h: %0d, injected by the walker: %0d",
                  prefetch_walk_faults, fault_va, prefetch_walk_faults_at_symbol, tb.walker.prefetch_faults_injected);
-        if (prefetch_walk_faults_at_symbol == 0 || tb.walker.prefetch_faults_injected == 0)
-          tb_error("reach: no prefetch walk fault from the page tables and from the walker both");
+        if (prefetch_walk_faults_at_symbol == 0) tb_error("reach: no prefetch walk of the unmapped page faulted");
       end
       "injected_fault": begin
         $display("reached: prefetch walk faults injected by the walker: %0d", tb.walker.prefetch_faults_injected);

@@ -113,9 +113,9 @@ $(call lvf_top_test,top_pf_cold,pf_cold,1,$(TOP_PF_ARGS) +pf_measure=1 +ctrl=1FC
 $(call lvf_top_test,top_pf_race,pf_cold,1 2,$(TOP_PF_ARGS) +pf_reach=race $(TOP_PF_SLOW_L2))
 $(call lvf_top_test,top_pf_reserve,pf_cold,3,$(TOP_PF_ARGS) +pf_reach=reserve +pf_hold_every=3000 +pf_hold_cycles=300 $(TOP_PF_SLOW_L2) +commit_full=1)
 $(call lvf_top_test,top_pf_reset,pf_cold,4,$(TOP_PF_ARGS) +pf_reach=reset +resets=4 +reset_after_ops=1500 +axi_stale_after_reset=1 $(TOP_PF_SLOW_L2))
-$(call lvf_top_test,top_pf_sfence,pf_sfence,1 2,$(TOP_PF_ARGS) +pf_reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=400 +ptw_latency_max=600 +axi_latency_min=60 +axi_latency_max=100 +resolve_min=150 +resolve_max=250)
+$(call lvf_top_test,top_pf_sfence,pf_sfence,1 2,$(TOP_PF_ARGS) +pf_reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=300 +ptw_latency_max=500 +resolve_min=20 +resolve_max=40)
 $(call lvf_top_test,top_pf_walk_fault,pf_walk_fault,1 2,$(TOP_PF_ARGS) +pf_reach=walk_fault +ptw_prefetch_fault_permille=500 +ptw_ready_pct=100 +ptw_latency_min=100 +ptw_latency_max=200)
-$(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=500 +ptw_latency_max=60)
+$(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=1000 +ptw_latency_max=60)
 $(call lvf_top_test,top_pf_toggle,random_1,3,$(TOP_PF_ARGS) $(TOP_PERF_ARGS) +prefetch_toggle=60 +perf_interval=80 +axi_latency_max=80)
 $(call lvf_top_test,top_perf_counters_parity,parity,1,$(TOP_PERF_ARGS) +ctrl=1FE +parity_inject=data +parity_count=14)
 

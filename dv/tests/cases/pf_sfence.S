@@ -15,13 +15,13 @@ main:
   li s11, 0
   pmp_open_all t0
 
-  // The kernel and the bridge are global, the window is not
+  // The kernel is global, the window and the bridge are not
   set_pte pt_root, 2, 0x80000000, (PTE_LEAF_KERNEL | PTE_G), t0, t1
   set_pte_table pt_root, 3, pt_l1, t0, t1
   set_pte_table pt_l1, 0, pt_l0, t0, t1
   map_label pt_l0, 0, code_one, PTE_LEAF_KERNEL, t0, t1
   map_label pt_l0, 1, kernel_page, (PTE_LEAF_KERNEL | PTE_G), t0, t1
-  map_label pt_l0, 2, bridge_page, (PTE_LEAF_KERNEL | PTE_G), t0, t1
+  map_label pt_l0, 2, bridge_page, PTE_LEAF_KERNEL, t0, t1
   set_satp SATP_SV39, pt_root, 1, t0, t1
 
   resume_at 1f, t0
@@ -78,11 +78,10 @@ code_one:
   .align 12
 kernel_page:
 kernel_loop:
-  // Drop the window and every line. The fetch then waits for the L2 with
-  // four requests queued, and the prefetcher walks the window ahead of it,
-  // before the store below commits.
+  // Drop the window and the bridge. The fetch then waits for a demand walk
+  // of the bridge with four requests queued, and the prefetcher walks the
+  // window, more than eight blocks further on, before the store below commits.
   sfence.vma zero, s5
-  fence.i
   bnez s0, 3f
   jr s7
 3:
@@ -90,14 +89,13 @@ kernel_loop:
   sfence.vma zero, s5
   j bridge
 
-  .align 12
-bridge_page:
-bridge:
-  .rept 24
+  // Twelve blocks in the global kernel page between the bridge and the window
+filler:
+  .rept 96
   addi t2, t2, 1
   .endr
   jal ra, code_one
-  bne a0, s3, bridge_fail
+  bne a0, s3, kernel_fail
 
   // Swap the mappings for the next pass
   mv t0, s2
@@ -108,8 +106,16 @@ bridge:
   mv s6, t0
   addi s0, s0, -1
   j kernel_loop
-bridge_fail:
+kernel_fail:
   jr s8
+
+  .align 12
+bridge_page:
+bridge:
+  .rept 24
+  addi t2, t2, 1
+  .endr
+  j filler
 
   .align 12
 code_three:
