@@ -142,6 +142,7 @@ module lvf_tb_counters
   int          resets_done = 0;
   int          prefetch_toggles = 0;
   longint      next_reset_at = 400;
+  int          steps = 0;
   longint      final_value[Counters];
 
   // Return 1 when the counter's source may be active in cycle edge_index
@@ -572,14 +573,16 @@ module lvf_tb_counters
         if (prefetch_toggle != 0 && chance(int'(prefetch_toggle))) toggle_prefetch();
         if (enabled) begin
           longint value;
-          choice = pick(0, 99);
+          // Take the steps in turn, so that every kind comes in a short run
+          choice = steps % 10;
+          steps++;
           if (resets_done < int'(resets) && tb.backend.committed_ops >= next_reset_at) begin
             next_reset_at = tb.backend.committed_ops + pick(100, 400);
             reset_and_read();
           end
-          else if (choice < 45) read_counter(pick(0, Counters - 1), 1, value);
-          else if (choice < 60) read_counter(pick(0, 3), 1, value);
-          else if (choice < 70) begin
+          else if (choice < 4) read_counter(pick(0, Counters - 1), 1, value);
+          else if (choice < 5) read_counter(pick(0, 3), 1, value);
+          else if (choice < 6) begin
             snapshot("periodic");
             if (chance(50)) begin
               write_perf_ctrl(32'h2);
@@ -588,9 +591,10 @@ module lvf_tb_counters
               write_perf_ctrl(32'h0);
             end
           end
-          else if (choice < 80) check_access_rules();
-          else if (choice < 88) clear_and_read();
-          else freeze_and_read();
+          else if (choice < 7) check_access_rules();
+          else if (choice < 8) clear_and_read();
+          else if (choice < 9) freeze_and_read();
+          else read_counter(pick(0, Counters - 1), 1, value);
         end
         busy = 0;
       end
