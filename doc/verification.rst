@@ -308,7 +308,9 @@ The prefetch monitor (``lvf_tb_prefetch``) and the counter checker
 (``lvf_tb_counters``) work from the ports alone. Their tests fail on a build
 that lacks the unit. ``make test TOP_ABSENT="pf perf"`` passes
 ``+pf_absent=1`` and ``+perf_absent=1``, which skip the checks of the named
-units and print that they were skipped.
+units and print that they were skipped. With ``pf`` or ``uop`` in
+``TOP_ABSENT`` and the counters present, the counters of the memory-side or
+micro-op cache events must read 0 instead.
 
 The prefetch monitor checks these properties:
 

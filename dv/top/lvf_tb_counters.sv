@@ -92,6 +92,8 @@ module lvf_tb_counters
   // Knobs
   bit          enabled = 0;
   bit          absent = 0;
+  bit          mem_absent = 0;
+  bit          uop_absent = 0;
   bit          parity_clean = 1;
   int unsigned interval = 300;
   int unsigned resets = 0;
@@ -299,6 +301,14 @@ module lvf_tb_counters
       default: ;
     endcase
 
+    // Without the units that feed them, these counters must read 0
+    if (mem_absent && k inside {ICACHE_LOOKUPS, ICACHE_MISSES, ITLB_LOOKUPS, ITLB_MISSES, PREFETCHES} ||
+        uop_absent && k inside {UOP_LOOKUPS, UOP_HITS, UOP_PARITY_ERRORS}) begin
+      exact_checks++;
+      if (value != 0) tb_error($sformatf("%s: %0d, expected 0 because its unit is absent", what, value));
+      bounded = 0;
+    end
+
     // Every event comes at most once or twice a cycle
     if (k != OPS_DELIVERED) begin
       longint limit = (k == ITLB_LOOKUPS || k == ITLB_MISSES) ? 2 * cycles : cycles;
@@ -395,7 +405,7 @@ module lvf_tb_counters
     for (int k = 0; k < Counters; k++) read_counter(k, 0, value[k]);
     for (int k = 0; k < Counters; k++) final_value[k] = value[k];
     for (int k = IFU_FALSE_HITS; k <= IFU_SHORT_LINES; k++) ifu += value[k];
-    if (bounded) begin
+    if (bounded && !mem_absent) begin
       longint ar = ports[AR_TRANSFERS] - base[AR_TRANSFERS];
       longint pointers = ports[NEW_POINTERS] - base[NEW_POINTERS];
       longint walks = ports[DEMAND_WALKS] - base[DEMAND_WALKS];
@@ -541,6 +551,8 @@ module lvf_tb_counters
     string parity_mode;
     void'($value$plusargs("perf_check=%d", enabled));
     void'($value$plusargs("perf_absent=%d", absent));
+    void'($value$plusargs("perf_mem_absent=%d", mem_absent));
+    void'($value$plusargs("perf_uop_absent=%d", uop_absent));
     void'($value$plusargs("perf_interval=%d", interval));
     void'($value$plusargs("perf_resets=%d", resets));
     void'($value$plusargs("prefetch_toggle=%d", prefetch_toggle));

@@ -94,10 +94,12 @@ $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measur
 $(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 
-# Units that are not built yet, for example TOP_ABSENT="perf pf". Their tests
-# then skip the checks of that unit, and they fail without it.
+# Units that are not built yet, for example TOP_ABSENT="perf pf uop". Their
+# tests then skip the checks of that unit, and they fail without it. The
+# counters that pf (memory-side events) and uop feed must then read 0.
 TOP_ABSENT ?=
-TOP_PERF_ARGS := +perf_check=1 $(if $(filter perf,$(TOP_ABSENT)),+perf_absent=1)
+TOP_PERF_ARGS := +perf_check=1 $(if $(filter perf,$(TOP_ABSENT)),+perf_absent=1) \
+                 $(if $(filter pf,$(TOP_ABSENT)),+perf_mem_absent=1) $(if $(filter uop,$(TOP_ABSENT)),+perf_uop_absent=1)
 
 # Performance counters against the counts the testbench makes at the ports
 $(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=1FE +stall_pct=20 +replay_permille=10 +perf_interval=200)
