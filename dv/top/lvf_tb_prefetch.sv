@@ -418,6 +418,9 @@ module lvf_tb_prefetch
     if (scenario == "" && !measure) return;
     $display("prefetch: %0d prefetch walks, %0d of them answered with a fault (%0d injected), %0d reads checked for duplicates",
              prefetch_walks, prefetch_walk_faults, tb.walker.prefetch_faults_injected, duplicate_checks);
+    if (arready_always)
+      $display("prefetch: %0d reads recognized as prefetches by their AXI ID, each checked against the MSHR reserve",
+               reserve_checks);
     case (scenario)
       "sfence_walk": begin
         $display("reached: prefetch walks of %h at an sfence.vma of their ASID: %0d, answered stale after it: %0d, %s: %0d",
