@@ -324,6 +324,9 @@ The prefetch monitor checks these properties:
   no last beat) was made by a prefetch. When such a read's AR transfers, at
   most one other read may be in flight, because a prefetch leaves two MSHRs
   free after every allocation of its cycle.
+* No such read transfers more than 12 cycles after a ``CTRL`` write that
+  cleared ``PREFETCH``, because the prefetcher makes no MSHR request from the
+  next cycle on.
 * Injected faults on prefetch walks (``ptw_prefetch_fault_permille``) are
   not reported to the model, so a fault that reaches an op fails the run.
 

@@ -57,6 +57,10 @@ module lvf_tb_prefetch
   // always high, and an MSHR frees at most 5 cycles after its last beat.
   localparam longint QUIET = 20;
 
+  // A CTRL write stops prefetch allocations from the next cycle, and an
+  // allocation reaches the AR channel within 10 cycles
+  localparam longint OFF_SETTLE = 12;
+
   // Cycles the front end must have waited before the fill for a race to count
   localparam longint RACE_WAIT = 4;
 
@@ -136,6 +140,8 @@ module lvf_tb_prefetch
   int          resets_with_prefetch = 0;
   int          resets_with_reads = 0;
   longint      held_cycles = 0;
+  longint      prefetch_off_since = -1;
+  int          reads_while_off = 0;
 
   // Cold-code passes, measured from the commit at cold_start to the commit at cold_end
   int          pass = 0;
@@ -206,6 +212,10 @@ module lvf_tb_prefetch
       if (verbosity > 0)
         $display("prefetch: %0d read %h on ID %0d, %0d bytes ahead of the port, %0d reads in flight%s", now, addr, id,
                  addr - youngest_pc, outstanding_reads(), prefetch ? ", made by a prefetch" : "");
+      if (prefetch_off_since >= 0 && now - prefetch_off_since > OFF_SETTLE) reads_while_off++;
+      if (prefetch && prefetch_off_since >= 0 && now - prefetch_off_since > OFF_SETTLE)
+        tb_error($sformatf("prefetch: prefetch read of %h on ID %0d, but CTRL.PREFETCH has been 0 since cycle %0d",
+                           addr, id, prefetch_off_since));
       if (prefetch) begin
         int busy = outstanding_reads();
         prefetch_reads++;
@@ -356,6 +366,10 @@ module lvf_tb_prefetch
         take_sfence();
       end
       if (tb.backend.hold_delivery) held_cycles++;
+
+      // Note when the prefetcher was switched off, from the CTRL writes at the APB
+      if (tb.counters.ctrl[CTRL_PREFETCH]) prefetch_off_since = -1;
+      else if (prefetch_off_since < 0) prefetch_off_since = now;
     end
   end
 
@@ -419,8 +433,8 @@ module lvf_tb_prefetch
     $display("prefetch: %0d prefetch walks, %0d of them answered with a fault (%0d injected), %0d reads checked for duplicates",
              prefetch_walks, prefetch_walk_faults, tb.walker.prefetch_faults_injected, duplicate_checks);
     if (arready_always)
-      $display("prefetch: %0d reads recognized as prefetches by their AXI ID, each checked against the MSHR reserve",
-               reserve_checks);
+      $display("prefetch: %0d reads recognized as prefetches by their AXI ID, each checked against the MSHR reserve, %0d reads made with the prefetcher off, none of them a prefetch",
+               reserve_checks, reads_while_off);
     case (scenario)
       "sfence_walk": begin
         $display("reached: prefetch walks of %h at an sfence.vma of their ASID: %0d, answered stale after it: %0d, %s: %0d",
