@@ -347,6 +347,9 @@ reached:
    * - ``walk_fault``
      - A prefetch walk of ``fault_va``, which is unmapped, is answered with a
        fault.
+   * - ``toggle``
+     - Prefetch reads are made, and reads are made with ``CTRL.PREFETCH``
+       cleared for more than 12 cycles.
    * - ``injected_fault``
      - The walker injected a fault on a prefetch walk.
    * - ``race``

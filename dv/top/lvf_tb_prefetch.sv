@@ -448,6 +448,12 @@ module lvf_tb_prefetch
                  prefetch_walk_faults, fault_va, prefetch_walk_faults_at_symbol, tb.walker.prefetch_faults_injected);
         if (prefetch_walk_faults_at_symbol == 0) tb_error("reach: no prefetch walk of the unmapped page faulted");
       end
+      "toggle": begin
+        $display("reached: CTRL.PREFETCH writes: %0d, prefetch reads: %0d, reads with the prefetcher off: %0d",
+                 tb.counters.prefetch_toggles, prefetch_reads, reads_while_off);
+        if (prefetch_reads == 0 || reads_while_off == 0)
+          tb_error("reach: no reads both with the prefetcher on and with it off");
+      end
       "injected_fault": begin
         $display("reached: prefetch walk faults injected by the walker: %0d", tb.walker.prefetch_faults_injected);
         if (tb.walker.prefetch_faults_injected == 0) tb_error("reach: no prefetch walk fault was injected");
