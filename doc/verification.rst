@@ -428,7 +428,8 @@ taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
      - reset with prefetches in flight
    * - ``top_pf_toggle``
      - ``random_1`` with ``CTRL.PREFETCH`` flipped at random
-     - the enable in mid-run, ``PREFETCHES`` standing still while off
+     - the enable in mid-run, no prefetch read and ``PREFETCHES`` standing
+       still while it is off
    * - ``top_perf_counters``, ``top_perf_counters_paging``,
        ``top_perf_counters_prefetch_off``
      - ``random_2`` with stalls and replays, ``paging``, and ``straight`` with
