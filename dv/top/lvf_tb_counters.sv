@@ -283,7 +283,11 @@ module lvf_tb_counters
     if (history[m%Depth][k] != history[(m-2)%Depth][k]) met_increment[k]++;
 
     case (k)
-      CYCLES, OPS_DELIVERED, BACKEND_STALL_CYCLES, EMPTY_CYCLES, MISPREDICTS, FLUSHES, WALKS: begin
+      CYCLES, OPS_DELIVERED, BACKEND_STALL_CYCLES, EMPTY_CYCLES, MISPREDICTS, FLUSHES: begin
+        exact_checks++;
+        if (value != exact) tb_error($sformatf("%s: %0d, the ports give %0d", what, value, exact));
+      end
+      WALKS: if (!mem_absent) begin
         exact_checks++;
         if (value != exact) tb_error($sformatf("%s: %0d, the ports give %0d", what, value, exact));
       end
@@ -302,7 +306,7 @@ module lvf_tb_counters
     endcase
 
     // Without the units that feed them, these counters must read 0
-    if (mem_absent && k inside {ICACHE_LOOKUPS, ICACHE_MISSES, ITLB_LOOKUPS, ITLB_MISSES, PREFETCHES} ||
+    if (mem_absent && k inside {ICACHE_LOOKUPS, ICACHE_MISSES, ITLB_LOOKUPS, ITLB_MISSES, WALKS, PREFETCHES} ||
         uop_absent && k inside {UOP_LOOKUPS, UOP_HITS, UOP_PARITY_ERRORS}) begin
       exact_checks++;
       if (value != 0) tb_error($sformatf("%s: %0d, expected 0 because its unit is absent", what, value));
