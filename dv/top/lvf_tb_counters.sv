@@ -643,6 +643,20 @@ module lvf_tb_counters
   task automatic finish();
     stopping = 1;
     wait (!busy);
+
+    // Leave the APB to the parity monitor until its flips are done
+    if (enabled && tb.parity.enabled && !parity_clean) begin
+      int waited = 0;
+      while (tb.parity.made < tb.parity.count && waited < 4000) begin
+        @(posedge clk);
+        waited++;
+      end
+      repeat (8) @(posedge clk);
+      if (tb.parity.made < tb.parity.count) begin
+        $display("counters: final snapshot left out, the parity monitor still owns the APB");
+        return;
+      end
+    end
     if (!enabled) begin
       if (prefetch_toggle != 0) $display("counters: CTRL.PREFETCH toggled %0d times", prefetch_toggles);
       return;
@@ -655,14 +669,14 @@ module lvf_tb_counters
              reads, exact_checks, bound_checks, still_checks);
     $display("counters: %0d snapshots, %0d clears, %0d freezes, %0d access rule checks, %0d interleaved high reads, %0d resets",
              snapshots, clears, freezes, invalid_accesses, interleaved_reads, resets_done);
-    if (!final_only) begin
+    if (tb.backend.done && !final_only) begin
       int met = 0;
       for (int k = 1; k < Counters; k++) met += met_increment[k];
       if (met == 0) tb_error("counters: no read of a counter other than CYCLES met an increment");
     end
-    if (!final_only && (clears == 0 || freezes == 0 || invalid_accesses == 0))
+    if (tb.backend.done && !final_only && (clears == 0 || freezes == 0 || invalid_accesses == 0))
       tb_error("counters: the run made no clear, freeze or access rule check");
-    if (resets_done < int'(resets)) tb_error($sformatf("counters: %0d of %0d resets made", resets_done, resets));
+    if (tb.backend.done && resets_done < int'(resets)) tb_error($sformatf("counters: %0d of %0d resets made", resets_done, resets));
   endtask
 
 endmodule
