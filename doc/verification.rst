@@ -393,9 +393,9 @@ counters must stand still between two reads when translation, the micro-op
 cache or the prefetcher was off throughout, with 4, 8 and 0 cycles allowed
 after the last cycle it was on. ``prefetch_toggle`` gives the percentage of
 these steps that first flip ``CTRL.PREFETCH``. In a run whose APB is shared
-with resets, ``CTRL`` writes or the parity monitor, only the final snapshot is
-taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
-``UOP_PARITY_ERRORS`` with two reads of ``PARITY_ERRORS`` around it.
+with resets or ``CTRL`` writes, only the final snapshot is taken, and a run
+with parity flips takes none, because the parity monitor reads
+``PARITY_ERRORS`` at times of its own.
 
 .. list-table::
    :header-rows: 1
@@ -439,9 +439,6 @@ taken, and a parity run compares the sum of ``ICACHE_PARITY_ERRORS`` and
    * - ``top_perf_counters_reset``
      - ``random_1`` with two resets made by the checker
      - counters after a reset in mid-traffic
-   * - ``top_perf_counters_parity``
-     - ``parity`` with 14 data flips
-     - the parity counters against ``PARITY_ERRORS``
 
 Tests
 -----
@@ -691,6 +688,8 @@ The following are not checked, or are checked only in part.
   2^32 events take far longer than a test. The high-word buffer is checked
   with high halves of 0 only, so a read whose halves come from two different
   cycles is not detected.
+* ``ICACHE_PARITY_ERRORS`` and ``UOP_PARITY_ERRORS`` are checked against 0
+  in runs without flips, and never against ``PARITY_ERRORS`` or the flips.
 * The events of the memory side and the micro-op cache are not seen at the
   ports, so their counters are checked against the specification's bounds,
   and against 0 or their last value where their source was off.

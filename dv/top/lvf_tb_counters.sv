@@ -80,7 +80,6 @@ module lvf_tb_counters
 
   typedef longint counts_t[Tracked];
 
-  int parity_counters[2] = '{ICACHE_PARITY_ERRORS, UOP_PARITY_ERRORS};
 
   string names[Counters] = '{
       "CYCLES", "OPS_DELIVERED", "BACKEND_STALL_CYCLES", "EMPTY_CYCLES", "BLOCKS_PREDICTED", "S2_OVERRIDES",
@@ -617,52 +616,23 @@ module lvf_tb_counters
     end
   end
 
-  // PARITY_ERRORS counts the events of both parity counters, so read them
-  // between two reads of PARITY_ERRORS
-  task automatic compare_parity();
-    logic [31:0] first_read, last_read, low, high;
-    longint sum = 0;
-    bit slverr;
-    longint m;
-    access(0, REG_PARITY_ERRORS, 0, 0, first_read, slverr, m);
-    foreach (parity_counters[i]) begin
-      read_low(parity_counters[i], low, m);
-      read_high(parity_counters[i], high);
-      sum += longint'({high, low});
-    end
-    access(0, REG_PARITY_ERRORS, 0, 0, last_read, slverr, m);
-    bound_checks++;
-    $display("counters: PARITY_ERRORS %0d then %0d, ICACHE_PARITY_ERRORS and UOP_PARITY_ERRORS %0d between them%s",
-             first_read, last_read, sum, cleared_since_reset ? ", after a clear" : "");
-    if (!cleared_since_reset && (sum < longint'(first_read) || sum > longint'(last_read)))
-      tb_error($sformatf("counters: the parity counters add up to %0d, outside the PARITY_ERRORS reads %0d and %0d",
-                         sum, first_read, last_read));
-  endtask
-
   // Final snapshot and the table of counters, called at the end of the run
   task automatic finish();
     stopping = 1;
     wait (!busy);
 
-    // Leave the APB to the parity monitor until its flips are done
+    // The parity monitor reads PARITY_ERRORS at times of its own, so a run
+    // with flips gets no snapshot
     if (enabled && tb.parity.enabled && !parity_clean) begin
-      int waited = 0;
-      while (tb.parity.made < tb.parity.count && waited < 4000) begin
-        @(posedge clk);
-        waited++;
-      end
-      repeat (8) @(posedge clk);
-      if (tb.parity.made < tb.parity.count) begin
-        $display("counters: final snapshot left out, the parity monitor still owns the APB");
-        return;
-      end
+      $display("counters: final snapshot left out, the parity monitor shares the APB");
+      return;
     end
+
     if (!enabled) begin
       if (prefetch_toggle != 0) $display("counters: CTRL.PREFETCH toggled %0d times", prefetch_toggles);
       return;
     end
     snapshot("end of run");
-    if (!parity_clean) compare_parity();
     for (int k = 0; k < Counters; k++)
       $display("counters: %-22s %12d   reads meeting an increment %0d", names[k], final_value[k], met_increment[k]);
     $display("counters: %0d reads, %0d exact compares, %0d bound compares, %0d stand-still compares",

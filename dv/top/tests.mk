@@ -119,7 +119,6 @@ $(call lvf_top_test,top_pf_sfence,pf_sfence,1 2,$(TOP_PF_ARGS) +pf_reach=sfence_
 $(call lvf_top_test,top_pf_walk_fault,pf_walk_fault,1 2,$(TOP_PF_ARGS) +pf_reach=walk_fault +ptw_prefetch_fault_permille=500 +ptw_ready_pct=100 +ptw_latency_min=100 +ptw_latency_max=200)
 $(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=1000 +ptw_latency_max=60)
 $(call lvf_top_test,top_pf_toggle,random_1,3,$(TOP_PF_ARGS) $(TOP_PERF_ARGS) +pf_reach=toggle +prefetch_toggle=60 +perf_interval=80 +axi_latency_max=80 +axi_arready_pct=100)
-$(call lvf_top_test,top_perf_counters_parity,parity,1,$(TOP_PERF_ARGS) +ctrl=1FE +parity_inject=data +parity_count=14)
 
 # Reference model checks that need no simulator
 .PHONY: test-model
