@@ -367,6 +367,145 @@ one event per corrupted way, in the lookup that first invalidates it. A way
 that a fill rewrites first makes none, and the monitor fails such a flip
 anyway, so every refetched flip counts exactly once.
 
+Prefetcher and performance counters
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The prefetch monitor (``lvf_tb_prefetch``) and the counter checker
+(``lvf_tb_counters``) work from the ports alone. Their tests fail on a build
+that lacks the unit. ``make test TOP_ABSENT="pf perf"`` passes
+``+pf_absent=1`` and ``+perf_absent=1``, which skip the checks of the named
+units and print that they were skipped. With ``pf`` or ``uop`` in
+``TOP_ABSENT`` and the counters present, the counters of the memory-side or
+micro-op cache events must read 0 instead.
+
+The prefetch monitor checks these properties:
+
+* In bare and machine mode, no line is read on AXI while a read of the same
+  line is in flight, unless a ``fence.i`` came after the first read. This is
+  the single read that a demand miss and a prefetch of one line must share.
+* A demand miss takes the lowest-numbered free MSHR and a prefetch the
+  highest, and the MSHR number is the AXI ID. With ``axi_arready_pct=100`` a
+  read reaches the AR channel within 10 cycles of its allocation, so a read
+  whose AR transfers while a lower ID has been quiet for 20 cycles (no AR and
+  no last beat) was made by a prefetch. When such a read's AR transfers, at
+  most one other read may be in flight, because a prefetch leaves two MSHRs
+  free after every allocation of its cycle.
+* No such read transfers more than 12 cycles after a ``CTRL`` write that
+  cleared ``PREFETCH``, because the prefetcher makes no MSHR request from the
+  next cycle on.
+* Injected faults on prefetch walks (``ptw_prefetch_fault_permille``) are
+  not reported to the model, so a fault that reaches an op fails the run.
+
+The back end can hold ``dlv_ready`` low for ``pf_hold_cycles`` every
+``pf_hold_every`` cycles. ``pf_reach`` names the scenario that must be
+reached:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Scenario
+     - Counted when
+   * - ``sfence_walk``
+     - A prefetch walk (ID 1) of ``window_va`` is in flight when an
+       ``sfence.vma`` of its ASID arrives, the answer then differs from the
+       page tables at the ``sfence.vma``, and an op at ``window_va`` commits
+       after that answer.
+   * - ``walk_fault``
+     - A prefetch walk of ``fault_va``, which is unmapped, is answered with a
+       fault.
+   * - ``toggle``
+     - Prefetch reads are made, and reads are made with ``CTRL.PREFETCH``
+       cleared for more than 12 cycles.
+   * - ``injected_fault``
+     - The walker injected a fault on a prefetch walk.
+   * - ``race``
+     - The front end delivered every op before a line read by a prefetch,
+       then had nothing to deliver, with ``dlv_ready`` high, until that
+       read's last beat came at least four cycles later.
+   * - ``reserve``
+     - A prefetch read transfers after a cycle with all four reads in flight.
+   * - ``reset``
+     - A reset arrives with a prefetch read or a prefetch walk in flight.
+
+``top_pf_cold`` runs ``pf_cold`` five times, each pass after a ``fence.i``:
+a jump chain of 128 blocks in separate lines, then 8 KiB of straight-line
+code. Pass 0 trains the predictors, and ``pf_passes_on`` switches the
+prefetcher per pass, with a ``CTRL`` write while the program spins between
+passes. A pass runs from the commit of ``cold_start`` to the commit of
+``cold_end``. The test prints cycles, ops per cycle and the cycles with
+``dlv_ready`` high and no op for passes 1 and 3 (off) and 2 and 4 (on). It
+fails unless the passes with the prefetcher on take fewer cycles and have more
+than 5% fewer such empty cycles. Passes of one setting differ by under 1%,
+from the random resolve delays, so an idle prefetcher cannot pass.
+
+The counter checker keeps every counter's count from the ports, cycle by
+cycle, with the timing, ``FREEZE`` and ``CLEAR`` rules of the interface
+specification, and snoops the APB writes of ``PERF_CTRL`` and ``CTRL``. Every
+``perf_interval`` cycles or so it does one of these: reads a counter (low
+word, a random gap, sometimes the high word of another counter, then the high
+word), freezes and reads every counter, clears and reads in the second cycle
+after the clear, freezes and checks that nothing moves, reads unmapped and
+unaligned addresses and writes read-only counters, or resets the block
+(``perf_resets``). ``CYCLES``, ``OPS_DELIVERED``, ``BACKEND_STALL_CYCLES``,
+``EMPTY_CYCLES``, ``MISPREDICTS``, ``FLUSHES`` and ``WALKS`` must equal the
+count exactly, and the counters that the specification gives as 0 must read
+0. The others are checked against the specification's bounds, the bounds
+between counters in frozen snapshots taken with no freeze since the last
+reset or clear. After a clear, the checker allows 64 blocks for the lower
+bound of ``BLOCKS_PREDICTED`` and the upper bound of the IFU redirect
+counters, and two for the overrides, because the FTQ can hold 64 blocks that
+were predicted before the clear. The ITLB, micro-op cache and prefetch
+counters must stand still between two reads when translation, the micro-op
+cache or the prefetcher was off throughout, with 4, 8 and 0 cycles allowed
+after the last cycle it was on. ``prefetch_toggle`` gives the percentage of
+these steps that first flip ``CTRL.PREFETCH``. In a run whose APB is shared
+with resets or ``CTRL`` writes, only the final snapshot is taken, and a run
+with parity flips takes none, because the parity monitor reads
+``PARITY_ERRORS`` at times of its own.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Program and conditions
+     - Aimed at
+   * - ``top_pf_cold``
+     - ``pf_cold``, L2 latency 40, back end never stalls
+     - cold-code cycles with the prefetcher off and on
+   * - ``top_pf_sfence``
+     - ``pf_sfence``: the fetch waits for a demand walk of a bridge page
+       while the prefetcher walks the window twelve blocks further on, and a
+       store remaps the window before an ``sfence.vma`` by ASID, walker
+       latency 300 to 500
+     - ``sfence.vma`` by ASID during a prefetch miss, answer after it
+   * - ``top_pf_walk_fault``, ``top_pf_walk_fault_paging``
+     - ``pf_walk_fault``: a trained ``jal`` into an unmapped page behind a
+       bridge page that misses, with half the prefetch walks answered with an
+       injected fault, and ``paging`` with every prefetch walk answered with
+       an injected fault
+     - prefetch walks that fault
+   * - ``top_pf_race``, ``top_pf_reserve``
+     - ``pf_cold`` with L2 latency 120 to 200, and delivery held for up to
+       300 cycles in 3,000 in the reserve test
+     - demand misses on lines whose prefetch is in flight, the MSHR reserve
+       with every MSHR busy
+   * - ``top_pf_reset``
+     - ``pf_cold`` with four resets and stale L2 answers
+     - reset with prefetches in flight
+   * - ``top_pf_toggle``
+     - ``random_1`` with ``CTRL.PREFETCH`` flipped at random
+     - the enable in mid-run, no prefetch read and ``PREFETCHES`` standing
+       still while it is off
+   * - ``top_perf_counters``, ``top_perf_counters_paging``,
+       ``top_perf_counters_prefetch_off``
+     - ``random_2`` with stalls and replays, ``paging``, and ``straight`` with
+       the prefetcher off
+     - every counter, reset values, access types, freeze, clear, reads that
+       meet an increment, unmapped addresses
+   * - ``top_perf_counters_reset``
+     - ``random_1`` with two resets made by the checker
+     - counters after a reset in mid-traffic
+
 Tests
 -----
 
@@ -811,8 +950,8 @@ The following are not checked, or are checked only in part.
   taken pass while the bimodal counter stays below 2, and the count of
   ``top_review_s4_ifu`` relies on the refetched block starting at a PC that
   no committed block started at, so that no predictor was trained on it.
-* The prefetcher is not built, so the walk that ``top_sfence_miss`` cuts is a
-  demand walk on the predicted path, not a prefetch walk.
+* The walk that ``top_sfence_miss`` cuts is a demand walk on the predicted
+  path. ``top_pf_sfence`` cuts a prefetch walk.
 * A run does not count as a pass unless the program reaches its end, so a
   test whose trace did not build fails when the model cannot load it.
 * The parity runs flip bits at random points of a hot loop. No test aims a
@@ -822,3 +961,15 @@ The following are not checked, or are checked only in part.
 * The parity monitor writes arrays that the macro models and ``lvf_icache``
   write in their own processes, so the simulator warns in every top-level
   build that these arrays have a second writer.
+* The high words of the performance counters stay 0 in every run, because
+  2^32 events take far longer than a test. The high-word buffer is checked
+  with high halves of 0 only, so a read whose halves come from two different
+  cycles is not detected.
+* ``ICACHE_PARITY_ERRORS`` and ``UOP_PARITY_ERRORS`` are checked against 0
+  in runs without flips, and never against ``PARITY_ERRORS`` or the flips.
+* The events of the memory side and the micro-op cache are not seen at the
+  ports, so their counters are checked against the specification's bounds,
+  and against 0 or their last value where their source was off.
+* Prefetch reads are recognized only where a lower AXI ID was quiet for 20
+  cycles, so the MSHR reserve is checked at those reads alone, and a race is
+  counted only where the front end visibly waited for a prefetched line.

@@ -190,6 +190,10 @@ module tb;
 
   lvf_tb_walker walker (.*);
 
+  lvf_tb_counters counters (.*);
+
+  lvf_tb_prefetch prefetch (.*);
+
   lvf_tb_apb apb (.*);
 
   lvf_tb_reach reach (.*);
@@ -530,6 +534,8 @@ module tb;
              backend.replays);
     $display("tb: L2 %0d reads, %0d errors injected; walker %0d walks, %0d faults injected", l2.requests,
              l2.errors_injected, walker.requests, walker.faults_injected);
+    counters.finish();
+    prefetch.finish();
     report_figures();
     report_reached();
     if (errors == 0 && lvf_errors() == 0) $display("tb: PASS");

@@ -104,6 +104,32 @@ $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measur
 $(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 
+# Units that are not built yet, for example TOP_ABSENT="perf pf uop". Their
+# tests then skip the checks of that unit, and they fail without it. The
+# counters that pf (memory-side events) and uop feed must then read 0.
+TOP_ABSENT ?=
+TOP_PERF_ARGS := +perf_check=1 $(if $(filter perf,$(TOP_ABSENT)),+perf_absent=1) \
+                 $(if $(filter pf,$(TOP_ABSENT)),+perf_mem_absent=1) $(if $(filter uop,$(TOP_ABSENT)),+perf_uop_absent=1)
+
+# Performance counters against the counts the testbench makes at the ports
+$(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=1FE +stall_pct=20 +replay_permille=10 +perf_interval=200)
+$(call lvf_top_test,top_perf_counters_paging,paging,1,$(TOP_PERF_ARGS) +ptw_latency_max=60 +ptw_ready_pct=50 +perf_interval=150)
+$(call lvf_top_test,top_perf_counters_reset,random_1,1,$(TOP_PERF_ARGS) +perf_resets=2 +axi_stale_after_reset=1 +axi_latency_max=80 +perf_interval=200)
+$(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +ctrl=1FD +perf_interval=100)
+
+# Prefetcher: cold code measured off and on, races, the MSHR reserve, walks
+# cut by sfence.vma or faulting, enable toggles and resets
+TOP_PF_ARGS := $(if $(filter pf,$(TOP_ABSENT)),+pf_absent=1)
+TOP_PF_SLOW_L2 := +axi_latency_min=120 +axi_latency_max=200 +axi_arready_pct=100
+$(call lvf_top_test,top_pf_cold,pf_cold,1,$(TOP_PF_ARGS) +pf_measure=1 +ctrl=1FC +pf_passes_on=10100 +commit_full=1 +axi_latency_min=40 +axi_latency_max=40 +axi_arready_pct=100)
+$(call lvf_top_test,top_pf_race,pf_cold,1 2,$(TOP_PF_ARGS) +pf_reach=race $(TOP_PF_SLOW_L2))
+$(call lvf_top_test,top_pf_reserve,pf_cold,3,$(TOP_PF_ARGS) +pf_reach=reserve +pf_hold_every=3000 +pf_hold_cycles=300 $(TOP_PF_SLOW_L2) +commit_full=1)
+$(call lvf_top_test,top_pf_reset,pf_cold,4,$(TOP_PF_ARGS) +pf_reach=reset +resets=4 +reset_after_ops=1500 +axi_stale_after_reset=1 $(TOP_PF_SLOW_L2))
+$(call lvf_top_test,top_pf_sfence,pf_sfence,1 2,$(TOP_PF_ARGS) +pf_reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=300 +ptw_latency_max=500 +resolve_min=20 +resolve_max=40)
+$(call lvf_top_test,top_pf_walk_fault,pf_walk_fault,1 2,$(TOP_PF_ARGS) +pf_reach=walk_fault +ptw_prefetch_fault_permille=500 +ptw_ready_pct=100 +ptw_latency_min=100 +ptw_latency_max=200)
+$(call lvf_top_test,top_pf_walk_fault_paging,paging,5,$(TOP_PF_ARGS) +pf_reach=injected_fault +ptw_prefetch_fault_permille=1000 +ptw_latency_max=60)
+$(call lvf_top_test,top_pf_toggle,random_1,3,$(TOP_PF_ARGS) $(TOP_PERF_ARGS) +pf_reach=toggle +prefetch_toggle=60 +perf_interval=80 +axi_latency_max=80 +axi_arready_pct=100)
+
 # Reference model checks that need no simulator
 .PHONY: test-model
 test-model: $(BUILD)/top/model/result
