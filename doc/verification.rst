@@ -112,15 +112,18 @@ and its own Sv39, Sv48 and PMP model. It checks the following on every test.
 * No op follows a faulting op in the same entry.
 * Committed ops equal the trace's PCs and instruction bits exactly, each once
   and in order, and the program runs to its end.
-* Each correct-path return (a ``jalr`` that pops by the return stack's table
-  of calls and returns) is predicted taken to the top of the call stack, as
+* Each committed return (a ``jalr`` that pops by the return stack's table
+  of calls and returns) was predicted taken to the top of the call stack, as
   the trace gives it, whenever the return stack still holds that entry (the
   count described under "Return stack" is above 0). This holds after any
   wrong path, redirect or override, so it checks the repair of the
   speculative stack. It stops when ``CTRL.RAS`` is cleared. Once the bit is
   set again, it resumes with the ops delivered after the next back-end
   redirect, because every block after that redirect is predicted with the
-  stack enabled.
+  stack enabled. The prediction is read when the back end resolves the
+  return and checked when the return commits, because a return can resolve
+  before an older call that was not predicted, and that call's redirect then
+  discards it.
 
 The model also counts the resolutions after warm-up of each control-flow
 instruction by PC and by kind (conditional branch, return, other ``jalr``,

@@ -69,6 +69,12 @@ typedef struct {
   int has_pred;
   uint64_t pred_next;
   uint64_t cycle;
+  int return_pending;
+  int return_pred_taken;
+  int return_after_enable;
+  uint64_t return_pc;
+  uint64_t return_pred_next;
+  uint64_t return_top;
 } op_t;
 
 #define OP_SLOTS 4096
@@ -812,18 +818,17 @@ int lvf_resolve(int handle, long long start_pc, svBit taken_valid, int taken_off
   }
 
   // A return predicts the top of the repaired return stack, which is the
-  // call stack's top while the stack holds it
+  // call stack's top while the stack holds it. The prediction is checked when
+  // the return commits, because a younger return can resolve before an older
+  // call that was not predicted, whose redirect then discards the return.
   int ras_in_force = ras_always_on || (ras_armed && handle >= ras_first_handle);
   if ((call_stack_kind(inst) & CALL_POP) && ras_check && ras_in_force && return_held[control_index]) {
-    uint64_t top = (uint64_t)((int64_t)(return_top[control_index] << 14) >> 14);
-    return_checks++;
-    if (!ras_always_on) return_checks_after_enable++;
-    if (!predicted_taken || predicted_next != top) {
-      return_check_errors++;
-      model_error("return %llx (ptr %d) predicted %s %llx, the call stack's top is %llx",
-                  (unsigned long long)control_pc, op->ptr, predicted_taken ? "taken to" : "not taken, next",
-                  (unsigned long long)predicted_next, (unsigned long long)top);
-    }
+    op->return_pending = 1;
+    op->return_pred_taken = predicted_taken;
+    op->return_after_enable = !ras_always_on;
+    op->return_pc = control_pc;
+    op->return_pred_next = predicted_next;
+    op->return_top = (uint64_t)((int64_t)(return_top[control_index] << 14) >> 14);
   }
 
   int mispredict = predicted_taken != actual_taken || (actual_taken && predicted_next != actual_next);
@@ -954,6 +959,19 @@ int lvf_commit(int handle) {
       note_store(store->addr, store->size);
     }
   }
+  // Check the return prediction of a committed return
+  if (op->return_pending) {
+    return_checks++;
+    if (op->return_after_enable) return_checks_after_enable++;
+    if (!op->return_pred_taken || op->return_pred_next != op->return_top) {
+      return_check_errors++;
+      model_error("return %llx (ptr %d) predicted %s %llx, the call stack's top is %llx",
+                  (unsigned long long)op->return_pc, op->ptr,
+                  op->return_pred_taken ? "taken to" : "not taken, next",
+                  (unsigned long long)op->return_pred_next, (unsigned long long)op->return_top);
+    }
+  }
+
   committed_items = op->item + span;
   stats.committed_ops++;
   return committed_items >= item_count;
