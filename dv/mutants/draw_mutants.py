@@ -292,7 +292,13 @@ def main():
         print(f"draw_mutants: only {len(drawn)} candidate lines left in {unit_dir}")
 
     # Pick each line's operator and append the rows
-    next_id = 1 + max([int(row["id"][1:]) for row in rows] or [0])
+    # Numbers are never reused, also after a row has left the table
+    last_path = os.path.join(os.path.dirname(args.table), "last_drawn.txt")
+    last_drawn = 0
+    if os.path.exists(last_path):
+        with open(last_path) as last_file:
+            last_drawn = int(last_file.read().strip()[1:])
+    next_id = 1 + max([int(row["id"][1:]) for row in rows] + [last_drawn])
     new_rows = []
     for place in drawn:
         path, number = place.rsplit(":", 1)
@@ -317,6 +323,9 @@ def main():
             table.write("\t".join(COLUMNS) + "\n")
         for row in new_rows:
             table.write("\t".join(row[column] for column in COLUMNS) + "\n")
+    if new_rows:
+        with open(last_path, "w") as last_file:
+            last_file.write(new_rows[-1]["id"] + "\n")
     print(f"draw_mutants: {len(new_rows)} rows appended to {args.table}")
 
 
