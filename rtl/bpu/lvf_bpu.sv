@@ -192,8 +192,21 @@ module lvf_bpu
 
   assign s0_fire = !ftq.kill && s0_source != S0_NONE;
 
+  // Pick the s0 data without the enqueue, which arrives late from the FTQ
+  // and the return stack. A block that stays in s1 makes s0 idle, so the
+  // addresses it drives in that cycle are not read.
+  s0_source_e s0_pick;
+
   always_comb begin
-    case (s0_source)
+    if (ftq.restart.valid) s0_pick = S0_RESTART;
+    else if (s3_override) s0_pick = S0_S3;
+    else if (s2_override) s0_pick = S0_S2;
+    else if (s1_valid_q) s0_pick = S0_S1;
+    else s0_pick = S0_BOOT;
+  end
+
+  always_comb begin
+    case (s0_pick)
       S0_RESTART: s0_pc = ftq.restart.target;
       S0_S3:      s0_pc = s3_pred.next_pc;
       S0_S2:      s0_pc = s2_pred.next_pc;
@@ -543,7 +556,7 @@ module lvf_bpu
       .clk                (clk),
       .rst_n              (rst_n),
       .s0_fire            (s0_fire),
-      .s0_source          (s0_source),
+      .s0_source          (s0_pick),
       .s1_advance         (s1_enq_fire),
       .s1_path            (s1_path),
       .s1_shift           (s1_shift),
