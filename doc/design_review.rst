@@ -7,8 +7,8 @@ concrete cases through the plan and kept only faults they could show. A second
 review of the plan, done the same way, added five cases, and a review of the
 micro-op cache's plan, by a reviewer who had no part in it, added six. The table gives each
 failing case, its severity, the fix now in the design, and the test or run
-that covers it. A case marked "not yet run" belongs to a unit that is not
-built yet, and its rule is already in the specification.
+that covers it. A case marked "not yet run" has no test that reaches it yet,
+and its rule is already in the specification.
 
 First review
 ------------
@@ -49,8 +49,8 @@ First review
      - Every block passes its spill bit on in FTQ order, whichever path
        serves it, and micro-op lines store it. Both paths enter the same
        check stage, which hands the bit on.
-     - ``top_rvc_dense``, ``top_review_s2``; not yet run (directed micro-op
-       test)
+     - ``top_rvc_dense``, ``top_review_s2``, ``top_uop_paths``,
+       ``top_uop_toggle``
    * - R4
      - A micro-op line filled while a branch was predicted taken hit after
        the prediction changed, and the ops after the branch were never
@@ -59,7 +59,8 @@ First review
      - Lines record their end, fills take the whole window, and only a hit
        that reaches the predicted end kills the cache-path copy. A lookup
        hits only with every line of the window, so it reaches any end.
-     - not yet run (directed micro-op test)
+     - ``top_uop_paths`` (a branch whose direction changes between fill and
+       hit, blocks of more than 8 ops)
    * - R5
      - A mispredict on a fused ``auipc``/``jalr`` was applied at the
        ``auipc``, so the return stack missed the call and the jump slot was
@@ -89,7 +90,7 @@ First review
      - critical
      - An address-specific ``sfence.vma`` clears every non-global micro-op
        line of its ASID, or every line when it names no ASID.
-     - ``a_uop_no_hit_after_clear``; not yet run (directed micro-op test)
+     - ``a_uop_no_hit_after_clear``, ``top_uop_sfence``
    * - R9
      - A call chain deeper than the return stack overwrote an uncommitted
        push, and a later redirect restored a wrong return address.
@@ -127,7 +128,7 @@ First review
      - ``sfence.vma`` had to search the micro-op tag SRAM.
      - major
      - Valid, G and ASID bits of micro-op lines are flops.
-     - ``a_uop_no_hit_after_clear``; not yet run (directed micro-op test)
+     - ``a_uop_no_hit_after_clear``, ``top_uop_sfence``
    * - R13
      - A 256-bit history buffer let a restore read bits that younger blocks
        had overwritten.
@@ -210,8 +211,9 @@ accepted, U4 in part.
      - critical
      - Each tag records the parcel of its line's first op, and a lookup
        joins the lines only when line 1 starts where line 0 ends.
-     - not yet run (fusion toggled between two-line fills, with a flush
-       between the two line writes)
+     - ``top_uop_fusion`` (fusion toggled between fills of two-line blocks,
+       with flushes near the fills; a flush exactly between the two line
+       writes is sought by the stimulus but not observed)
    * - U2
      - One micro-op miss made the hits behind it wait in U3, so U1 refused
        later lookups and about two blocks in five went to the cache path
@@ -255,7 +257,8 @@ accepted, U4 in part.
        the rest of the fill. The specification says so, and the checker
        asserts that every line is invalid after a ``fence.i``.
      - ``a_uop_no_hit_after_clear``, ``top_smc``, ``top_fence_inflight``;
-       not yet run (a fill timed into the ``fence.i`` cycle)
+       ``top_uop_smc`` (a fill timed into the ``fence.i`` cycle is sought
+       by the stimulus but not observed)
    * - U6
      - With 64 entries live at a redirect, the early release might read
        ``chk_written`` for the slot that still holds the old entry.
@@ -265,4 +268,4 @@ accepted, U4 in part.
        held. The checker asserts that a released block completes within
        two cycles.
      - ``a_early_completes``, ``top_review_s4``, ``top_full_queue``, run
-       with the micro-op cache on
+       with the micro-op cache on, and ``top_uop_full_stall``

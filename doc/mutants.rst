@@ -5,8 +5,9 @@ Each row of the mutant table is a deliberate test bug: one RTL line replaced
 by a faulty one. The fault is applied to a copy of the tree under the build
 folder, never to the sources, and the row's test is run on that copy. A row
 is killed when a check of the testbench or the reference model fails on the
-copy. The table holds 30 rows at a time, drawn across the units, and it is
-kept in ``dv/mutants/mutants.tsv``.
+copy. The first 30 rows were drawn across the units, and each unit built
+later added rows of its own in the landing where its tests first passed. The
+table is kept in ``dv/mutants/mutants.tsv``.
 
 The table
 ---------
@@ -31,14 +32,19 @@ The table
 
 The table is committed before its rows are run. A row leaves it only when
 its copy does not build or when its line is gone from the source. A later
-draw only appends rows, with new numbers, so a number is never reused (M007
-left the table because its copy did not build, and M031 was drawn in its
-place).
+draw only appends rows, with new numbers, so a number is never reused. The
+draw script keeps the last number it gave in ``dv/mutants/last_drawn.txt``
+for that reason. M007 left the table because its copy did not build, and
+M004, M017, M021 and M031 left it because later RTL removed their lines.
 
 A line that edits above it have moved is still found. When the line number no
 longer holds ``old``, but ``old`` occurs exactly once in the file, the row is
 applied there and the run prints the new line number. When ``old`` is gone or
 occurs more than once, the row fails as stale.
+
+When later edits leave ``old`` on more than one line of its file, the row's
+line number is moved by hand to the line that holds the same statement, so
+that the row applies there (M009, M011 and M020).
 
 Drawing rows
 ------------
@@ -153,6 +159,9 @@ exports, so you run a job through ``make``.
      - ``lvf_ifu_ftq_pair`` (``dv/mutants/equiv``), the FTQ and the IFU joined
        as in ``lvf_top``, so the port between them is inside the design
      - the common, BPU, FTQ and IFU lists and the pair
+   * - ``lvf_prefetch``
+     - ``lvf_prefetch``
+     - the common and memory-side lists
 
 ``dv/mutants/waivers.tsv`` has one line a waived row, with the columns
 ``id``, ``test`` (the row's original test, or ``-``) and ``reason``.
@@ -178,14 +187,15 @@ Rows run in parallel under ``make -j``.
 
 A unit joins ``units_in_ci.txt`` in the landing where its own tests first
 pass. Every unit is in it now: ``common``, ``mem``, ``bpu``, ``commit``,
-``regs``, ``ifu`` and ``ftq``, so ``make mutants-ci`` runs every row.
+``regs``, ``ifu``, ``ftq`` and ``uop``, so ``make mutants-ci`` runs every
+row.
 
 Results
 -------
 
-The outcomes below are from one ``make -j8 mutants-ci`` run, which runs every
-row, on the tree that adds ``top_stale_target``, the equivalence job of M009
-and the waivers.
+The outcomes below are from one ``make -j6 mutants-ci`` run, which runs every
+row, on the tree of this landing, with M042 decided by its own run after its
+waiver was entered.
 
 .. list-table::
    :header-rows: 1
@@ -211,11 +221,6 @@ and the waivers.
      - data
      - killed
      - ``plru``
-   * - M004
-     - mem
-     - control
-     - killed
-     - ``mem_itlb_modes``
    * - M005
      - mem
      - control
@@ -254,8 +259,8 @@ and the waivers.
    * - M013
      - bpu
      - data
-     - waived
-     - ``bpu_random`` survives. s3 owns no predictor until TAGE-SC is built, so ``s3_override`` is always 0 and ``s3_oldest_q`` is never read.
+     - killed
+     - ``bpu_tage_on``
    * - M014
      - bpu
      - data
@@ -271,11 +276,6 @@ and the waivers.
      - data
      - killed
      - ``top_random_1``
-   * - M017
-     - regs
-     - control
-     - killed
-     - ``top_registers``
    * - M018
      - regs
      - data
@@ -291,11 +291,6 @@ and the waivers.
      - control
      - killed
      - ``top_stale_target``
-   * - M021
-     - ifu
-     - control
-     - waived
-     - ``top_random_1`` survives. While F4 and F5 hold no open block the IFU reads nothing from the check port that ``chk_ptr`` addresses.
    * - M022
      - ifu
      - data
@@ -341,13 +336,83 @@ and the waivers.
      - data
      - killed
      - ``ftq_random``
-   * - M031
+   * - M032
+     - bpu
+     - control
+     - killed
+     - ``tage_random``
+   * - M033
+     - bpu
+     - control
+     - killed
+     - ``tage_random``
+   * - M034
+     - bpu
+     - data
+     - killed
+     - ``tage_random``
+   * - M035
+     - bpu
+     - data
+     - killed
+     - ``tage_random``
+   * - M036
+     - bpu
+     - control
+     - killed
+     - ``top_ras_calls``
+   * - M037
+     - bpu
+     - data
+     - killed
+     - ``top_ras_calls``
+   * - M038
+     - bpu
+     - control
+     - killed
+     - ``top_ittage``
+   * - M039
+     - bpu
+     - data
+     - waived
+     - ``top_ittage`` survives, see below
+   * - M040
+     - uop
+     - control
+     - killed
+     - ``top_uop_paths``
+   * - M041
+     - uop
+     - control
+     - killed
+     - ``top_uop_paths``
+   * - M042
+     - uop
+     - data
+     - waived
+     - ``top_uop_smc`` survives, see below
+   * - M043
      - mem
      - control
      - killed
-     - ``mem_random``
+     - ``top_pf_reserve``
+   * - M044
+     - mem
+     - data
+     - proved equivalent
+     - ``equiv:lvf_prefetch``
+   * - M045
+     - regs
+     - control
+     - killed
+     - ``top_perf_counters``
+   * - M046
+     - regs
+     - data
+     - killed
+     - ``top_perf_counters``
 
-Of the 30 rows, 27 are killed, 1 is proved equivalent and 2 are waived.
+Of the 41 rows, 37 are killed, 2 are proved equivalent and 2 are waived.
 
 M009 survives ``mem_random`` and is proved equivalent by the job
 ``lvf_fetch_rq``. The flag that it inverts, written when a request is pushed,
@@ -373,26 +438,31 @@ the entry's prediction, and the model reports
 target is 80000360``. The same program also puts an unpredicted ``jal`` ahead
 of a trained one.
 
+M013 was waived while s3 owned no predictor. With TAGE-SC at s3,
+``bpu_tage_on`` kills it, because the history after an s3 override is
+wrong with the fault.
+
 Equivalence proofs
 ~~~~~~~~~~~~~~~~~~
 
-Only M009 is decided by an equivalence job. The equivalence checker gave no
-answer for M013 on ``lvf_bpu`` within 1,200 s, nor for the unmutated BPU
-netlist against its own sources within 300 s, and none for M021 on
-``lvf_ifu_ftq_pair`` within 600 s. A second try on M021, with every register
-kept by synthesis and the registers compared one to one, gave no answer within
-600 s either, because most registers of the reference found no partner by
-name. eqy was tried on M013 with the whole
-``lvf_top``, and it did not finish partitioning the design within 25
-minutes. Both rows are waived for these reasons, and the waivers give the
-argument for each:
+M009 and M044 are decided by equivalence jobs. M009 inverts a flag of the
+request queue that is never read before F2 loads it again. M044 inverts the
+input of a lint sink of the prefetcher, which nothing reads. Earlier, the
+equivalence checker gave no answer for M013 on ``lvf_bpu`` within 1,200 s,
+nor for the unmutated BPU netlist against its own sources within 300 s, and
+eqy did not finish partitioning the whole ``lvf_top`` within 25 minutes. For
+M042 on ``lvf_uop_cache`` it gave no answer within 360 s. Two rows are
+waived, and the waivers give the argument for each:
 
-* M013: s3 owns no predictor until TAGE-SC is built, so ``s3_override``
-  compares the s3 prediction with itself and is always 0. The history then
-  never restarts from s3, and ``s3_oldest_q`` is never read. The row needs a
-  test once s3 can override.
-* M021: the idle arm sets ``chk_ptr`` when F4 holds no block and F5 holds
-  none whose prediction is still open. In the FTQ, ``chk_ptr`` only addresses
-  combinational reads (``chk_pred``, ``chk_written`` and ``chk_final``), and
-  the IFU uses those only with a valid block in F4 or an open prediction in
-  F5. No register or output therefore depends on ``chk_ptr`` in the idle arm.
+* M039: the fault inverts the provider number that ITTAGE reports at s2, so
+  a provider in the longest table reads as no provider and the other two
+  swap. The indirect programs with a measured bound are learned by the two
+  shorter tables, which still predict, and the pattern that only the longest
+  table learns (``top_indirect``) has no measured bound. The row needs an
+  indirect test whose pattern only the longest table can learn.
+* M042: the fault gives ``clear_all_q`` the reset value 1, so the micro-op
+  cache clears every line in the first cycle after reset. Reset has already
+  cleared every valid bit, no fill can be written in that cycle, and a
+  lookup in it finds no valid way either way, so no register or output
+  changes. ``top_uop_paths`` cannot decide the row, because its seed 1 fails
+  with and without the fault (a known issue).

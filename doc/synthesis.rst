@@ -118,12 +118,10 @@ Results
 -------
 
 The table lists the results per top, and each row names the target that
-produced it. The rows of ``lvf_top``, ``lvf_bpu``, ``lvf_ftq`` and
-``lvf_commit`` come from runs started between 16:54 and 17:18 UTC on the RTL
-with TAGE-SC, whose predictor package all four read. The other rows come
-from ``make synth-units`` started at 15:51 UTC on earlier RTL, whose logic
-in those units has not changed since. ``make synth-table`` prints such a table, from
-which these rows were copied.
+produced it. The row of ``lvf_top`` comes from ``make synth`` started at
+18:47 UTC, and the unit rows from ``make -j4 synth-units`` started at 18:56
+UTC, both on the RTL of this landing. ``make synth-table`` printed these
+tables, from which they were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
   in square micrometres.
@@ -149,96 +147,108 @@ which these rows were copied.
      - Slack (ps)
      - Estimate (ps)
      - Worst path
-   * - ``lvf_top``
+     - Measured (UTC)
+   * - lvf_top
      - ``make synth``
-     - met
-     - 663,056
-     - 120,612
-     - 84
-     - 131,018.5
-     - 185
-     - 112
-     - ``u_bpu.sc_train_meta_q[30]`` to ``u_bpu.u_tage_sc.u_sc.theta_q[7]``
-   * - ``lvf_bpu``
+     - missed
+     - 809717
+     - 145624
+     - 140
+     - 161990.3
+     - -75
+     - 8
+     - ``u_bpu.s1_pc_q[7]/CLK`` to ``u_bpu.u_tage_sc.u_tage.g_table[3].g_bank[0].u_sram.gen_macros.gen_row[0].gen_column[0].gen_128x64.u_macro/raddr_in[3]``
+     - 2026-12-20T18:47:52Z (413 s)
+   * - lvf_bpu
      - ``make synth-lvf_bpu``
      - met
-     - 280,428
-     - 48,617
-     - 40
-     - 50,037.0
-     - 59
-     - 19
-     - ``train_q[23]`` to ``u_nlp.useful_q[31]``
-   * - ``lvf_ftq``
+     - 299246
+     - 53213
+     - 46
+     - 54666.1
+     - 127
+     - 23
+     - ``ftq.restart[236]`` to ``u_ras.state_q[39]/D``
+     - 2026-12-20T18:56:20Z (119 s)
+   * - lvf_ftq
      - ``make synth-lvf_ftq``
      - met
-     - 191,571
-     - 38,366
-     - 4
-     - 28,720.0
-     - 151
-     - 10
-     - port ``be_redirect[1212]`` to ``u_redirect.restart_data[48]``
-   * - ``lvf_commit``
+     - 194231
+     - 38562
+     - 8
+     - 29142.5
+     - 50
+     - 78
+     - ``be_redirect[1211]`` to ``u_redirect.restart_data[43]/D``
+     - 2026-12-20T18:56:20Z (53 s)
+   * - lvf_commit
      - ``make synth-lvf_commit``
      - met
-     - 8,352
-     - 2,308
+     - 8545
+     - 2384
      - 0
-     - 1,203.1
-     - 753
-     - 822
-     - ``head_q[55]`` to ``decoded_q[3]``
-   * - ``lvf_regs``
+     - 1231.8
+     - 572
+     - 572
+     - ``head_q[55]/CLK`` to ``decoded_q[71]/D``
+     - 2026-12-20T18:56:20Z (1 s)
+   * - lvf_regs
      - ``make synth-lvf_regs``
      - met
-     - 247
-     - 41
+     - 8810
+     - 1710
      - 0
-     - 29.5
-     - 1,160
-     - 1,190
-     - port ``parity_error`` to ``parity_errors_q[31]``
-   * - ``lvf_fetch_mem``
+     - 1121.2
+     - 319
+     - 402
+     - ``u_counters.count[1152]/CLK`` to ``u_counters.count[1213]/D``
+     - 2026-12-20T18:56:20Z (2 s)
+   * - lvf_fetch_mem
      - ``make synth-lvf_fetch_mem``
      - met
-     - 108,395
-     - 20,262
+     - 117400
+     - 20517
      - 40
-     - 38,809.1
-     - 150
-     - 99
-     - ``f2_vaddr_q[6]`` to ``u_mshr.state_q[11]``
-   * - ``lvf_ifu``
+     - 40358.8
+     - 121
+     - 25
+     - ``f1_vaddr_q[13]/CLK`` to ``f2_tlb_q[54]/D``
+     - 2026-12-20T18:56:22Z (35 s)
+   * - lvf_ifu
      - ``make synth-lvf_ifu``
      - met
-     - 37,924
-     - 5,331
-     - 0
-     - 4,973.9
-     - 166
-     - 30
-     - ``f5_pred[18]`` to port ``mem.req_vaddr[14]``
-   * - ``lvf_ibuf``
+     - 122080
+     - 19950
+     - 46
+     - 27212.5
+     - 3
+     - 49
+     - ``f5_pred[19]/CLK`` to ``f5_target[533]/D``
+     - 2026-12-20T18:56:23Z (66 s)
+   * - lvf_ibuf
      - ``make synth-lvf_ibuf``
      - met
-     - 71,017
-     - 11,802
+     - 70429
+     - 11802
      - 0
-     - 9,310.8
-     - 685
-     - 126
-     - ``rd_bank[1]`` to ``dlv_pc[154]``
+     - 9290.5
+     - 456
+     - 94
+     - ``rd_bank[2]/CLK`` to ``dlv_pc[76]/D``
+     - 2026-12-20T18:56:57Z (15 s)
+   * - lvf_uop_cache
+     - ``make synth-lvf_uop_cache``
+     - met
+     - 59111
+     - 14694
+     - 46
+     - 19151.0
+     - 525
+     - 452
+     - ``w_set[3]/CLK`` to ``u1_spoiled/D``
+     - 2026-12-20T18:57:12Z (12 s)
 
-Worst paths
-~~~~~~~~~~~
-
-The table gives the worst setup paths of ``make synth`` in the table above,
-one line for each group of bits that share the start and end registers or
-ports. Endpoints counts the bits of the group among the thousand worst
-endpoints of that run.
-
-.. list-table:: Worst setup paths of ``make synth``, started 2026-12-20 at 17:00 UTC
+.. list-table:: Worst setup paths
    :header-rows: 1
 
    * - Slack (ps)
@@ -246,81 +256,81 @@ endpoints of that run.
      - Start
      - End
      - Endpoints
-   * - 185
-     - ``lvf_top``
-     - ``u_bpu.sc_train_meta_q[30]``
-     - ``u_bpu.u_tage_sc.u_sc.theta_q[7]``
-     - 3
-   * - 204
-     - ``lvf_top``
-     - ``u_bpu.u_history.s1_state_q[105]``
-     - address pins of the T3 bank macros
+   * - -75
+     - lvf_top
+     - ``u_bpu.s1_pc_q[7]/CLK``
+     - ``u_bpu.u_tage_sc.u_tage.g_table[3].g_bank[0].u_sram.gen_macros.gen_row[0].gen_column[0].gen_128x64.u_macro/raddr_in[3]``
      - 4
-   * - 265
-     - ``lvf_top``
-     - ``u_bpu.s1_pc_q[8]``
-     - address pins of the T1 bank macros
-     - 4
-   * - 306
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[1]``
-     - address pins of the T1 bank macros
-     - 8
-   * - 326
-     - ``lvf_top``
-     - port ``ptw_resp_id``
-     - ``u_fetch_mem.u_itlb.entry_q[1141]``
-     - 904
-   * - 329
-     - ``lvf_top``
-     - port ``ptw_resp_id``
-     - ``u_fetch_mem.u_itlb.valid_q[15]``
-     - 7
-   * - 343
-     - ``lvf_top``
-     - ``u_bpu.train_q[208]``
-     - ``u_bpu.u_ftb.g_bank[1].u_wbuf.entries[2][35]``
-     - 15
-   * - 346
-     - ``lvf_top``
-     - ``u_bpu.train_q[208]``
-     - ``u_bpu.u_ubtb.write_q[39]``
-     - 2
-   * - 349
-     - ``lvf_top``
-     - port ``rd_ftq_ptr[0]``
-     - ``u_ifu.f3_data[144]``
-     - 42
-   * - 361
-     - ``lvf_top``
-     - ``u_ifu.f5_pred[17]``
-     - ``u_ftq.u_redirect.restart_data[56]``
-     - 1
+   * - -0
+     - lvf_top
+     - ``u_ifu.f5_pred[14]/CLK``
+     - ``u_ftq.u_redirect.restart_data[47]/D``
+     - 18
+   * - 3
+     - lvf_ifu
+     - ``f5_pred[19]/CLK``
+     - ``f5_target[533]/D``
+     - 360
+   * - 26
+     - lvf_top
+     - ``u_bpu.s3_ptr_q[2]/CLK``
+     - ``u_ifu.f5_chk[134]/D``
+     - 44
+   * - 28
+     - lvf_ifu
+     - ``u_uop_cache.u3_block[48]/CLK``
+     - ``f5_target[449]/D``
+     - 48
+   * - 39
+     - lvf_top
+     - ``u_bpu.s1_pc_q[2]/CLK``
+     - ``u_bpu.u_ubtb.plru_q[20]/D``
+     - 16
+   * - 48
+     - lvf_top
+     - ``u_bpu.s3_ptr_q[2]/CLK``
+     - ``u_ftq.u_entry_state.sent_q[60]/D``
+     - 60
+   * - 50
+     - lvf_ftq
+     - ``be_redirect[1211]``
+     - ``u_redirect.restart_data[43]/D``
+     - 50
+   * - 51
+     - lvf_top
+     - ``u_bpu.s3_ptr_q[2]/CLK``
+     - ``u_ifu.f3_data[148]/D``
+     - 68
+   * - 79
+     - lvf_top
+     - ``u_bpu.s3_ptr_q[2]/CLK``
+     - ``u_fetch_mem.f1_vaddr_q[49]/D``
+     - 50
 
-Start and end points are registers unless they are named as ports.
+Start and end points are registers unless they are named as ports. The
+warnings of the run follow.
+
+.. list-table:: Synthesis warnings
+   :header-rows: 1
+
+   * - Top
+     - Code
+     - Message
+   * - lvf_top
+     - FLOW-082
+     - module lvf_top: copies under dont_touch share gates, as some of what they read is not copied: u_bpu.u_ftb.g_bank[0].g_way[1].sram_addr and 5 more
+   * - lvf_bpu
+     - FLOW-082
+     - module lvf_bpu: copies under dont_touch share gates, as some of what they read is not copied: u_ftb.g_bank[0].g_way[1].sram_addr and 5 more
 
 The s1 loop ends at the address pins of the FTB and TAGE macros. The TAGE
-ones are the second worst paths of ``make synth`` above, from the history
-and start PC of s1 through the s0 select and the index hash. The FTB ones
-are not among its thousand worst endpoints, the last of which has 377 ps of
-slack. When one gate drove the address pins of all four ways of an FTB bank,
-the same target missed the clock by 177 ps on them. When each TAGE bank was
-eight 32 x 46 macros, whose address pins one gate drove for all four banks
-of a table, ``make synth-lvf_bpu`` missed the clock by 4,493 ps there. Each
-bank is now one 128 x 64 macro holding two rows per word, as the TAGE-SC
-section of the branch prediction unit's document gives it.
-
-The uBTB update path is not among those endpoints either. When training
-wrote the uBTB entries in the cycle of the packet, ``make synth`` met the
-clock by only 27 ps, from ``u_bpu.s2_pc_q`` through the s2 override, the s1
-touch and the uBTB victim to the write enables of ``u_bpu.u_ubtb.payload_q``
-(664 of its thousand worst endpoints). With the write registered but the
-victim still taken after the s1 touch, the same target missed the clock by
-16 ps, from ``u_ftq.u_control.ifu_ptr_q`` through ``enq_ready`` to
-``u_bpu.u_ubtb.plru_q``. The uBTB now prepares its replacement state for
-both outcomes of the touch, as the Timing section of the branch prediction
-unit's document describes, and its worst endpoint is the write register
-(``u_bpu.u_ubtb.write_q``, 346 ps from ``u_bpu.train_q``).
+ones are the worst paths of ``make synth``, from the start PC of s1 through
+the s1 prediction, the path history update, the s0 select and the index
+hash to the address pins of the longest table's banks. When each TAGE bank
+was eight 32 x 46 macros, whose address pins one gate drove for all four
+banks of a table, ``make synth-lvf_bpu`` missed the clock by 4,493 ps there.
+Each bank is now one 128 x 64 macro holding two rows per word, as the
+TAGE-SC section of the branch prediction unit's document gives it.
 
 Known issues
 ------------
@@ -328,17 +338,19 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. In ``make synth`` the whole block meets the clock by 185 ps, on the SC
-   threshold update from the held training meta
-   (``u_bpu.sc_train_meta_q`` to ``u_bpu.u_tage_sc.u_sc.theta_q``),
-   followed by the s1 loop to the TAGE bank addresses at 204 ps. The fetch
-   memory holds 911 of the thousand worst endpoints, from the walker
-   response port ``ptw_resp_id`` to the ITLB entries at 326 ps. In the
-   earlier runs without TAGE-SC the worst path was the back-end redirect
-   port to ``u_fetch_mem.u_rq.line_wait_q`` at 70 ps, which is not among
-   the thousand worst endpoints now (see item 2). ``make synth-lvf_bpu``
-   meets the clock by 59 ps, from ``train_q`` to the NLP useful bits, a
-   path that the whole block times at more than 377 ps.
+1. ``make synth`` misses the clock by 75 ps, on four endpoints: the
+   s1 loop from ``u_bpu.s1_pc_q`` to the address pins of the TAGE table
+   with the longest history. Every unit meets the clock alone. Before the
+   new units were put together, the block met it with TAGE-SC alone by
+   185 ps, with the return stack and ITTAGE alone by 5 ps and with the
+   prefetcher alone by 9 ps, and missed it by 78 ps with the micro-op cache
+   alone, on the IFU redirect into the FTQ. With all of them, it missed by
+   72 ps, from the FTQ's commit pointer through the enqueue
+   to the same TAGE address pins. The s0 select now picks its data without
+   waiting for the enqueue, which took the FTQ and the return stack off
+   those paths, and the next run missed by 75 ps on the s1 loop alone. The
+   remaining fix is in the TAGE index: the path history term of the s1
+   block arrives last, after the s1 prediction.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area
@@ -358,7 +370,7 @@ issue names another run.
    synthesis does not copy. That input is not on the s1 loop, and each way's
    final mux stays its own, so the warning is expected.
 
-5. In the whole block every macro of the units is kept (84). Earlier runs
+5. In the whole block every macro of the units is kept (140). Earlier runs
    removed 4 of the 6 macros of the FTQ predictor meta RAM, because nothing
    read those columns of the meta before TAGE-SC. The meta is now 24 bits
    narrower, and ``make synth-lvf_ftq`` places 4 macros where it placed 8.

@@ -1,11 +1,12 @@
 # Lavenham-FE
 
 Lavenham-FE is a decoupled RV64GC instruction front end in SystemVerilog. A
-branch prediction unit writes fetch blocks into a 64-entry fetch target queue
-(FTQ). The IFU fetches them through the ITLB and a 64 KiB instruction cache,
-predecodes, expands and fuses them, checks them against the prediction, and an
-instruction buffer delivers up to eight ops per cycle to the back end. Commits
-retire FTQ entries, and the commit unit trains the predictors once per block.
+three-level overriding branch prediction unit writes fetch blocks into a
+64-entry fetch target queue (FTQ). The IFU fetches them through the ITLB and a
+64 KiB instruction cache, or takes their expanded ops from a 2,048-op micro-op
+cache, checks them against the prediction, and an instruction buffer delivers
+up to eight ops per cycle to the back end. Commits retire FTQ entries, and the
+commit unit trains the predictors once per block.
 
 ```
             redirect        commit x8       PC read x4
@@ -16,42 +17,42 @@ retire FTQ entries, and the commit unit trains the predictors once per block.
   | s0..s3  |<----------|  64 entries, sub-queues,       |         |  update  |
   | NLP     |  restart  |  pointers, redirect handling   |         +----------+
   | uBTB    |           +--------------------------------+              |
-  | FTB     |               | fetch requests      ^ writeback,          |
-  | bimodal |               v                     | IFU redirect        |
-  | history |           +--------------------------------+              |
-  +---------+           |  IFU  F0..F5                   |              |
-       ^                |  predecode, RVC, fusion, check |              |
-       |                +--------------------------------+              |
-       |                    |       ^                |                  |
-       |                    v       |                v                  |
-       |                +----------------+    +-------------+           |
-       |                | ITLB  PMP      |    |  IBuffer    |--> delivery x8
-       |                | I-cache 64 KiB |    |  48 entries |           |
-       |                | 4 MSHRs  AXI   |    +-------------+           |
-       |                +----------------+                              |
-       |                   |          |                                 |
-       |              page walker   AXI4 read (L2)                      |
+  | FTB     |          fetch |    | prefetch   ^ writeback,             |
+  | TAGE-SC |                v    v            | IFU redirect           |
+  | ITTAGE  |    +--------------------+   +------------------------+    |
+  | RAS     |    | micro-op cache     |   |  IFU  F0..F5           |    |
+  | history |    | 2,048 ops, U0..U3  |-->|  predecode, RVC,       |    |
+  +---------+    +--------------------+   |  fusion, merge, check  |    |
+       ^                                  +------------------------+    |
+       |                                     |      ^          |        |
+       |                                     v      |          v        |
+       |                         +------------------+  +-------------+  |
+       |                         | ITLB  PMP        |  |  IBuffer    |--> delivery x8
+       |                         | I-cache 64 KiB   |  |  48 entries |  |
+       |                         | 4 MSHRs  AXI     |  +-------------+  |
+       |                         | prefetcher       |                   |
+       |                         +------------------+                   |
+       |                            |          |                        |
+       |                       page walker   AXI4 read (L2)             |
        +----------------------------------------------------------------+
                                 training
 ```
 
 ## What is built
 
-The block runs end to end at the top level: it predicts, fetches, delivers
-and commits real programs, with every port of its final interface.
+Every unit runs at the top level: the block predicts, fetches, delivers and
+commits real programs, with every port of its final interface.
 
 | Unit | Content |
 |---|---|
-| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
+| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, TAGE-SC at s3 (four tagged tables of 1,024 two-slot rows with histories of 8 to 144 bits, a four-table statistical corrector with an adaptive threshold), ITTAGE with three tagged tables of full targets, 32-entry return stack with a committed part and a speculative linked-list part, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
-| Commit and update | one block per cycle, FTB entry build and update, one training packet per block |
-| Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master |
-| IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, check stage with IFU redirects |
+| Commit and update | one block per cycle, FTB entry build and update, one training packet per block for every predictor and the committed return stack |
+| Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master, fetch-directed prefetcher |
+| IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, merge of the two fetch paths in FTQ order, check stage with IFU redirects (missed returns to the return stack's top included) |
+| Micro-op cache | 2,048 ops in 32 sets of 8 ways and 8-op lines, tags and ops in SRAM (data in two banks), valid, G and ASID bits in flops, pseudo-LRU, fill from the cache path, early release of a hit's first op, `fence.i`, `sfence.vma` and PMP invalidation, tag and data parity |
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
-| Registers | APB slave with ID, version, enables, status, a parity error counter and 25 64-bit performance counters with freeze and clear; C header in `include/lvf_regs.h` |
-
-The micro-op cache, TAGE-SC, ITTAGE, the return stack and the prefetcher are
-not built yet. The known issues below list them.
+| Registers | APB slave with ID, version, enables, status, a parity error counter and 25 64-bit performance counters with a consistent two-word read, freeze and clear; C header in `include/lvf_regs.h` |
 
 ## Measured results
 
@@ -60,23 +61,27 @@ named beside it, on the RTL of this commit.
 
 | Figure | Target | Measured | Make target |
 |---|---|---|---|
+| Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 8.00, but served by the cache path, because the micro-op cache is not built | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
-| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.75 | `make test-top_latency_cache` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | not met: 6, from the cache path | `make test-top_latency_uop` |
-| Direction mispredictions after warm-up | under 2% | not met: 30.4% with the bimodal base alone | `make test-top_direction` |
-| BPU blocks per cycle, benchmark loop | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
+| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 189 redirects whose target hit | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.51 | `make test-top_latency_cache` |
+| Direction mispredictions after warm-up | under 2% | not met: 10.56% with TAGE-SC | `make test-top_direction` |
+| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
+| Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
+| Cold code, prefetcher on against off | fewer miss stalls | 16.6% fewer empty cycles, 15.3% fewer cycles | `make test-top_pf_cold` |
+| BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 70 ps before layout (`make synth`), and every unit meets it alone
-(`make synth-UNIT`). The tables are in `doc/synthesis.rst`. Place and route
-has not been run.
+Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
+corner by 75 ps before layout (`make synth`), on the s1 loop to the address
+pins of the longest TAGE table, and every unit meets it alone
+(`make synth-UNIT`, from 3 ps for the IFU to 572 ps for the commit unit).
+The tables are in `doc/synthesis.rst`. Place and route has not been run.
 
 The FTQ's pointer order, no reuse of an entry before commit and
 exactly-once commit are proved unbounded at eight entries (`make formal`,
-`doc/formal.rst`). Of the 30 rows of the mutant table, 27 are killed by
-their tests, one is proved equivalent and two are waived with reasons
-(`make mutants`, `doc/mutants.rst`).
+`doc/formal.rst`). Of the 41 rows of the mutant table, 37 are
+killed by their tests, two are proved equivalent and two are waived with
+reasons (`make mutants`, `doc/mutants.rst`).
 
 ## Running
 
@@ -111,9 +116,9 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 
 | Document | Content |
 |---|---|
-| `doc/interface.rst` | ports, registers, reset and the outcome where requests meet |
+| `doc/interface.rst` | ports, registers and counters, reset and the outcome where requests meet |
 | `doc/microarchitecture.rst` | how the units work together |
-| `doc/bpu.rst`, `doc/ftq.rst`, `doc/commit.rst`, `doc/memory.rst`, `doc/ifu.rst`, `doc/memories.rst` | the units |
+| `doc/bpu.rst`, `doc/ftq.rst`, `doc/commit.rst`, `doc/memory.rst`, `doc/ifu.rst`, `doc/memories.rst` | the units (the micro-op cache is in `doc/ifu.rst`, TAGE-SC, ITTAGE and the return stack in `doc/bpu.rst`, the prefetcher in `doc/memory.rst`) |
 | `doc/design_review.rst` | review cases, fixes and the tests that cover them |
 | `doc/verification.rst`, `doc/verification_units.rst`, `doc/verification_bpu.rst` | testbenches, models and test plan |
 | `doc/formal.rst`, `doc/mutants.rst` | proofs and the mutant table |
@@ -121,60 +126,76 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 
 ## Known issues
 
-Features not built yet:
+Checks not built yet:
 
-- The micro-op cache. `top_latency_uop` fails (6 cycles against 5), and the
-  `top_perf_uop_*` tests measure the cache path.
-- TAGE-SC and ITTAGE. `top_direction` fails (30.4% against under 2%), and an
-  indirect jump whose target lies outside the FTB's 8 MiB target region
-  mispredicts every time.
-- The return stack. Returns are predicted from the FTB's last target, an
-  unpredicted return ends its block without an IFU redirect, and the committed
-  return stack is not checked against the call stack.
-- The prefetcher. The FTQ's prefetch port is tied off, and the ITLB prefetch
-  port, walk ID 1 and the MSHR reserve rule for prefetches are built but not
-  exercised. The `sfence.vma` during a prefetch miss is tested only in its
-  demand-miss form (`top_sfence_miss`).
-- The performance counters of the memory side and the micro-op cache. Their
-  events arrive in the bundles `mem_events` and `uop_events`, which the top
-  level ties to zero except for the instruction cache's parity event, so the
-  instruction cache, ITLB, walk, prefetch and micro-op counters stay at 0.
 - The `coverage` target, and place and route (`make pnr`) with the
   equivalence check of the routed netlist. The top-level tests run under
   Verilator (`make vl-test`), which is the step that coverage needs.
 - Formal proofs of progress within a bound, and of completion by op, are not
-  written (`doc/formal.rst`, What is not proved).
+  written (`doc/formal.rst`, What is not proved). No proof covers the
+  return stack, the micro-op cache, the prefetcher or the request queue's
+  deferred kills.
 
 Misses and weaknesses:
 
-- The next-line predictor keeps its targets in 8 MiB regions, where the
-  plan has 8 KiB regions, so far `jal` targets stay out of the micro-BTB
-  (`doc/design_review.rst`, R10). A block whose target lies more than one
-  8 MiB region away is still allocated to the micro-BTB, which stores its
-  target in the same form and so can only mispredict it. This costs a
-  micro-BTB entry, never correctness.
-- The scattered benchmark placements close their loop with a `bne` farther
-  away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
-  an IFU redirect per iteration that a real program would not have.
-- The whole block's synthesis margin is 70 ps, on the path from the
-  back-end redirect port to the fetch memory's request queue, and synthesis
-  slack moves by tens of picoseconds between runs that differ only in
-  unrelated RTL (`doc/synthesis.rst`).
-- `PARITY_ERRORS` and `ICACHE_PARITY_ERRORS` are checked against bounds, not
-  an exact count, because the memory side's parity event still counts a
-  lookup that was already in flight when the first one found the error. The
-  interface specification counts that lookup once, which the memory side
-  does not meet yet (`top_parity_*`, `doc/verification.rst`).
+- `make synth` misses 333 MHz by 75 ps on the s1 loop to the TAGE address
+  pins (`doc/synthesis.rst`, Known issues). Two attempts were made: the
+  whole block first missed by 72 ps from the FTQ's commit pointer, and the
+  s0 select now picks its data without the enqueue, which left the s1 loop
+  at 75 ps. Synthesis slack moves by tens of picoseconds between runs that
+  differ only in unrelated RTL.
+- `top_direction` fails with 10.56% direction mispredictions against under
+  2%. Its loop holds one branch for every period from 1 to 16 and three
+  correlated branches, so the global history before a branch repeats only
+  when every period is back in the same phase. The tagged tables learn the
+  short periods and the correlated branches, but not most exits of the
+  longer periods. Meeting the figure needs per-branch state, such as a loop
+  predictor or local histories, which TAGE-SC does not have. Two attempts
+  were measured (18.39%, then 11.08% with the FTB set spread, on the earlier
+  seven-period program).
+- `top_uop_paths` seed 1 fails its own reach bound with every unit in: two
+  of its 38 measured loop windows show fewer than 5 micro-op hits (4 of 13
+  lookups, and 0 of 3 in the last window).
+- A micro-op hit whose first op is a fused pair, or whose block s3
+  overrides in cycle 4, reaches the delivery port in 6 cycles after a
+  back-end redirect, not 5 (`doc/ifu.rst`, Micro-op cache). No test
+  measures these cases.
+- Every block is also fetched on the cache path, so an instruction cache
+  miss on a block that the micro-op cache serves holds the fetch of later
+  blocks until its fill returns. The fetch that an IFU redirect starts is
+  not looked up in the micro-op cache, and a block whose start PC is cached
+  in both skip forms takes the cache path when it needs the skip form.
+- A micro-op fill that completes while line 1 of the previous fill waits is
+  dropped, and an `sfence.vma` that names an address clears every
+  non-global line of its ASID (or every line), because lines do not record
+  their page size.
+- The return stack shares no entry between repeated pushes of one address,
+  so the returns past the 32 most recent calls of a deeper chain are
+  mispredicted (`doc/bpu.rst`, Committed stack). Its own testbench
+  (`make test-ras_random`) was written by its designer and reads the
+  speculative top inside the unit. An indirect call that is not predicted
+  and whose target equals the block's predicted next PC is pushed only when
+  the back end redirects on it, so a return fetched before that redirect is
+  mispredicted.
+- TAGE-SC trains from the counters read at prediction, so a second packet
+  for an entry that was looked up before the first one was written
+  overwrites that step. Its useful counters are 16,384 flops.
+- Prefetches may hold only two of the four MSHRs, the tag probe runs only in
+  cycles in which the demand path leaves the tag arrays idle, and
+  prefetches of blocks that an IFU redirect or an override removes still
+  read their lines (`doc/memory.rst`, Prefetcher).
+- The counter tests check the instruction cache, ITLB, micro-op and
+  prefetch counters against bounds only, and never reach the high words.
 - An FTB fill is dropped when more than 16 writes of its bank happen between
   the block's lookup and its training, so cold code with a stalled back end
   can take more than one pass to reach the FTB, and an update can still
   overwrite another one in flight for the same entry (`doc/bpu.rst`,
   Repeated misses). This costs prediction accuracy, never correctness.
+- The scattered benchmark placements close their loop with a `bne` farther
+  away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
+  an IFU redirect per iteration that a real program would not have.
 - The FTQ moves `ifu_wb_ptr` back if the IFU writes back the oldest entry a
   second time while every entry is written back. The IFU never does this, the
   proof assumes it does not, and the simulation checker asserts it.
-- The behavioural back end drives its outputs with blocking writes while
-  reset is asserted, which races with design registers that have no reset at
-  those edges. No verdict has been seen to depend on it.
 - The access-fault form of a 32-bit instruction split at the end of memory
   is covered through PMP (`top_pmp`), not through an AXI error.
