@@ -718,7 +718,7 @@ All inputs and outputs are flat ports, timed against ``clk``.
      - Final direction of each slot.
    * - ``s3_tage_meta``, ``s3_sc_meta``
      - out
-     - 16, 48
+     - 32, 48
      - Meta of the block, kept for its training packet.
    * - ``train_valid``
      - in
@@ -734,7 +734,7 @@ All inputs and outputs are flat ports, timed against ``clk``.
      - Slots trained and their resolved directions, as in the update packet.
    * - ``train_tage_meta``, ``train_sc_meta``
      - in
-     - 16, 48
+     - 32, 48
      - The block's meta, as ``s3_tage_meta`` and ``s3_sc_meta`` gave it.
 
 ``hist_state_t`` is the BPU's history state. The unit reads its
@@ -810,16 +810,17 @@ block.
        -1 or 0.
    * - ``u``
      - 2
-     - Useful counter, 0 to 3. Kept in flops apart from the SRAM.
+     - Useful counter, 0 to 3.
 
 A table is four banks of 256 rows (bank ``index[9:8]``, row
 ``index[7:0]``). A bank is a two-port RAM (``lvf_sram_1r1w``, one 128 x 64
-macro) of 128 words of 52 bits, and word w holds row 2w in bits 25:0 and row
-2w + 1 in bits 51:26. A row holds slot 0 in its bits 12:0 and slot 1 in bits
-25:13, each as ``{valid, tag, ctr}``. A lookup reads one bank of each table. A training write uses
-the write port and its bit mask, so it changes only the slots it trains. The
-useful counters are 4 x 1,024 x 2 counters of 2 bits in flops, which
-training reads and writes in its own cycle.
+macro) of 128 words of 60 bits, and word w holds row 2w in bits 29:0 and row
+2w + 1 in bits 59:30. A row holds slot 0 in its bits 12:0 and slot 1 in bits
+25:13, each as ``{valid, tag, ctr}``, then the u of slot 0 in bits 27:26 and
+of slot 1 in bits 29:28. A lookup reads one bank of each table, so it returns
+the u of its row in every table along with the entries. Training writes and
+the aging walk use the write port and its bit mask, so each changes only the
+fields it names.
 
 Lookup
 ~~~~~~
@@ -912,9 +913,13 @@ TAGE-SC meta
      - Bits
      - Value
    * - ``s3_tage_meta``
-     - 16
-     - Slot 0 in bits 7:0, slot 1 in bits 15:8. The rows below give the
-       bits within a slot's byte.
+     - 32
+     - Slot 0 in bits 15:0, slot 1 in bits 31:16. The rows below give the
+       bits within a slot's half.
+   * - ``useful``
+     - bits 15:8
+     - The u that the lookup read for this slot in each table, table j in
+       bits ``2 j + 9`` and ``2 j + 8``, whether or not the table hit.
    * - ``hit``
      - bit 7
      - A table hit.
@@ -937,7 +942,7 @@ TAGE-SC meta
        table hit.
 
 The BPU writes them into ``s3_meta.tage_meta`` and ``s3_meta.sc_meta``
-(``TAGE_META_W`` 16, ``SC_META_W`` 48), the FTQ keeps them in its
+(``TAGE_META_W`` 32, ``SC_META_W`` 48), the FTQ keeps them in its
 predictor-meta sub-queue, and the commit unit returns them unchanged in the
 block's training packet.
 
@@ -947,11 +952,12 @@ TAGE-SC training
 A packet with ``train_valid`` trains each slot k with ``train_br_valid[k]``
 set, with outcome o = ``train_br_taken[k]`` and that slot's meta. The
 indexes and tags are computed from ``train_pc`` and ``train_hist`` as for the
-lookup, so they name the rows that the lookup read. Counters come from the
-meta, not from the tables, so a second packet for an entry that was looked up
-before the first one was written writes over it. Useful counters, ``use_alt``,
-``theta`` and its counter, the LFSR and the reset count are read as they are
-at the start of the cycle.
+lookup, so they name the rows that the lookup read. Prediction and useful
+counters come from the meta, not from the tables, so a second packet for an
+entry that was looked up before the first one was written writes over it.
+``use_alt``, ``theta`` and its counter, the LFSR and the reset count are read
+as they are at the start of the cycle. In the steps below, u of table j means
+the meta's ``useful`` field of table j for the slot.
 
 For each trained slot, in the tagged tables:
 
@@ -959,20 +965,21 @@ For each trained slot, in the tagged tables:
    ``valid`` 1, the training tag and ``ctr`` stepped toward o from the meta
    ``ctr`` (-4 to 3).
 #. Useful. When ``hit`` and the provider's direction (``ctr`` 0 or more)
-   differs from ``alt_taken``, its u steps toward 3 when the provider's
-   direction equals o and toward 0 otherwise.
+   differs from ``alt_taken``, the provider's u steps toward 3 when the
+   provider's direction equals o and toward 0 otherwise, and the result is
+   written to (``provider``, slot k), also when it saturated.
 #. Alternate counter. When ``hit``, ``ctr`` is weak and the provider's
    direction differs from ``alt_taken``, ``use_alt`` steps up when
    ``alt_taken`` equals o and down otherwise. Slot 0 steps first, and slot 1
    steps from its result.
 #. Allocation. When ``tage_taken`` differs from o and the provider is not T3
    (or no table hit), the candidates are the tables above the provider (all
-   four when no table hit). A candidate is free when its u at the training
-   row and slot is 0. When none is free, every candidate's u there steps
-   down by one. Otherwise the lowest free table is taken, or the second
+   four when no table hit). A candidate is free when its u is 0. When none
+   is free, every candidate's u minus one is written to its training row
+   and slot k. Otherwise the lowest free table is taken, or the second
    lowest free table when there is one and the slot's LFSR bit is 1. The
    taken entry is written with ``valid`` 1, the training tag and ``ctr`` 0
-   when o is taken or -1 otherwise, and its u is set to 0.
+   when o is taken or -1 otherwise, and its u is written with 0.
 
 Slot k uses bit k of the LFSR. The LFSR is 16 bits, reset to ``16'h0001``,
 and steps in every cycle with ``train_valid`` and any ``train_br_valid`` bit
@@ -999,31 +1006,46 @@ Useful reset
 
 A 14-bit count, reset to 0, counts the packets with ``train_valid`` and any
 ``train_br_valid`` bit set. When such a packet finds the count at 16,383, the
-count wraps to 0 and, after the packet's own u changes, one bit of every
-useful counter of every table is cleared: bit 1 on the first reset after
-reset, bit 0 on the second, and so on alternately. So every 16,384 trained
+count wraps to 0, the reset phase (reset to 0) toggles, and an aging walk
+starts in the next cycle. The walk clears bit 1 of every useful counter when
+the phase is 1 and bit 0 when it is 0, so bit 1 on the first reset after
+reset, bit 0 on the second, and so on alternately. Every 16,384 trained
 packets the counters age gracefully, and an entry that stops being useful
 becomes free within two periods.
+
+The walk visits RAM words 0 to 127 in order and holds a done flag for each
+of the 16 banks. In every cycle of the walk, each bank whose flag is clear and
+whose write port carries neither a training write (of the packet of the
+previous cycle) nor the array walk in that cycle writes the current word, with 0 in the phase bit of its four useful counters
+and every other bit masked, and sets its flag. At the end of a cycle in which
+all 16 flags are set (those set in the cycle included), the flags clear and
+the walk moves to the next word, or ends after word 127. The walk takes at
+least 128 cycles. A wrap while a walk runs restarts it at word 0 with the new
+phase. The packet that wraps the count writes its own u in the next cycle,
+in which its banks are busy, so the walk ages them after it.
 
 Writes and their timing
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 A packet writes each tagged table and each SC table at most once, because
-both slots share one row and the bit mask keeps their fields apart. The
-writes of the packet of cycle t are registered and reach the RAMs in cycle t
-+ 1 through their own write ports, which no lookup uses. A read and a write
-of one word in the same cycle return the old word. Hence:
+both slots share one row and the bit mask keeps their fields apart. A tagged
+table is written when one of its entries or u is written in the steps above.
+The writes of the packet of cycle t are registered and reach the RAMs in
+cycle t + 1 through their own write ports, which no lookup uses. A read and a
+write of one word in the same cycle return the old word. Hence:
 
-* a lookup of cycle c sees the table writes of every packet of cycle c - 2
-  or earlier, and none of later ones,
+* a lookup of cycle c sees the table writes (entries and u) of every packet
+  of cycle c - 2 or earlier, and none of later ones, and the aging writes of
+  cycle c - 1 or earlier,
 * ``use_alt`` and ``theta`` in a block's s2 cycle e include every packet of
   cycle e - 1 or earlier,
-* useful counters, ``tc``, the LFSR and the reset count change at the end
-  of the packet's own cycle.
+* ``tc``, the LFSR, the reset count and the reset phase change at the end of
+  the packet's own cycle.
 
 There is no write buffer. The write register of a table is free again in
 every cycle, so training takes one packet per cycle and never stalls or
-loses a write, and a lookup never waits for training.
+loses a write, and a lookup never waits for training. The aging walk writes
+only through write ports that are idle, so it delays neither.
 
 Observation of training
 ~~~~~~~~~~~~~~~~~~~~~~~
@@ -1041,12 +1063,12 @@ TAGE-SC initialization
 ~~~~~~~~~~~~~~~~~~~~~~
 
 Reset sets ``use_alt``, ``tc``, the reset count and the reset phase to 0,
-``theta`` to 24, the LFSR to ``16'h0001``, and empties the write registers.
-The RAMs and useful counters are cleared by the BPU's array walk: in each
-cycle with ``init_valid``, the useful counters of row ``init_row`` of every
-bank of every tagged table are cleared, and while ``init_row`` is below 128
-word ``init_row`` of every bank of every tagged table (two rows, ``valid``
-0) and row ``init_row`` of every SC table are written with zero. The walk of 256 rows clears them all.
+``theta`` to 24, the LFSR to ``16'h0001``, empties the write registers and
+stops the aging walk. The RAMs are cleared by the BPU's array walk: in each
+cycle with ``init_valid`` and ``init_row`` below 128, word ``init_row`` of
+every bank of every tagged table (two rows, ``valid`` and u 0) and row
+``init_row`` of every SC table are written with zero. The walk of 256 rows
+clears them all.
 A reset leaves the tables unknown until the walk ends, which the BPU's
 ``init_done`` covers.
 
