@@ -7,6 +7,7 @@ rtl/bpu/lvf_nlp.sv
 rtl/bpu/lvf_ubtb.sv
 rtl/bpu/lvf_ftb.sv
 rtl/bpu/lvf_bimodal.sv
+rtl/bpu/lvf_train_write.sv
 rtl/bpu/lvf_tage.sv
 rtl/bpu/lvf_sc.sv
 rtl/bpu/lvf_tage_sc.sv

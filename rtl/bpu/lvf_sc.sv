@@ -47,7 +47,10 @@ module lvf_sc
   logic signed  [    SC_TC_W-1:0] tc_sum;
   logic signed  [    SC_TC_W-1:0] tc_next;
   table_write_t                   train_write[SC_TABLES];
-  table_write_t                   write_q    [SC_TABLES];
+  logic         [  SC_TABLES-1:0] write_valid;
+  sc_index_t                      write_index[SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] write_data [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] write_mask [SC_TABLES];
 
   // s0: read every table, s1: keep the rows for s2
   for (genvar t = 0; t < SC_TABLES; t++) begin : g_table
@@ -64,10 +67,10 @@ module lvf_sc
         wdata = '0;
         wmask = '1;
       end else begin
-        wen   = write_q[t].valid;
-        waddr = write_q[t].index;
-        wdata = write_q[t].data;
-        wmask = write_q[t].mask;
+        wen   = write_valid[t];
+        waddr = write_index[t];
+        wdata = write_data[t];
+        wmask = write_mask[t];
       end
     end
 
@@ -146,25 +149,22 @@ module lvf_sc
   end
 
   // Writes waiting for the next cycle, one per table
-  logic [SC_TABLES-1:0] write_valid;
-
-  for (genvar t = 0; t < SC_TABLES; t++) begin : g_write_valid
-    assign write_valid[t] = write_q[t].valid;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned t = 0; t < SC_TABLES; t++) begin
-      if (!rst_n) begin
-        write_q[t].valid <= 1'b0;
-      end else begin
-        write_q[t].valid <= train_write[t].valid;
-      end
-      if (train_write[t].valid) begin
-        write_q[t].index <= train_write[t].index;
-        write_q[t].data  <= train_write[t].data;
-        write_q[t].mask  <= train_write[t].mask;
-      end
-    end
+  for (genvar t = 0; t < SC_TABLES; t++) begin : g_write
+    lvf_train_write #(
+        .INDEX_W(SC_INDEX_W),
+        .DATA_W (SC_ROW_BITS)
+    ) u_write_reg (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (train_write[t].valid),
+        .in_index (train_write[t].index),
+        .in_data  (train_write[t].data),
+        .in_mask  (train_write[t].mask),
+        .out_valid(write_valid[t]),
+        .out_index(write_index[t]),
+        .out_data (write_data[t]),
+        .out_mask (write_mask[t])
+    );
   end
 
   // Adapt the threshold

@@ -51,7 +51,10 @@ module lvf_tage
   logic         [        LFSR_W-1:0] lfsr_q;
   logic         [     U_RESET_W-1:0] u_count_q;
   logic                              u_phase_q;
-  table_write_t                      write_q      [TAGE_TABLES];
+  logic         [   TAGE_TABLES-1:0] write_valid;
+  tage_index_t                       write_index  [TAGE_TABLES];
+  logic         [ TAGE_ROW_BITS-1:0] write_data   [TAGE_TABLES];
+  logic         [ TAGE_ROW_BITS-1:0] write_mask   [TAGE_TABLES];
 
   // Training decisions
   tage_index_t                       train_index  [TAGE_TABLES];
@@ -90,7 +93,7 @@ module lvf_tage
 
       // Give the write port to the walk, else to the training write, which
       // the mask keeps to its own row of the word
-      assign write_half = write_q[t].index[0];
+      assign write_half = write_index[t][0];
 
       always_comb begin
         if (init_valid) begin
@@ -99,11 +102,11 @@ module lvf_tage
           wdata = '0;
           wmask = '1;
         end else begin
-          wen   = write_q[t].valid && write_q[t].index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
-          waddr = write_q[t].index[TAGE_ROW_W-1:1];
-          wdata = {write_q[t].data, write_q[t].data};
-          wmask = write_half ? {write_q[t].mask, TAGE_ROW_BITS'(0)} :
-              {TAGE_ROW_BITS'(0), write_q[t].mask};
+          wen   = write_valid[t] && write_index[t][TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
+          waddr = write_index[t][TAGE_ROW_W-1:1];
+          wdata = {write_data[t], write_data[t]};
+          wmask = write_half ? {write_mask[t], TAGE_ROW_BITS'(0)} :
+              {TAGE_ROW_BITS'(0), write_mask[t]};
         end
       end
 
@@ -295,25 +298,22 @@ module lvf_tage
   end
 
   // Writes waiting for the next cycle, one per table
-  logic [TAGE_TABLES-1:0] write_valid;
-
-  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_write_valid
-    assign write_valid[t] = write_q[t].valid;
-  end
-
-  always_ff @(posedge clk) begin
-    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
-      if (!rst_n) begin
-        write_q[t].valid <= 1'b0;
-      end else begin
-        write_q[t].valid <= train_write[t].valid;
-      end
-      if (train_write[t].valid) begin
-        write_q[t].index <= train_write[t].index;
-        write_q[t].data  <= train_write[t].data;
-        write_q[t].mask  <= train_write[t].mask;
-      end
-    end
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_write
+    lvf_train_write #(
+        .INDEX_W(TAGE_INDEX_W),
+        .DATA_W (TAGE_ROW_BITS)
+    ) u_write_reg (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (train_write[t].valid),
+        .in_index (train_write[t].index),
+        .in_data  (train_write[t].data),
+        .in_mask  (train_write[t].mask),
+        .out_valid(write_valid[t]),
+        .out_index(write_index[t]),
+        .out_data (write_data[t]),
+        .out_mask (write_mask[t])
+    );
   end
 
   // Age the useful counters once a period, the MSB and the LSB in turn
