@@ -496,17 +496,20 @@ Stimulus
 Reference model
 ~~~~~~~~~~~~~~~
 
-The model holds the four tagged tables, the useful counters, the four SC
-tables, ``use_alt``, ``theta``, ``tc``, the LFSR, the reset count and phase,
-and the blocks in s1 and s2. It applies the timing rules of the
-specification: a lookup reads the tables as left by the packets of two or
-more cycles before, a block's lookup data stays fixed while it waits in s1,
+The model holds the four tagged tables with their useful counters, the four
+SC tables, ``use_alt``, ``theta``, ``tc``, the LFSR, the reset count and
+phase, the aging walk's word and done flags, and the blocks in s1 and s2. It
+applies the timing rules of the specification: a lookup reads the tables as
+left by the packets of two or more cycles before and by the aging writes of
+earlier cycles, a block's lookup data stays fixed while it waits in s1,
 ``use_alt``, ``theta`` and the enables are read in the block's s2 cycle, and
-the flops a packet changes change at the end of its cycle. A walk cycle
-clears the useful counters of its row and, for a row below 128, the RAM word
-of that number (two rows) and the SC row, at the end of the cycle. A lookup
-or packet that reads a row no walk has cleared since reset stops the test,
-because the stimulus broke a rule of the unit.
+the flops a packet changes change at the end of its cycle. Training takes
+every counter from the packet's meta. In each cycle of the aging walk, the
+banks that have not aged the current word and carry no landing packet write
+and no array walk age it. A walk cycle below row 128 clears the RAM word of
+that number (two rows with their useful counters) and the SC row, at the end
+of the cycle. A lookup or packet that reads a row no walk has cleared since
+reset stops the test, because the stimulus broke a rule of the unit.
 
 Checks
 ~~~~~~
@@ -581,8 +584,8 @@ Tests
      - 3 aliased hits in each table
    * - ``tage_reset``
      - Eight resets in traffic. Before each, a block is trained into useful
-       entries in the rows that the walk clears last (the useful counters
-       of row 255 in row order, a RAM word and an SC row in random order).
+       entries in the rows that the walk clears last (a RAM word and an SC
+       row).
        In the first cycle after the walk it is looked up, and a packet with
        the meta of its first lookup mispredicts it
      - a hit before every reset, a useful entry before half of them, the
@@ -618,8 +621,8 @@ Where the specification is open
 Limits of the TAGE-SC testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The useful counters are not outputs. They are checked only through the
-  allocations they allow, which later lookups show.
+* The useful counters are checked as the lookup reads them into the meta.
+  Counters that no block looks up again are not checked.
 * ``theta`` never reaches 0 or 255, and SC counters are trained at their
   limits only now and then in random traffic (no test requires it).
 * The unit is tested alone. Its s3 override, the history correction, the
@@ -675,8 +678,15 @@ part of ``make test``.
      - ``tage_useful_reset``
    * - Useful reset every 16,383 packets
      - ``tage_useful_reset``
-   * - Useful reset before the packet's own useful changes
+   * - Aging walk also ages a bank that takes a packet write
      - ``tage_useful_reset``
+   * - Aging walk ends one word early
+     - ``tage_useful_reset``
+   * - Aging walk checks the write ports of the packet of its own cycle and
+       starts in the wrap cycle
+     - ``tage_random``
+   * - Training reads the useful counters from the tables, not the meta
+     - ``tage_random``
    * - SC provider weight 4
      - ``tage_sc``
    * - SC confident without a table hit
@@ -693,7 +703,7 @@ part of ``make test``.
      - ``tage_cfg``
    * - Reset keeps ``use_alt``
      - ``tage_reset``
-   * - Walk clears the useful counters one cycle late
+   * - Walk leaves the useful counters of the RAM word
      - ``tage_reset``
    * - Walk clears the RAM word one cycle late
      - ``tage_reset``

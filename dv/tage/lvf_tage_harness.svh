@@ -66,7 +66,7 @@
   bit              expect_valid;
   int unsigned     expect_id;
   logic [1:0]      expect_taken;
-  logic [15:0]     expect_tage_meta;
+  logic [31:0]     expect_tage_meta;
   logic [47:0]     expect_sc_meta;
 
   // Cover counters of the testbench
@@ -88,17 +88,21 @@
   // Model step and comparison, at every clock edge
   // ---------------------------------------------------------------------------
 
-  function automatic string meta_text(logic [15:0] tage_meta, logic [47:0] sc_meta);
+  function automatic string meta_text(logic [31:0] tage_meta, logic [47:0] sc_meta);
     string text;
     text = "";
     for (int k = 0; k < 2; k++) begin
-      logic [7:0] b;
-      b = tage_meta[8*k+:8];
+      logic [15:0] b;
+      b = tage_meta[16*k+:16];
       text = {
         text,
         $sformatf(
-            " slot%0d hit %b provider %0d ctr %0d alt %b tage %b sc %0d %0d %0d %0d;",
+            " slot%0d useful %0d %0d %0d %0d hit %b provider %0d ctr %0d alt %b tage %b sc %0d %0d %0d %0d;",
             k,
+            b[9:8],
+            b[11:10],
+            b[13:12],
+            b[15:14],
             b[7],
             b[6:5],
             $signed(b[4:2]),
@@ -137,7 +141,7 @@
   endtask
 
   // A block reaches s3 in the next cycle: keep its meta and queue its packet
-  function automatic void s3_arrival(int unsigned id, logic [15:0] tage_meta,
+  function automatic void s3_arrival(int unsigned id, logic [31:0] tage_meta,
                                      logic [47:0] sc_meta);
     block_t          b;
     longint unsigned ready;
@@ -180,7 +184,7 @@
     expect_valid = out_valid != 0;
     expect_id = out_id;
     expect_taken = 2'(out_taken);
-    expect_tage_meta = 16'(out_tage_meta);
+    expect_tage_meta = 32'(out_tage_meta);
     expect_sc_meta = 48'(out_sc_meta);
     if (expect_valid) s3_arrival(expect_id, expect_tage_meta, expect_sc_meta);
     cycle++;
@@ -431,7 +435,7 @@
           train_hist = hist_state_t'({rng.next(), rng.next()});
           train_br_valid = 2'(rng.below(4));
           train_br_taken = 2'(rng.below(4));
-          train_tage_meta = 16'(rng.next());
+          train_tage_meta = 32'(rng.next());
           train_sc_meta = 48'(rng.next());
         end
         run_cycles(1);

@@ -13,6 +13,9 @@
 #define SC_ROWS 128
 #define INIT_ROWS 256
 #define RESET_PERIOD 16384
+#define BANKS 4
+#define BANK_ROWS 256
+#define WORDS 128
 #define THETA_RESET 24
 #define TC_LIMIT 32
 
@@ -78,9 +81,10 @@ typedef struct {
     unsigned alt_tag[TABLES];
 } hist_t;
 
-/* One pending RAM write: a tagged entry or an SC counter */
+/* One pending RAM write: a tagged entry, a useful counter or an SC counter */
 typedef struct {
     int sc;
+    int is_useful;
     int table;
     int row;
     int slot;
@@ -95,6 +99,7 @@ typedef struct {
     int row[TABLES];
     int tag[TABLES];
     entry_t read[TABLES][SLOTS];
+    int useful_read[TABLES][SLOTS];
     int sc_row[SC_TABLES];
     int sc_read[SC_TABLES][SLOTS][2];
     int base;
@@ -108,7 +113,6 @@ static int useful[TABLES][ROWS][SLOTS];
 static int aged[TABLES][ROWS][SLOTS];
 static int sc_table[SC_TABLES][SC_ROWS][SLOTS][2];
 static int tagged_known[TABLES][ROWS];
-static int useful_known[TABLES][ROWS];
 static int sc_known[SC_ROWS];
 static int use_alt;
 static int theta;
@@ -117,6 +121,11 @@ static unsigned lfsr;
 static int reset_count;
 static int reset_phase;
 static int flops_known;
+
+/* Aging walk: current word and the banks that have aged it */
+static int age_active;
+static int age_word;
+static int age_done[TABLES][BANKS];
 
 static write_t pending[2 * (TABLES + SC_TABLES) * SLOTS];
 static int pending_count;
@@ -260,8 +269,10 @@ static void lookup(uint64_t pc, const hist_t *hist, int id, block_t *block)
         block->tag[j] = tagged_tag(pc, hist, j);
         if (!tagged_known[j][block->row[j]])
             model_error("lookup of a tagged row that no walk has cleared since reset");
-        for (int k = 0; k < SLOTS; k++)
+        for (int k = 0; k < SLOTS; k++) {
             block->read[j][k] = tagged[j][block->row[j]][k];
+            block->useful_read[j][k] = useful[j][block->row[j]][k];
+        }
     }
     for (int i = 0; i < SC_TABLES; i++) {
         block->sc_row[i] = sc_index(pc, hist, i);
@@ -344,9 +355,11 @@ static void resolve(const block_t *block, int cfg_tage, int cfg_sc, int *taken, 
             final = tage_taken;
 
         *taken |= final << k;
-        unsigned byte = ((unsigned)hit << 7) | ((unsigned)(hit ? provider : 0) << 5) |
+        unsigned half = ((unsigned)hit << 7) | ((unsigned)(hit ? provider : 0) << 5) |
                         (((unsigned)ctr & 7) << 2) | ((unsigned)alt_taken << 1) | (unsigned)tage_taken;
-        *tage_meta |= (int)(byte << (8 * k));
+        for (int j = 0; j < TABLES; j++)
+            half |= ((unsigned)block->useful_read[j][k] & 3) << (8 + 2 * j);
+        *tage_meta |= (int)(half << (16 * k));
         *sc_meta |= (uint64_t)sc_bits << (24 * k);
 
         if (hit) {
@@ -384,6 +397,17 @@ static void add_tagged_write(int table, int row, int slot, entry_t entry)
     w->entry = entry;
 }
 
+static void add_useful_write(int table, int row, int slot, int value)
+{
+    write_t *w = &pending[pending_count++];
+    memset(w, 0, sizeof *w);
+    w->is_useful = 1;
+    w->table = table;
+    w->row = row;
+    w->slot = slot;
+    w->counter = value;
+}
+
 static void add_sc_write(int table, int row, int slot, int dir, int counter)
 {
     write_t *w = &pending[pending_count++];
@@ -405,7 +429,6 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
     int rows[TABLES];
     int tags[TABLES];
     int sc_rows[SC_TABLES];
-    int next_useful[TABLES][SLOTS];
     int theta_now = theta;
     int steps = 0;
     int any = br_valid & 3;
@@ -417,9 +440,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
     for (int j = 0; j < TABLES; j++) {
         rows[j] = tagged_index(pc, hist, j);
         tags[j] = tagged_tag(pc, hist, j);
-        for (int k = 0; k < SLOTS; k++)
-            next_useful[j][k] = useful[j][rows[j]][k];
-        if (!useful_known[j][rows[j]] && any)
+        if (!tagged_known[j][rows[j]] && any)
             model_error("training of a tagged row that no walk has cleared since reset");
     }
     for (int i = 0; i < SC_TABLES; i++)
@@ -436,7 +457,11 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
         if (!((br_valid >> k) & 1))
             continue;
         int o = (br_taken >> k) & 1;
-        unsigned byte = ((unsigned)tage_meta >> (8 * k)) & 0xff;
+        unsigned half = ((unsigned)tage_meta >> (16 * k)) & 0xffff;
+        unsigned byte = half & 0xff;
+        int u[TABLES];
+        for (int j = 0; j < TABLES; j++)
+            u[j] = (int)((half >> (8 + 2 * j)) & 3);
         int hit = (byte >> 7) & 1;
         int provider = (byte >> 5) & 3;
         int ctr = sign_extend((byte >> 2) & 7, 3);
@@ -454,7 +479,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
         /* Provider's useful counter */
         if (hit && provider_taken != alt_taken) {
             int up = provider_taken == o;
-            next_useful[provider][k] = step(useful[provider][rows[provider]][k], up, 0, 3);
+            add_useful_write(provider, rows[provider], k, step(u[provider], up, 0, 3));
             coverage[up ? EV_USEFUL_UP : EV_USEFUL_DOWN]++;
         }
 
@@ -474,7 +499,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
             int free_low = -1;
             int free_second = -1;
             for (int j = first; j < TABLES; j++) {
-                if (useful[j][rows[j]][k] == 0) {
+                if (u[j] == 0) {
                     if (free_low < 0)
                         free_low = j;
                     else if (free_second < 0)
@@ -483,7 +508,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
             }
             if (free_low < 0) {
                 for (int j = first; j < TABLES; j++)
-                    next_useful[j][k] = step(useful[j][rows[j]][k], 0, 0, 3);
+                    add_useful_write(j, rows[j], k, u[j] - 1);
                 coverage[EV_ALLOC_NONE_FREE]++;
             } else {
                 int chosen = free_low;
@@ -493,7 +518,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
                 }
                 entry_t e = { 1, tags[chosen], o ? 0 : -1 };
                 add_tagged_write(chosen, rows[chosen], k, e);
-                next_useful[chosen][k] = 0;
+                add_useful_write(chosen, rows[chosen], k, 0);
                 coverage[EV_ALLOC0 + chosen]++;
                 if (aged[chosen][rows[chosen]][k])
                     coverage[EV_ALLOC_AGED]++;
@@ -535,14 +560,6 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
                 i = j = pending_count;
             }
 
-    /* Useful counters change at the end of the cycle */
-    for (int j = 0; j < TABLES; j++)
-        for (int k = 0; k < SLOTS; k++) {
-            if (next_useful[j][k] != useful[j][rows[j]][k])
-                aged[j][rows[j]][k] = 0;
-            useful[j][rows[j]][k] = next_useful[j][k];
-        }
-
     /* Threshold */
     if (steps) {
         int result = tc + steps;
@@ -563,19 +580,13 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
         /* Allocation LFSR */
         lfsr = (lfsr >> 1) ^ ((lfsr & 1) ? 0xB400u : 0);
 
-        /* Graceful useful reset */
+        /* Graceful useful reset: the aging walk starts again next cycle */
         if (reset_count == RESET_PERIOD - 1) {
-            int mask = reset_phase ? ~1 : ~2;
             reset_count = 0;
-            for (int j = 0; j < TABLES; j++)
-                for (int r = 0; r < ROWS; r++)
-                    for (int k = 0; k < SLOTS; k++) {
-                        int before = useful[j][r][k];
-                        useful[j][r][k] &= mask;
-                        if (before && !useful[j][r][k])
-                            aged[j][r][k] = 1;
-                    }
             reset_phase ^= 1;
+            age_active = 1;
+            age_word = 0;
+            memset(age_done, 0, sizeof age_done);
             coverage[EV_USEFUL_RESET]++;
         } else {
             reset_count++;
@@ -592,35 +603,79 @@ static void apply_pending(void)
     landed_count = pending_count;
     for (int i = 0; i < pending_count; i++) {
         const write_t *w = &pending[i];
-        if (w->sc)
+        if (w->sc) {
             sc_table[w->table][w->row][w->slot][w->dir] = w->counter;
-        else
+        } else if (w->is_useful) {
+            if (useful[w->table][w->row][w->slot] != w->counter)
+                aged[w->table][w->row][w->slot] = 0;
+            useful[w->table][w->row][w->slot] = w->counter;
+        } else {
             tagged[w->table][w->row][w->slot] = w->entry;
+        }
     }
     pending_count = 0;
 }
 
-/* One walk cycle: the useful counters of the row in every bank, and below
-   row 128 the RAM word of that number (two rows) and the SC row */
-static void walk_row(int row)
+/*
+ * One cycle of the aging walk. A bank ages the current word when it has not
+ * yet and neither the landing packet write nor the array walk uses its write
+ * port. Call before the landing writes leave the pending list.
+ */
+static void age_step(int init_valid)
 {
-    for (int bank = 0; bank < 4; bank++) {
-        int r = bank * 256 + row;
-        for (int j = 0; j < TABLES; j++) {
-            for (int k = 0; k < SLOTS; k++) {
-                useful[j][r][k] = 0;
-                aged[j][r][k] = 0;
+    int busy[TABLES][BANKS];
+    int all_done = 1;
+    int mask = reset_phase ? ~2 : ~1;
+
+    if (!age_active)
+        return;
+    memset(busy, 0, sizeof busy);
+    for (int i = 0; i < pending_count; i++)
+        if (!pending[i].sc)
+            busy[pending[i].table][pending[i].row / BANK_ROWS] = 1;
+    for (int j = 0; j < TABLES; j++) {
+        for (int b = 0; b < BANKS; b++) {
+            if (age_done[j][b])
+                continue;
+            if (init_valid || busy[j][b]) {
+                all_done = 0;
+                continue;
             }
-            useful_known[j][r] = 1;
+            for (int half = 0; half < 2; half++) {
+                int r = b * BANK_ROWS + 2 * age_word + half;
+                for (int k = 0; k < SLOTS; k++) {
+                    int before = useful[j][r][k];
+                    useful[j][r][k] &= mask;
+                    if (before && !useful[j][r][k])
+                        aged[j][r][k] = 1;
+                }
+            }
+            age_done[j][b] = 1;
         }
     }
+    if (all_done) {
+        memset(age_done, 0, sizeof age_done);
+        if (age_word == WORDS - 1)
+            age_active = 0;
+        age_word = (age_word + 1) % WORDS;
+    }
+}
+
+/* One walk cycle: below row 128, the RAM word of that number (two rows with
+   their useful counters) in every bank and the SC row */
+static void walk_row(int row)
+{
     if (row >= SC_ROWS)
         return;
-    for (int bank = 0; bank < 4; bank++) {
+    for (int bank = 0; bank < BANKS; bank++) {
         for (int half = 0; half < 2; half++) {
-            int r = bank * 256 + 2 * row + half;
+            int r = bank * BANK_ROWS + 2 * row + half;
             for (int j = 0; j < TABLES; j++) {
                 memset(tagged[j][r], 0, sizeof tagged[j][r]);
+                for (int k = 0; k < SLOTS; k++) {
+                    useful[j][r][k] = 0;
+                    aged[j][r][k] = 0;
+                }
                 tagged_known[j][r] = 1;
             }
         }
@@ -641,10 +696,10 @@ extern "C" {
 void lvf_tage_ref_power_up(void)
 {
     memset(tagged_known, 0, sizeof tagged_known);
-    memset(useful_known, 0, sizeof useful_known);
     memset(sc_known, 0, sizeof sc_known);
     memset(coverage, 0, sizeof coverage);
     flops_known = 0;
+    age_active = 0;
     pending_count = 0;
     landed_count = 0;
     for (int j = 0; j < TABLES; j++)
@@ -691,8 +746,8 @@ void lvf_tage_ref_cycle(int rst_n, int init_valid, int init_row, int cfg_tage, i
         pending_count = 0;
         landed_count = 0;
         memset(tagged_known, 0, sizeof tagged_known);
-        memset(useful_known, 0, sizeof useful_known);
         memset(sc_known, 0, sizeof sc_known);
+        age_active = 0;
         s1.valid = 0;
         s2.valid = 0;
         cycle++;
@@ -727,7 +782,9 @@ void lvf_tage_ref_cycle(int rst_n, int init_valid, int init_row, int cfg_tage, i
         lookup((uint64_t)s0_pc, &hist, s0_id, &next_s1);
     }
 
-    /* Last cycle's packet reaches the RAMs */
+    /* Last cycle's packet reaches the RAMs, and the aging walk takes the idle
+       write ports */
+    age_step(init_valid);
     apply_pending();
 
     /* This cycle's packet */

@@ -11,7 +11,7 @@ module lvf_tage_tb;
   localparam int unsigned STALL_MAX = 20;
   localparam int unsigned RECENT_BLOCKS = 400;
   localparam int unsigned HIST_STATE_W = $bits(hist_state_t);
-  localparam int unsigned TAGE_META_BITS = 16;
+  localparam int unsigned TAGE_META_BITS = 32;
   localparam int unsigned SC_META_BITS = 48;
 
   // Reference model

@@ -181,7 +181,7 @@ package lvf_tage_tb_pkg;
     logic [1:0]      base;
     bit              base_fixed;
     longint unsigned lookup_cycle;
-    logic [15:0]     tage_meta;
+    logic [31:0]     tage_meta;
     logic [47:0]     sc_meta;
   } block_t;
 

@@ -261,7 +261,7 @@
     b.hist = hist_state_t'({rng.next(), rng.next()});
     b.br_valid = 2'b01;
     b.br_taken = 2'b01;
-    b.tage_meta = 16'h0003;
+    b.tage_meta = 32'h0000_0003;
     traffic_on = 1'b0;
     repeat (count) begin
       idle_inputs();
@@ -672,13 +672,13 @@
       int unsigned interrupt_row;
       bit          useful_seen;
 
-      // In row order the last walk cycle clears the useful counters of row
-      // 255. In random order it ends at a row below 128 and clears the RAM
-      // word of rows 2w and 2w + 1 and SC row w.
+      // Only walk rows below 128 clear anything: RAM word w (rows 2w and
+      // 2w + 1) and SC row w. In row order the last of them is row 127, in
+      // random order the walk ends at a row below 128.
       progress(rng.range(1000, 3000));
       shuffled = round % 2 == 1;
       last_row = shuffled ? rng.below(128) : WALK_ROWS - 1;
-      tagged_row = shuffled ? 2 * last_row + rng.below(2) : last_row;
+      tagged_row = 2 * (last_row % 128) + rng.below(2);
       special = walk_block(8'(tagged_row), 7'(last_row));
 
       // Train it into the tables with useful entries
