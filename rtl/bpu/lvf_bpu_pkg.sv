@@ -64,7 +64,7 @@ package lvf_bpu_pkg;
   localparam int unsigned INIT_ROW_W = FTB_INDEX_W;
 
   // Meta of the predictors of s3, TAGE and SC as lvf_tage_pkg packs them
-  localparam int unsigned TAGE_META_W = 16;
+  localparam int unsigned TAGE_META_W = 32;
   localparam int unsigned SC_META_W = 48;
   localparam int unsigned ITTAGE_META_W = 54;
 

@@ -40,10 +40,12 @@ module lvf_tage
   logic         [TAGE_WORD_BITS-1:0] rdata        [TAGE_TABLES] [TAGE_BANKS];
   logic         [   TAGE_TABLES-1:0] s1_hit       [   BR_SLOTS];
   tage_ctr_t    [   TAGE_TABLES-1:0] s1_ctr       [   BR_SLOTS];
+  tage_u_t      [   TAGE_TABLES-1:0] s1_useful    [   BR_SLOTS];
 
   // s2
   logic         [   TAGE_TABLES-1:0] s2_hit_q     [   BR_SLOTS];
   tage_ctr_t    [   TAGE_TABLES-1:0] s2_ctr_q     [   BR_SLOTS];
+  tage_u_t      [   TAGE_TABLES-1:0] s2_useful_q  [   BR_SLOTS];
   logic         [      BR_SLOTS-1:0] s2_base_q;
 
   // Training state
@@ -56,10 +58,16 @@ module lvf_tage
   logic         [ TAGE_ROW_BITS-1:0] write_data   [TAGE_TABLES];
   logic         [ TAGE_ROW_BITS-1:0] write_mask   [TAGE_TABLES];
 
+  // Aging walk
+  logic                              age_active_q;
+  logic         [   TAGE_WORD_W-1:0] age_word_q;
+  logic         [     AGE_BANKS-1:0] age_done_q;
+  logic         [     AGE_BANKS-1:0] age_write;
+  logic         [TAGE_WORD_BITS-1:0] age_mask;
+
   // Training decisions
   tage_index_t                       train_index  [TAGE_TABLES];
   tage_tag_t                         train_tag    [TAGE_TABLES];
-  tage_u_t                           train_u      [TAGE_TABLES] [  BR_SLOTS];
   logic                              u_write      [TAGE_TABLES] [  BR_SLOTS];
   tage_u_t                           u_wdata      [TAGE_TABLES] [  BR_SLOTS];
   logic                              entry_write  [TAGE_TABLES] [  BR_SLOTS];
@@ -84,6 +92,7 @@ module lvf_tage
     for (genvar b = 0; b < TAGE_BANKS; b++) begin : g_bank
       logic                      ren;
       logic                      wen;
+      logic                      train_wen;
       logic                      write_half;
       logic [   TAGE_WORD_W-1:0] waddr;
       logic [TAGE_WORD_BITS-1:0] wdata;
@@ -91,9 +100,13 @@ module lvf_tage
 
       assign ren = s0_valid && s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
 
-      // Give the write port to the walk, else to the training write, which
-      // the mask keeps to its own row of the word
+      // Give the write port to the clear walk, else to the training write,
+      // which the mask keeps to its own row of the word, else to aging
       assign write_half = write_index[t][0];
+      assign train_wen = write_valid[t] &&
+          write_index[t][TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
+      assign age_write[t*TAGE_BANKS+b] = age_active_q && !age_done_q[t*TAGE_BANKS+b] &&
+          !init_valid && !train_wen;
 
       always_comb begin
         if (init_valid) begin
@@ -101,12 +114,17 @@ module lvf_tage
           waddr = init_row[TAGE_WORD_W-1:0];
           wdata = '0;
           wmask = '1;
-        end else begin
-          wen   = write_valid[t] && write_index[t][TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
+        end else if (train_wen) begin
+          wen   = 1'b1;
           waddr = write_index[t][TAGE_ROW_W-1:1];
           wdata = {write_data[t], write_data[t]};
           wmask = write_half ? {write_mask[t], TAGE_ROW_BITS'(0)} :
               {TAGE_ROW_BITS'(0), write_mask[t]};
+        end else begin
+          wen   = age_write[t*TAGE_BANKS+b];
+          waddr = age_word_q;
+          wdata = '0;
+          wmask = age_mask;
         end
       end
 
@@ -147,15 +165,17 @@ module lvf_tage
         entry = row[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W];
         s1_hit[slot][t] = entry.valid && entry.tag == tag;
         s1_ctr[slot][t] = entry.ctr;
+        s1_useful[slot][t] = row[TAGE_ENTRY_BITS+slot*TAGE_U_W+:TAGE_U_W];
       end
     end
   end
 
   always_ff @(posedge clk) begin
     if (s1_advance) begin
-      s2_hit_q  <= s1_hit;
-      s2_ctr_q  <= s1_ctr;
-      s2_base_q <= s1_base_taken;
+      s2_hit_q    <= s1_hit;
+      s2_ctr_q    <= s1_ctr;
+      s2_useful_q <= s1_useful;
+      s2_base_q   <= s1_base_taken;
     end
   end
 
@@ -165,6 +185,7 @@ module lvf_tage
       logic provider_taken;
       logic alt_found;
       s2_meta[slot] = '0;
+      s2_meta[slot].useful = s2_useful_q[slot];
       s2_meta[slot].alt_taken = s2_base_q[slot];
       alt_found = 1'b0;
       for (int t = TAGE_TABLES - 1; t >= 0; t--) begin
@@ -192,7 +213,7 @@ module lvf_tage
 
   assign s2_base_taken = s2_base_q;
 
-  // Training: rows and tags of the block, and the useful counters there
+  // Training: rows and tags of the block
   always_comb begin
     for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
       train_index[t] = tage_index(train_pc, train_hist, t);
@@ -200,13 +221,14 @@ module lvf_tage
     end
   end
 
-  // Decide the provider update, the useful steps and the allocation per slot
+  // Decide the provider update, the useful steps and the allocation per
+  // slot, from the useful counters that the lookup read
   always_comb begin
     use_alt_next = use_alt_q;
     for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
       for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
         u_write[t][slot]     = 1'b0;
-        u_wdata[t][slot]     = train_u[t][slot];
+        u_wdata[t][slot]     = '0;
         entry_write[t][slot] = 1'b0;
         entry_wdata[t][slot] = '0;
       end
@@ -238,11 +260,11 @@ module lvf_tage
         if (provider_taken != meta.alt_taken) begin
           u_write[meta.provider][slot] = 1'b1;
           if (provider_taken == outcome) begin
-            u_wdata[meta.provider][slot] = (train_u[meta.provider][slot] == '1) ?
-                train_u[meta.provider][slot] : train_u[meta.provider][slot] + 1'b1;
+            u_wdata[meta.provider][slot] = (meta.useful[meta.provider] == '1) ?
+                meta.useful[meta.provider] : meta.useful[meta.provider] + 1'b1;
           end else begin
-            u_wdata[meta.provider][slot] = (train_u[meta.provider][slot] == '0) ?
-                train_u[meta.provider][slot] : train_u[meta.provider][slot] - 1'b1;
+            u_wdata[meta.provider][slot] = (meta.useful[meta.provider] == '0) ?
+                meta.useful[meta.provider] : meta.useful[meta.provider] - 1'b1;
           end
           if (tage_weak(meta.ctr)) begin
             use_alt_next = use_alt_step(use_alt_next, meta.alt_taken == outcome);
@@ -255,7 +277,7 @@ module lvf_tage
           !(meta.hit && meta.provider == TAGE_TABLE_W'(TAGE_TABLES - 1));
       for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
         candidate[t] = !meta.hit || TAGE_TABLE_W'(t) > meta.provider;
-        free[t] = candidate[t] && train_u[t][slot] == '0;
+        free[t] = candidate[t] && meta.useful[t] == '0;
       end
       first  = free & ~(free - 1'b1);
       second = (free & ~first) & ~((free & ~first) - 1'b1);
@@ -274,7 +296,7 @@ module lvf_tage
         end
         if (allocate && free == '0 && candidate[t]) begin
           u_write[t][slot] = 1'b1;
-          u_wdata[t][slot] = train_u[t][slot] - 1'b1;
+          u_wdata[t][slot] = meta.useful[t] - 1'b1;
         end
       end
     end
@@ -292,6 +314,11 @@ module lvf_tage
           train_write[t].valid = 1'b1;
           train_write[t].data[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W] = entry_wdata[t][slot];
           train_write[t].mask[slot*TAGE_ENTRY_W+:TAGE_ENTRY_W] = '1;
+        end
+        if (u_write[t][slot]) begin
+          train_write[t].valid = 1'b1;
+          train_write[t].data[TAGE_ENTRY_BITS+slot*TAGE_U_W+:TAGE_U_W] = u_wdata[t][slot];
+          train_write[t].mask[TAGE_ENTRY_BITS+slot*TAGE_U_W+:TAGE_U_W] = '1;
         end
       end
     end
@@ -316,7 +343,7 @@ module lvf_tage
     );
   end
 
-  // Age the useful counters once a period, the MSB and the LSB in turn
+  // Count trained packets, and start an aging walk when the count wraps
   assign trained = train_valid && train_br_valid != '0;
   assign u_age   = trained && u_count_q == '1;
 
@@ -336,34 +363,33 @@ module lvf_tage
     end
   end
 
-  // Useful counters, one array per table and slot: cleared by the walk,
-  // written by training, then aged. The whole array is visited only in the
-  // rare cycle that ages it.
-  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_useful
-    for (genvar slot = 0; slot < BR_SLOTS; slot++) begin : g_slot
-      tage_u_t u_q[TAGE_ROWS];
+  // Clear the phase bit of every useful counter in the word
+  always_comb begin
+    age_mask = '0;
+    for (int unsigned half = 0; half < TAGE_WORD_ROWS; half++) begin
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        age_mask[half*TAGE_ROW_BITS+TAGE_ENTRY_BITS+slot*TAGE_U_W+32'(u_phase_q)] = 1'b1;
+      end
+    end
+  end
 
-      assign train_u[t][slot] = u_q[train_index[t]];
-
-      always_ff @(posedge clk) begin
-        if (init_valid) begin
-          for (int unsigned bank = 0; bank < TAGE_BANKS; bank++) begin
-            u_q[{TAGE_BANK_W'(bank), init_row}] <= '0;
-          end
-        end else if (u_age) begin
-          for (int unsigned index = 0; index < TAGE_ROWS; index++) begin
-            tage_u_t next;
-            next = u_q[index];
-            if (u_write[t][slot] && train_index[t] == TAGE_INDEX_W'(index)) begin
-              next = u_wdata[t][slot];
-            end
-            if (u_phase_q) next[0] = 1'b0;
-            else next[1] = 1'b0;
-            u_q[index] <= next;
-          end
-        end else if (u_write[t][slot]) begin
-          u_q[train_index[t]] <= u_wdata[t][slot];
-        end
+  // Move to the next word once every bank has aged this one
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      age_active_q <= 1'b0;
+      age_word_q   <= '0;
+      age_done_q   <= '0;
+    end else if (u_age) begin
+      age_active_q <= 1'b1;
+      age_word_q   <= '0;
+      age_done_q   <= '0;
+    end else if (age_active_q) begin
+      if ((age_done_q | age_write) == '1) begin
+        age_done_q <= '0;
+        age_word_q <= age_word_q + 1'b1;
+        if (age_word_q == '1) age_active_q <= 1'b0;
+      end else begin
+        age_done_q <= age_done_q | age_write;
       end
     end
   end

@@ -34,6 +34,7 @@ package lvf_tage_pkg;
 
   // Useful counters age once every 2**U_RESET_W trained packets
   localparam int unsigned U_RESET_W = 14;
+  localparam int unsigned AGE_BANKS = TAGE_TABLES * TAGE_BANKS;
 
   // Statistical corrector
   localparam int unsigned SC_TABLES = 4;
@@ -63,12 +64,15 @@ package lvf_tage_pkg;
     tage_ctr_t ctr;
   } tage_entry_t;
 
+  // A row holds the entries of both slots, then their useful counters
   localparam int unsigned TAGE_ENTRY_W = $bits(tage_entry_t);
-  localparam int unsigned TAGE_ROW_BITS = BR_SLOTS * TAGE_ENTRY_W;
+  localparam int unsigned TAGE_ENTRY_BITS = BR_SLOTS * TAGE_ENTRY_W;
+  localparam int unsigned TAGE_ROW_BITS = TAGE_ENTRY_BITS + BR_SLOTS * TAGE_U_W;
   localparam int unsigned TAGE_WORD_BITS = TAGE_WORD_ROWS * TAGE_ROW_BITS;
 
   // Meta of one slot, kept for training
   typedef struct packed {
+    tage_u_t [TAGE_TABLES-1:0] useful;
     logic                    hit;
     logic [TAGE_TABLE_W-1:0] provider;
     tage_ctr_t               ctr;
