@@ -956,8 +956,10 @@ lookup, so they name the rows that the lookup read. Prediction and useful
 counters come from the meta, not from the tables, so a second packet for an
 entry that was looked up before the first one was written writes over it.
 ``use_alt``, ``theta`` and its counter, the LFSR and the reset count are read
-as they are at the start of the cycle. In the steps below, u of table j means
-the meta's ``useful`` field of table j for the slot.
+as they are at the start of the cycle. In the steps below, u of table j is
+the value that table j's recent list holds for the training row and slot k
+(see `Recent useful writes`_), or else the meta's ``useful`` field of table j
+for the slot.
 
 For each trained slot, in the tagged tables:
 
@@ -1000,6 +1002,30 @@ steps and ``tc + n`` the result:
 * otherwise ``tc`` takes the result.
 
 Both slots of a packet decide with the ``theta`` of the start of the cycle.
+
+Recent useful writes
+~~~~~~~~~~~~~~~~~~~~
+
+A block's meta can be many cycles old when it trains, so each tagged table
+keeps a recent list of the last 8 rows whose u training wrote. An entry holds
+a valid bit, the row index and, for each slot, a known bit and a u. A 3-bit
+pointer per table, reset to 0, names the entry to replace next.
+
+A packet looks up its training row of each table in that table's list. At
+most one valid entry holds a row. For slot k, u comes from the matching
+entry when its known bit k is set, and from the meta otherwise.
+
+At the end of a cycle in which a packet writes any u of table j, and no aging
+walk runs at the start of that cycle, the list of table j takes the written
+values. When an entry matches the row, each slot written gets its u and its
+known bit set, and the other slot stays. Otherwise the entry at the pointer
+becomes valid with the row, the written slots' u and known bits and the other
+slot's known bit clear, and the pointer steps by one (8 wraps to 0).
+
+Reset, every cycle with ``init_valid`` and every packet that wraps the reset
+count clear the valid bits and the pointers of all lists, and a clear wins
+over a write in the same cycle. The lists thus
+stay empty while an aging walk runs, whose clears they would miss.
 
 Useful reset
 ~~~~~~~~~~~~
