@@ -498,13 +498,15 @@ Reference model
 
 The model holds the four tagged tables with their useful counters, the four
 SC tables, ``use_alt``, ``theta``, ``tc``, the LFSR, the reset count and
-phase, the aging walk's word and done flags, and the blocks in s1 and s2. It
+phase, the aging walk's word and done flags, the recent lists of useful
+writes, and the blocks in s1 and s2. It
 applies the timing rules of the specification: a lookup reads the tables as
 left by the packets of two or more cycles before and by the aging writes of
 earlier cycles, a block's lookup data stays fixed while it waits in s1,
 ``use_alt``, ``theta`` and the enables are read in the block's s2 cycle, and
-the flops a packet changes change at the end of its cycle. Training takes
-every counter from the packet's meta. In each cycle of the aging walk, the
+the flops a packet changes change at the end of its cycle. Training takes the
+prediction counters from the packet's meta and each useful counter from the
+table's recent list, or else from the meta. In each cycle of the aging walk, the
 banks that have not aged the current word and carry no landing packet write
 and no array walk age it. A walk cycle below row 128 clears the RAM word of
 that number (two rows with their useful counters) and the SC row, at the end
@@ -687,6 +689,12 @@ part of ``make test``.
      - ``tage_random``
    * - Training reads the useful counters from the tables, not the meta
      - ``tage_random``
+   * - Training never takes a useful counter from the recent list
+     - ``tage_random``
+   * - Recent lists of 7 entries
+     - ``tage_random``
+   * - Recent lists written while an aging walk runs
+     - ``tage_sc``
    * - SC provider weight 4
      - ``tage_sc``
    * - SC confident without a table hit

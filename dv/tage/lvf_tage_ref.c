@@ -16,6 +16,7 @@
 #define BANKS 4
 #define BANK_ROWS 256
 #define WORDS 128
+#define RECENT 8
 #define THETA_RESET 24
 #define TC_LIMIT 32
 
@@ -121,6 +122,17 @@ static unsigned lfsr;
 static int reset_count;
 static int reset_phase;
 static int flops_known;
+
+/* Recent list of useful writes of each table */
+typedef struct {
+    int valid;
+    int row;
+    int known[SLOTS];
+    int u[SLOTS];
+} recent_t;
+
+static recent_t recent[TABLES][RECENT];
+static int recent_ptr[TABLES];
 
 /* Aging walk: current word and the banks that have aged it */
 static int age_active;
@@ -423,8 +435,23 @@ static void add_sc_write(int table, int row, int slot, int dir, int counter)
 /* Cycle of the last packet that wrote each tagged row, for coverage */
 static int row_written_cycle[TABLES][ROWS];
 
+static void recent_clear(void)
+{
+    memset(recent, 0, sizeof recent);
+    memset(recent_ptr, 0, sizeof recent_ptr);
+}
+
+/* Entry of a table's recent list that holds a row, or -1 */
+static int recent_find(int table, int row)
+{
+    for (int e = 0; e < RECENT; e++)
+        if (recent[table][e].valid && recent[table][e].row == row)
+            return e;
+    return -1;
+}
+
 static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, int tage_meta,
-                  uint64_t sc_meta, int meta_cycle)
+                  uint64_t sc_meta, int meta_cycle, int walk_running)
 {
     int rows[TABLES];
     int tags[TABLES];
@@ -460,8 +487,13 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
         unsigned half = ((unsigned)tage_meta >> (16 * k)) & 0xffff;
         unsigned byte = half & 0xff;
         int u[TABLES];
-        for (int j = 0; j < TABLES; j++)
-            u[j] = (int)((half >> (8 + 2 * j)) & 3);
+        for (int j = 0; j < TABLES; j++) {
+            int e = recent_find(j, rows[j]);
+            if (e >= 0 && recent[j][e].known[k])
+                u[j] = recent[j][e].u[k];
+            else
+                u[j] = (int)((half >> (8 + 2 * j)) & 3);
+        }
         int hit = (byte >> 7) & 1;
         int provider = (byte >> 5) & 3;
         int ctr = sign_extend((byte >> 2) & 7, 3);
@@ -560,6 +592,39 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
                 i = j = pending_count;
             }
 
+    /* Recent lists take this packet's useful writes, unless a walk runs */
+    if (!walk_running) {
+        for (int j = 0; j < TABLES; j++) {
+            int written[SLOTS] = { 0, 0 };
+            int value[SLOTS] = { 0, 0 };
+            int any_written = 0;
+            for (int i = 0; i < pending_count; i++) {
+                const write_t *w = &pending[i];
+                if (w->is_useful && w->table == j) {
+                    written[w->slot] = 1;
+                    value[w->slot] = w->counter;
+                    any_written = 1;
+                }
+            }
+            if (!any_written)
+                continue;
+            int e = recent_find(j, rows[j]);
+            if (e < 0) {
+                e = recent_ptr[j];
+                recent_ptr[j] = (recent_ptr[j] + 1) % RECENT;
+                memset(&recent[j][e], 0, sizeof recent[j][e]);
+                recent[j][e].valid = 1;
+                recent[j][e].row = rows[j];
+            }
+            for (int k = 0; k < SLOTS; k++) {
+                if (written[k]) {
+                    recent[j][e].known[k] = 1;
+                    recent[j][e].u[k] = value[k];
+                }
+            }
+        }
+    }
+
     /* Threshold */
     if (steps) {
         int result = tc + steps;
@@ -587,6 +652,7 @@ static void train(uint64_t pc, const hist_t *hist, int br_valid, int br_taken, i
             age_active = 1;
             age_word = 0;
             memset(age_done, 0, sizeof age_done);
+            recent_clear();
             coverage[EV_USEFUL_RESET]++;
         } else {
             reset_count++;
@@ -700,6 +766,7 @@ void lvf_tage_ref_power_up(void)
     memset(coverage, 0, sizeof coverage);
     flops_known = 0;
     age_active = 0;
+    recent_clear();
     pending_count = 0;
     landed_count = 0;
     for (int j = 0; j < TABLES; j++)
@@ -748,6 +815,7 @@ void lvf_tage_ref_cycle(int rst_n, int init_valid, int init_row, int cfg_tage, i
         memset(tagged_known, 0, sizeof tagged_known);
         memset(sc_known, 0, sizeof sc_known);
         age_active = 0;
+        recent_clear();
         s1.valid = 0;
         s2.valid = 0;
         cycle++;
@@ -784,6 +852,7 @@ void lvf_tage_ref_cycle(int rst_n, int init_valid, int init_row, int cfg_tage, i
 
     /* Last cycle's packet reaches the RAMs, and the aging walk takes the idle
        write ports */
+    int walk_running = age_active;
     age_step(init_valid);
     apply_pending();
 
@@ -791,11 +860,13 @@ void lvf_tage_ref_cycle(int rst_n, int init_valid, int init_row, int cfg_tage, i
     if (train_valid) {
         hist_t hist = unpack_hist(train_hist);
         train((uint64_t)train_pc, &hist, br_valid, br_taken, train_tage_meta,
-              (uint64_t)train_sc_meta, train_meta_cycle);
+              (uint64_t)train_sc_meta, train_meta_cycle, walk_running);
     }
 
-    if (init_valid)
+    if (init_valid) {
         walk_row(init_row & 0xff);
+        recent_clear();
+    }
 
     s1 = next_s1;
     s2 = next_s2;
