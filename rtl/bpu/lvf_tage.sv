@@ -58,6 +58,21 @@ module lvf_tage
   logic         [ TAGE_ROW_BITS-1:0] write_data   [TAGE_TABLES];
   logic         [ TAGE_ROW_BITS-1:0] write_mask   [TAGE_TABLES];
 
+  // Useful counters that training wrote last, newer than any meta
+  typedef struct packed {
+    logic                         valid;
+    tage_index_t                  index;
+    logic [BR_SLOTS-1:0]          known;
+    tage_u_t [BR_SLOTS-1:0]       useful;
+  } recent_t;
+
+  recent_t                           recent_q     [TAGE_TABLES] [  U_RECENT];
+  logic         [    U_RECENT_W-1:0] recent_ptr_q [TAGE_TABLES];
+  logic         [   TAGE_TABLES-1:0] recent_hit;
+  logic         [    U_RECENT_W-1:0] recent_way   [TAGE_TABLES];
+  logic                              recent_known [TAGE_TABLES] [  BR_SLOTS];
+  tage_u_t                           recent_u     [TAGE_TABLES] [  BR_SLOTS];
+
   // Aging walk
   logic                              age_active_q;
   logic         [   TAGE_WORD_W-1:0] age_word_q;
@@ -221,8 +236,27 @@ module lvf_tage
     end
   end
 
+  // Find the last training write of each row
+  always_comb begin
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      recent_hit[t] = 1'b0;
+      recent_way[t] = '0;
+      for (int unsigned way = 0; way < U_RECENT; way++) begin
+        if (recent_q[t][way].valid && recent_q[t][way].index == train_index[t]) begin
+          recent_hit[t] = 1'b1;
+          recent_way[t] = U_RECENT_W'(way);
+        end
+      end
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        recent_known[t][slot] = recent_hit[t] && recent_q[t][recent_way[t]].known[slot];
+        recent_u[t][slot] = recent_q[t][recent_way[t]].useful[slot];
+      end
+    end
+  end
+
   // Decide the provider update, the useful steps and the allocation per
-  // slot, from the useful counters that the lookup read
+  // slot. Each useful counter comes from the last training write of its row
+  // when one is kept, else from the meta.
   always_comb begin
     use_alt_next = use_alt_q;
     for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
@@ -244,8 +278,12 @@ module lvf_tage
       logic [TAGE_TABLES-1:0] first;
       logic [TAGE_TABLES-1:0] second;
       logic [TAGE_TABLES-1:0] pick;
+      tage_u_t [TAGE_TABLES-1:0] train_u;
 
       meta = train_meta[slot];
+      for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+        train_u[t] = recent_known[t][slot] ? recent_u[t][slot] : meta.useful[t];
+      end
       outcome = train_br_taken[slot];
       provider_taken = !meta.ctr[TAGE_CTR_W-1];
 
@@ -260,11 +298,11 @@ module lvf_tage
         if (provider_taken != meta.alt_taken) begin
           u_write[meta.provider][slot] = 1'b1;
           if (provider_taken == outcome) begin
-            u_wdata[meta.provider][slot] = (meta.useful[meta.provider] == '1) ?
-                meta.useful[meta.provider] : meta.useful[meta.provider] + 1'b1;
+            u_wdata[meta.provider][slot] = (train_u[meta.provider] == '1) ?
+                train_u[meta.provider] : train_u[meta.provider] + 1'b1;
           end else begin
-            u_wdata[meta.provider][slot] = (meta.useful[meta.provider] == '0) ?
-                meta.useful[meta.provider] : meta.useful[meta.provider] - 1'b1;
+            u_wdata[meta.provider][slot] = (train_u[meta.provider] == '0) ?
+                train_u[meta.provider] : train_u[meta.provider] - 1'b1;
           end
           if (tage_weak(meta.ctr)) begin
             use_alt_next = use_alt_step(use_alt_next, meta.alt_taken == outcome);
@@ -277,7 +315,7 @@ module lvf_tage
           !(meta.hit && meta.provider == TAGE_TABLE_W'(TAGE_TABLES - 1));
       for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
         candidate[t] = !meta.hit || TAGE_TABLE_W'(t) > meta.provider;
-        free[t] = candidate[t] && meta.useful[t] == '0;
+        free[t] = candidate[t] && train_u[t] == '0;
       end
       first  = free & ~(free - 1'b1);
       second = (free & ~first) & ~((free & ~first) - 1'b1);
@@ -296,7 +334,7 @@ module lvf_tage
         end
         if (allocate && free == '0 && candidate[t]) begin
           u_write[t][slot] = 1'b1;
-          u_wdata[t][slot] = meta.useful[t] - 1'b1;
+          u_wdata[t][slot] = train_u[t] - 1'b1;
         end
       end
     end
@@ -360,6 +398,34 @@ module lvf_tage
         u_count_q <= u_count_q + 1'b1;
       end
       if (u_age) u_phase_q <= !u_phase_q;
+    end
+  end
+
+  // Keep the useful writes of each packet. Drop them all on the walks,
+  // whose clears they would not see.
+  always_ff @(posedge clk) begin
+    for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
+      if (!rst_n || init_valid || u_age) begin
+        recent_ptr_q[t] <= '0;
+        for (int unsigned way = 0; way < U_RECENT; way++) recent_q[t][way].valid <= 1'b0;
+      end else if (!age_active_q && (u_write[t][0] || u_write[t][1])) begin
+        if (recent_hit[t]) begin
+          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+            if (u_write[t][slot]) begin
+              recent_q[t][recent_way[t]].known[slot]  <= 1'b1;
+              recent_q[t][recent_way[t]].useful[slot] <= u_wdata[t][slot];
+            end
+          end
+        end else begin
+          recent_q[t][recent_ptr_q[t]].valid <= 1'b1;
+          recent_q[t][recent_ptr_q[t]].index <= train_index[t];
+          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+            recent_q[t][recent_ptr_q[t]].known[slot]  <= u_write[t][slot];
+            recent_q[t][recent_ptr_q[t]].useful[slot] <= u_wdata[t][slot];
+          end
+          recent_ptr_q[t] <= recent_ptr_q[t] + 1'b1;
+        end
+      end
     end
   end
 

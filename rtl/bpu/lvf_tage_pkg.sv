@@ -36,6 +36,10 @@ package lvf_tage_pkg;
   localparam int unsigned U_RESET_W = 14;
   localparam int unsigned AGE_BANKS = TAGE_TABLES * TAGE_BANKS;
 
+  // Rows of each table whose useful counters training wrote last
+  localparam int unsigned U_RECENT = 8;
+  localparam int unsigned U_RECENT_W = 3;
+
   // Statistical corrector
   localparam int unsigned SC_TABLES = 4;
   localparam int unsigned SC_ROWS = 128;
