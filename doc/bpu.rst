@@ -1101,8 +1101,10 @@ A reset leaves the tables unknown until the walk ends, which the BPU's
 Timing of the unit
 ~~~~~~~~~~~~~~~~~~
 
-The indexes are hashed in s0 from the s0 start and history and sent to the
-RAMs. In s1 the tags are hashed from the registered start and history while
+The indexes are hashed in s0 from the s0 start and history. The start term
+``pc[10:1] ^ pc[20:11]`` and each table's history term ``H ^ P`` are formed
+apart, and each bank XORs them in its own copy of the read address, so that
+no gate drives the address pins of more than one macro. In s1 the tags are hashed from the registered start and history while
 the RAMs are read, and each RAM output goes through the bank and row select
 and the tag compare before the hit bits and counters are registered into
 s2. s2

@@ -92,15 +92,29 @@ module lvf_tage
   logic                              trained;
   logic                              u_age;
 
+  // Keep the start and history terms of the s0 index as single nets, where
+  // the per-bank address copies begin
+  (* keep *)
+  tage_index_t s0_pc_term;
+
+  assign s0_pc_term = tage_pc_term(s0_pc);
+
   // s0: read one bank of every table
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_table
-    tage_index_t s0_index;
-    assign s0_index = tage_index(s0_pc, s0_hist, t);
+    (* keep *)
+    tage_index_t s0_hist_term;
+    logic [TAGE_BANK_W-1:0] s0_bank;
+    logic                   s0_half;
+
+    assign s0_hist_term = tage_hist_term(s0_hist, t);
+    assign s0_bank = s0_pc_term[TAGE_INDEX_W-1-:TAGE_BANK_W] ^
+        s0_hist_term[TAGE_INDEX_W-1-:TAGE_BANK_W];
+    assign s0_half = s0_pc_term[0] ^ s0_hist_term[0];
 
     always_ff @(posedge clk) begin
       if (s0_valid) begin
-        s1_bank_q[t] <= s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W];
-        s1_half_q[t] <= s0_index[0];
+        s1_bank_q[t] <= s0_bank;
+        s1_half_q[t] <= s0_half;
       end
     end
 
@@ -113,7 +127,14 @@ module lvf_tage
       logic [TAGE_WORD_BITS-1:0] wdata;
       logic [TAGE_WORD_BITS-1:0] wmask;
 
-      assign ren = s0_valid && s0_index[TAGE_INDEX_W-1-:TAGE_BANK_W] == TAGE_BANK_W'(b);
+      // Give each bank its own copy of the last XOR of the read address, so
+      // that no gate drives the address pins of more than one macro. The
+      // attribute stops synthesis from merging the four equal copies.
+      (* dont_touch = "true" *)
+      logic [   TAGE_WORD_W-1:0] raddr;
+
+      assign raddr = s0_pc_term[TAGE_ROW_W-1:1] ^ s0_hist_term[TAGE_ROW_W-1:1];
+      assign ren = s0_valid && s0_bank == TAGE_BANK_W'(b);
 
       // Give the write port to the clear walk, else to the training write,
       // which the mask keeps to its own row of the word, else to aging
@@ -149,7 +170,7 @@ module lvf_tage
       ) u_sram (
           .clk  (clk),
           .ren  (ren),
-          .raddr(s0_index[TAGE_ROW_W-1:1]),
+          .raddr(raddr),
           .rdata(rdata[t][b]),
           .wen  (wen),
           .waddr(waddr),

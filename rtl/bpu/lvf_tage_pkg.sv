@@ -102,7 +102,12 @@ package lvf_tage_pkg;
     endcase
   endfunction
 
-  function automatic tage_index_t tage_index(vaddr_t pc, hist_state_t hist, int unsigned table_id);
+  // The index is a start term and a history term, kept apart for the lookup
+  function automatic tage_index_t tage_pc_term(vaddr_t pc);
+    return pc[10:1] ^ pc[20:11];
+  endfunction
+
+  function automatic tage_index_t tage_hist_term(hist_state_t hist, int unsigned table_id);
     logic [TAGE_INDEX_W-1:0] fold;
     case (table_id)
       1: fold = hist.folded_hist.t1.index;
@@ -110,7 +115,11 @@ package lvf_tage_pkg;
       3: fold = hist.folded_hist.t3.index;
       default: fold = TAGE_INDEX_W'(hist.folded_hist.t0);
     endcase
-    return pc[10:1] ^ pc[20:11] ^ fold ^ tage_path_term(hist.path_hist, table_id);
+    return fold ^ tage_path_term(hist.path_hist, table_id);
+  endfunction
+
+  function automatic tage_index_t tage_index(vaddr_t pc, hist_state_t hist, int unsigned table_id);
+    return tage_pc_term(pc) ^ tage_hist_term(hist, table_id);
   endfunction
 
   function automatic tage_tag_t tage_tag(vaddr_t pc, hist_state_t hist, int unsigned table_id);
