@@ -35,7 +35,7 @@ its copy does not build or when its line is gone from the source. A later
 draw only appends rows, with new numbers, so a number is never reused. The
 draw script keeps the last number it gave in ``dv/mutants/last_drawn.txt``
 for that reason. M007 left the table because its copy did not build, and
-M004, M017, M021 and M031 left it because later RTL removed their lines.
+M004, M017, M021, M031 and M033 left it because later RTL removed their lines.
 
 A line that edits above it have moved is still found. When the line number no
 longer holds ``old``, but ``old`` occurs exactly once in the file, the row is
@@ -341,11 +341,6 @@ waiver was entered.
      - control
      - killed
      - ``tage_random``
-   * - M033
-     - bpu
-     - control
-     - killed
-     - ``tage_random``
    * - M034
      - bpu
      - data
@@ -412,7 +407,7 @@ waiver was entered.
      - killed
      - ``top_perf_counters``
 
-Of the 41 rows, 37 are killed, 2 are proved equivalent and 2 are waived.
+Of the 40 rows, 36 are killed, 2 are proved equivalent and 2 are waived.
 
 M009 survives ``mem_random`` and is proved equivalent by the job
 ``lvf_fetch_rq``. The flag that it inverts, written when a request is pushed,

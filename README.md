@@ -79,7 +79,7 @@ The tables are in `doc/synthesis.rst`. Place and route has not been run.
 
 The FTQ's pointer order, no reuse of an entry before commit and
 exactly-once commit are proved unbounded at eight entries (`make formal`,
-`doc/formal.rst`). Of the 41 rows of the mutant table, 37 are
+`doc/formal.rst`). Of the 40 rows of the mutant table, 36 are
 killed by their tests, two are proved equivalent and two are waived with
 reasons (`make mutants`, `doc/mutants.rst`).
 
