@@ -38,19 +38,19 @@ module lvf_sc
     logic [SC_ROW_BITS-1:0] mask;
   } table_write_t;
 
-  logic         [SC_ROW_BITS-1:0] rdata      [SC_TABLES];
-  logic         [SC_ROW_BITS-1:0] s2_row_q   [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] rdata       [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] s2_row_q    [SC_TABLES];
   logic         [ SC_THETA_W-1:0] theta_q;
   logic signed  [    SC_TC_W-1:0] tc_q;
-  sc_index_t                      train_index[SC_TABLES];
+  sc_index_t                      train_index [SC_TABLES];
   logic         [   BR_SLOTS-1:0] train_slot;
   logic signed  [    SC_TC_W-1:0] tc_sum;
   logic signed  [    SC_TC_W-1:0] tc_next;
-  table_write_t                   train_write[SC_TABLES];
+  table_write_t                   train_write [SC_TABLES];
   logic         [  SC_TABLES-1:0] write_valid;
-  sc_index_t                      write_index[SC_TABLES];
-  logic         [SC_ROW_BITS-1:0] write_data [SC_TABLES];
-  logic         [SC_ROW_BITS-1:0] write_mask [SC_TABLES];
+  sc_index_t                      write_index [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] write_data  [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] write_mask  [SC_TABLES];
 
   // s0: read every table, s1: keep the rows for s2
   for (genvar t = 0; t < SC_TABLES; t++) begin : g_table

@@ -33,45 +33,45 @@ module lvf_tage
   } table_write_t;
 
   // s1
-  vaddr_t                            s1_pc_q;
-  hist_state_t                       s1_hist_q;
-  logic         [   TAGE_BANK_W-1:0] s1_bank_q    [TAGE_TABLES];
-  logic                              s1_half_q    [TAGE_TABLES];
-  logic         [TAGE_WORD_BITS-1:0] rdata        [TAGE_TABLES] [TAGE_BANKS];
-  logic         [   TAGE_TABLES-1:0] s1_hit       [   BR_SLOTS];
-  tage_ctr_t    [   TAGE_TABLES-1:0] s1_ctr       [   BR_SLOTS];
-  tage_u_t      [   TAGE_TABLES-1:0] s1_useful    [   BR_SLOTS];
+  vaddr_t                           s1_pc_q;
+  hist_state_t                      s1_hist_q;
+  logic        [   TAGE_BANK_W-1:0] s1_bank_q   [TAGE_TABLES];
+  logic                             s1_half_q   [TAGE_TABLES];
+  logic        [TAGE_WORD_BITS-1:0] rdata       [TAGE_TABLES] [TAGE_BANKS];
+  logic        [   TAGE_TABLES-1:0] s1_hit      [   BR_SLOTS];
+  tage_ctr_t   [   TAGE_TABLES-1:0] s1_ctr      [   BR_SLOTS];
+  tage_u_t     [   TAGE_TABLES-1:0] s1_useful   [   BR_SLOTS];
 
   // s2
-  logic         [   TAGE_TABLES-1:0] s2_hit_q     [   BR_SLOTS];
-  tage_ctr_t    [   TAGE_TABLES-1:0] s2_ctr_q     [   BR_SLOTS];
-  tage_u_t      [   TAGE_TABLES-1:0] s2_useful_q  [   BR_SLOTS];
-  logic         [      BR_SLOTS-1:0] s2_base_q;
+  logic        [   TAGE_TABLES-1:0] s2_hit_q    [   BR_SLOTS];
+  tage_ctr_t   [   TAGE_TABLES-1:0] s2_ctr_q    [   BR_SLOTS];
+  tage_u_t     [   TAGE_TABLES-1:0] s2_useful_q [   BR_SLOTS];
+  logic        [      BR_SLOTS-1:0] s2_base_q;
 
   // Training state
-  use_alt_t                          use_alt_q;
-  logic         [        LFSR_W-1:0] lfsr_q;
-  logic         [     U_RESET_W-1:0] u_count_q;
-  logic                              u_phase_q;
-  logic         [   TAGE_TABLES-1:0] write_valid;
-  tage_index_t                       write_index  [TAGE_TABLES];
-  logic         [ TAGE_ROW_BITS-1:0] write_data   [TAGE_TABLES];
-  logic         [ TAGE_ROW_BITS-1:0] write_mask   [TAGE_TABLES];
+  use_alt_t                         use_alt_q;
+  logic        [        LFSR_W-1:0] lfsr_q;
+  logic        [     U_RESET_W-1:0] u_count_q;
+  logic                             u_phase_q;
+  logic        [   TAGE_TABLES-1:0] write_valid;
+  tage_index_t                      write_index [TAGE_TABLES];
+  logic        [ TAGE_ROW_BITS-1:0] write_data  [TAGE_TABLES];
+  logic        [ TAGE_ROW_BITS-1:0] write_mask  [TAGE_TABLES];
 
   // Useful counters that training wrote last, newer than any meta
   typedef struct packed {
-    logic                         valid;
-    tage_index_t                  index;
-    logic [BR_SLOTS-1:0]          known;
-    tage_u_t [BR_SLOTS-1:0]       useful;
+    logic                   valid;
+    tage_index_t            index;
+    logic [BR_SLOTS-1:0]    known;
+    tage_u_t [BR_SLOTS-1:0] useful;
   } recent_t;
 
-  recent_t                           recent_q     [TAGE_TABLES] [  U_RECENT];
+  recent_t                           recent_q     [TAGE_TABLES] [U_RECENT];
   logic         [    U_RECENT_W-1:0] recent_ptr_q [TAGE_TABLES];
   logic         [   TAGE_TABLES-1:0] recent_hit;
   logic         [    U_RECENT_W-1:0] recent_way   [TAGE_TABLES];
-  logic                              recent_known [TAGE_TABLES] [  BR_SLOTS];
-  tage_u_t                           recent_u     [TAGE_TABLES] [  BR_SLOTS];
+  logic                              recent_known [TAGE_TABLES] [BR_SLOTS];
+  tage_u_t                           recent_u     [TAGE_TABLES] [BR_SLOTS];
 
   // Aging walk
   logic                              age_active_q;
@@ -83,10 +83,10 @@ module lvf_tage
   // Training decisions
   tage_index_t                       train_index  [TAGE_TABLES];
   tage_tag_t                         train_tag    [TAGE_TABLES];
-  logic                              u_write      [TAGE_TABLES] [  BR_SLOTS];
-  tage_u_t                           u_wdata      [TAGE_TABLES] [  BR_SLOTS];
-  logic                              entry_write  [TAGE_TABLES] [  BR_SLOTS];
-  tage_entry_t                       entry_wdata  [TAGE_TABLES] [  BR_SLOTS];
+  logic                              u_write      [TAGE_TABLES] [BR_SLOTS];
+  tage_u_t                           u_wdata      [TAGE_TABLES] [BR_SLOTS];
+  logic                              entry_write  [TAGE_TABLES] [BR_SLOTS];
+  tage_entry_t                       entry_wdata  [TAGE_TABLES] [BR_SLOTS];
   table_write_t                      train_write  [TAGE_TABLES];
   use_alt_t                          use_alt_next;
   logic                              trained;
@@ -95,16 +95,16 @@ module lvf_tage
   // Keep the start and history terms of the s0 index as single nets, where
   // the per-bank address copies begin
   (* keep *)
-  tage_index_t s0_pc_term;
+  tage_index_t                       s0_pc_term;
 
   assign s0_pc_term = tage_pc_term(s0_pc);
 
   // s0: read one bank of every table
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_table
     (* keep *)
-    tage_index_t s0_hist_term;
-    logic [TAGE_BANK_W-1:0] s0_bank;
-    logic                   s0_half;
+    tage_index_t                   s0_hist_term;
+    logic        [TAGE_BANK_W-1:0] s0_bank;
+    logic                          s0_half;
 
     assign s0_hist_term = tage_hist_term(s0_hist, t);
     assign s0_bank = s0_pc_term[TAGE_INDEX_W-1-:TAGE_BANK_W] ^
@@ -151,7 +151,7 @@ module lvf_tage
           wdata = '0;
           wmask = '1;
         end else if (train_wen) begin
-          wen   = 1'b1;
+          wen = 1'b1;
           waddr = write_index[t][TAGE_ROW_W-1:1];
           wdata = {write_data[t], write_data[t]};
           wmask = write_half ? {write_mask[t], TAGE_ROW_BITS'(0)} :

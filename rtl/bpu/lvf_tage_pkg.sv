@@ -77,11 +77,11 @@ package lvf_tage_pkg;
   // Meta of one slot, kept for training
   typedef struct packed {
     tage_u_t [TAGE_TABLES-1:0] useful;
-    logic                    hit;
-    logic [TAGE_TABLE_W-1:0] provider;
-    tage_ctr_t               ctr;
-    logic                    alt_taken;
-    logic                    tage_taken;
+    logic                      hit;
+    logic [TAGE_TABLE_W-1:0]   provider;
+    tage_ctr_t                 ctr;
+    logic                      alt_taken;
+    logic                      tage_taken;
   } tage_slot_meta_t;
 
   typedef struct packed {sc_ctr_t [SC_TABLES-1:0] ctr;} sc_slot_meta_t;
