@@ -1024,8 +1024,8 @@ slot's known bit clear, and the pointer steps by one (8 wraps to 0).
 
 Reset, every cycle with ``init_valid`` and every packet that wraps the reset
 count clear the valid bits and the pointers of all lists, and a clear wins
-over a write in the same cycle. The lists thus
-stay empty while an aging walk runs, whose clears they would miss.
+over a write in the same cycle. The lists thus stay empty while an aging
+walk runs, whose clears they would miss.
 
 Useful reset
 ~~~~~~~~~~~~
@@ -1040,10 +1040,11 @@ packets the counters age gracefully, and an entry that stops being useful
 becomes free within two periods.
 
 The walk visits RAM words 0 to 127 in order and holds a done flag for each
-of the 16 banks. In every cycle of the walk, each bank whose flag is clear and
-whose write port carries neither a training write (of the packet of the
-previous cycle) nor the array walk in that cycle writes the current word, with 0 in the phase bit of its four useful counters
-and every other bit masked, and sets its flag. At the end of a cycle in which
+of the 16 banks. In every cycle of the walk, each bank whose flag is clear
+and whose write port carries neither a training write (of the packet of the
+previous cycle) nor the array walk in that cycle writes the current word,
+with 0 in the phase bit of its four useful counters and every other bit
+masked, and sets its flag. At the end of a cycle in which
 all 16 flags are set (those set in the cycle included), the flags clear and
 the walk moves to the next word, or ends after word 127. The walk takes at
 least 128 cycles. A wrap while a walk runs restarts it at word 0 with the new
