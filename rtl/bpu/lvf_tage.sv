@@ -68,6 +68,7 @@ module lvf_tage
 
   recent_t                           recent_q     [TAGE_TABLES] [U_RECENT];
   logic         [    U_RECENT_W-1:0] recent_ptr_q [TAGE_TABLES];
+  logic         [      U_RECENT-1:0] recent_match [TAGE_TABLES];
   logic         [   TAGE_TABLES-1:0] recent_hit;
   logic         [    U_RECENT_W-1:0] recent_way   [TAGE_TABLES];
   logic                              recent_known [TAGE_TABLES] [BR_SLOTS];
@@ -101,15 +102,17 @@ module lvf_tage
 
   // s0: read one bank of every table
   for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_table
-    (* keep *)
     tage_index_t                   s0_hist_term;
+    (* keep *)
+    logic        [ TAGE_ROW_W-1:0] s0_hist_row;
     logic        [TAGE_BANK_W-1:0] s0_bank;
     logic                          s0_half;
 
     assign s0_hist_term = tage_hist_term(s0_hist, t);
+    assign s0_hist_row = s0_hist_term[TAGE_ROW_W-1:0];
     assign s0_bank = s0_pc_term[TAGE_INDEX_W-1-:TAGE_BANK_W] ^
         s0_hist_term[TAGE_INDEX_W-1-:TAGE_BANK_W];
-    assign s0_half = s0_pc_term[0] ^ s0_hist_term[0];
+    assign s0_half = s0_pc_term[0] ^ s0_hist_row[0];
 
     always_ff @(posedge clk) begin
       if (s0_valid) begin
@@ -133,7 +136,7 @@ module lvf_tage
       (* dont_touch = "true" *)
       logic [   TAGE_WORD_W-1:0] raddr;
 
-      assign raddr = s0_pc_term[TAGE_ROW_W-1:1] ^ s0_hist_term[TAGE_ROW_W-1:1];
+      assign raddr = s0_pc_term[TAGE_ROW_W-1:1] ^ s0_hist_row[TAGE_ROW_W-1:1];
       assign ren = s0_valid && s0_bank == TAGE_BANK_W'(b);
 
       // Give the write port to the clear walk, else to the training write,
@@ -257,21 +260,26 @@ module lvf_tage
     end
   end
 
-  // Find the last training write of each row
+  // Find the last training write of each row. A row has one entry at most,
+  // so the select is an AND-OR.
   always_comb begin
     for (int unsigned t = 0; t < TAGE_TABLES; t++) begin
-      recent_hit[t] = 1'b0;
       recent_way[t] = '0;
+      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+        recent_known[t][slot] = 1'b0;
+        recent_u[t][slot] = '0;
+      end
       for (int unsigned way = 0; way < U_RECENT; way++) begin
-        if (recent_q[t][way].valid && recent_q[t][way].index == train_index[t]) begin
-          recent_hit[t] = 1'b1;
-          recent_way[t] = U_RECENT_W'(way);
+        recent_match[t][way] = recent_q[t][way].valid && recent_q[t][way].index == train_index[t];
+        if (recent_match[t][way]) begin
+          recent_way[t] = recent_way[t] | U_RECENT_W'(way);
+          for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
+            recent_known[t][slot] = recent_known[t][slot] | recent_q[t][way].known[slot];
+            recent_u[t][slot] = recent_u[t][slot] | recent_q[t][way].useful[slot];
+          end
         end
       end
-      for (int unsigned slot = 0; slot < BR_SLOTS; slot++) begin
-        recent_known[t][slot] = recent_hit[t] && recent_q[t][recent_way[t]].known[slot];
-        recent_u[t][slot] = recent_q[t][recent_way[t]].useful[slot];
-      end
+      recent_hit[t] = |recent_match[t];
     end
   end
 
