@@ -11,5 +11,6 @@ bind lvf_tage_sc lvf_tage_sc_checker u_tage_sc_checker (
     .s2_tage_meta    (s2_tage_meta),
     .tage_write_valid(u_tage.write_valid),
     .sc_write_valid  (u_sc.write_valid),
+    .recent_match    (u_tage.recent_match),
     .tc              (u_sc.tc_q)
 );

@@ -15,6 +15,7 @@ module lvf_tage_sc_checker
     input tage_meta_t                    s2_tage_meta,
     input logic        [TAGE_TABLES-1:0] tage_write_valid,
     input logic        [  SC_TABLES-1:0] sc_write_valid,
+    input logic        [   U_RECENT-1:0] recent_match    [TAGE_TABLES],
     input logic signed [    SC_TC_W-1:0] tc
 );
 
@@ -53,6 +54,13 @@ module lvf_tage_sc_checker
     assert property (@(posedge clk) rst_n && !s2_tage_meta[slot].hit |->
         s2_tage_meta[slot].provider == '0 && s2_tage_meta[slot].ctr == '0)
     else $error("lvf_tage_sc: slot %0d meta names a provider without a hit", slot);
+  end
+
+  // Check that no recent list holds a row twice
+  for (genvar t = 0; t < TAGE_TABLES; t++) begin : g_recent
+    a_recent_unique :
+    assert property (@(posedge clk) rst_n && train_valid |-> $onehot0(recent_match[t]))
+    else $error("lvf_tage_sc: recent list of table %0d holds a row twice", t);
   end
 
   // Check that the threshold counter stays inside its limits
