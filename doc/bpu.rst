@@ -1552,8 +1552,9 @@ design:
    * - FTB read
      - SRAM output, 8 tag compares, one select, region mux, s2 registers.
    * - TAGE address
-     - The s1 loop up to the s0 start and history, then the index hash (one
-       XOR of four terms) to the address pins of one macro per bank.
+     - The s1 loop up to the s0 start and history, the start term and each
+       table's history term apart, then one XOR per bank to the address pins
+       of its macro.
    * - TAGE read
      - RAM output, bank and row select, tag compare, s2 registers.
    * - TAGE-SC s2
@@ -1562,7 +1563,9 @@ design:
    * - training
      - Held packet, target region subtract and compare for the stored
        entry, and in parallel the recent-write compares (16 x 48 bits) and
-       the pseudo-LRU read, way select, write buffer entry.
+       the pseudo-LRU read, way select, write buffer entry. In TAGE, the
+       recent useful compares (8 x 10 bits per table), the useful select and
+       the allocation choice before the write register.
    * - uBTB replacement
      - s2 override or FTQ ``enq_ready``, s1 touch, select of the prepared
        pseudo-LRU state and victim, uBTB write register.
@@ -1586,6 +1589,12 @@ and synthesis would merge them into one gate. To avoid that, the s0 index
 attribute and each way's address (``sram_addr``) carries ``dont_touch``. If
 you synthesize with a tool that ignores these attributes, check that each
 way still has its own address driver.
+
+The TAGE read address is split the same way. The start term
+(``s0_pc_term``) and the row bits of each table's history term
+(``s0_hist_row``) carry ``keep``, and each bank XORs them into its own
+address (``raddr``, under ``dont_touch``), because one gate that drives the
+address pins of four macros is too slow at the end of the s1 loop.
 
 Checks
 ------
