@@ -53,10 +53,9 @@ The flow needs ``FLOW_HOME`` to point at the OpenROAD flow scripts, whose
 ASAP7 platform holds the libraries. The settings that do not depend on the
 tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
-threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. With TAGE-SC
-in the BPU (two threads a run, with simulations beside it), ``make
-synth-lvf_bpu`` took 273 s and ``make synth`` 943 s. Before it, the other
-units took up to 24 s.
+threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. With three
+threads (``SYN_THREADS=3``) on a busy machine, ``make synth-lvf_bpu`` took
+54 s and ``make synth`` 461 s. The other units take up to about a minute.
 
 Unit tops
 ~~~~~~~~~
@@ -118,9 +117,12 @@ Results
 -------
 
 The table lists the results per top, and each row names the target that
-produced it. The row of ``lvf_top`` comes from ``make synth`` started at
-18:47 UTC, and the unit rows from ``make -j4 synth-units`` started at 18:56
-UTC, both on the RTL of this landing. ``make synth-table`` printed these
+produced it. The rows of ``lvf_top``, ``lvf_bpu``, ``lvf_ftq`` and
+``lvf_commit`` come from ``make synth`` and ``make synth-TOP`` started
+between 20:36 and 20:48 UTC on the RTL of this landing. The other unit rows,
+and the rows of ``lvf_ifu`` among the worst paths, come from ``make -j4
+synth-units`` started at 18:56 UTC, on RTL that differs from this landing
+only in files those units do not read. ``make synth-table`` printed these
 tables, from which they were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
@@ -151,47 +153,47 @@ tables, from which they were copied.
    * - lvf_top
      - ``make synth``
      - missed
-     - 809717
-     - 145624
-     - 140
-     - 161990.3
-     - -75
-     - 8
-     - ``u_bpu.s1_pc_q[7]/CLK`` to ``u_bpu.u_tage_sc.u_tage.g_table[3].g_bank[0].u_sram.gen_macros.gen_row[0].gen_column[0].gen_128x64.u_macro/raddr_in[3]``
-     - 2026-12-20T18:47:52Z (413 s)
+     - 692898
+     - 129939
+     - 142
+     - 147343.3
+     - -135
+     - 11
+     - ``u_bpu.s3_ftb_entry_q[64]/CLK`` to ``u_ifu.f5_chk[143]/D``
+     - 2026-12-20T20:36:50Z (461 s)
    * - lvf_bpu
      - ``make synth-lvf_bpu``
      - met
-     - 299246
-     - 53213
+     - 176329
+     - 37481
      - 46
-     - 54666.1
-     - 127
-     - 23
-     - ``ftq.restart[236]`` to ``u_ras.state_q[39]/D``
-     - 2026-12-20T18:56:20Z (119 s)
+     - 39683.5
+     - 42
+     - 5
+     - ``ftq.restart[236]`` to ``u_ras.state_q[8]/D``
+     - 2026-12-20T20:46:15Z (54 s)
    * - lvf_ftq
      - ``make synth-lvf_ftq``
-     - met
-     - 194231
+     - missed
+     - 193428
      - 38562
-     - 8
-     - 29142.5
-     - 50
-     - 78
-     - ``be_redirect[1211]`` to ``u_redirect.restart_data[43]/D``
-     - 2026-12-20T18:56:20Z (53 s)
+     - 10
+     - 29276.5
+     - -26
+     - 32
+     - ``be_redirect[1211]`` to ``u_redirect.restart_data[56]/D``
+     - 2026-12-20T20:47:10Z (56 s)
    * - lvf_commit
      - ``make synth-lvf_commit``
      - met
-     - 8545
-     - 2384
+     - 8718
+     - 2432
      - 0
-     - 1231.8
-     - 572
-     - 572
-     - ``head_q[55]/CLK`` to ``decoded_q[71]/D``
-     - 2026-12-20T18:56:20Z (1 s)
+     - 1257.8
+     - 703
+     - 741
+     - ``head_q[55]/CLK`` to ``decoded_q[3]/D``
+     - 2026-12-20T20:48:07Z (1 s)
    * - lvf_regs
      - ``make synth-lvf_regs``
      - met
@@ -256,56 +258,56 @@ tables, from which they were copied.
      - Start
      - End
      - Endpoints
-   * - -75
+   * - -135
      - lvf_top
-     - ``u_bpu.s1_pc_q[7]/CLK``
-     - ``u_bpu.u_tage_sc.u_tage.g_table[3].g_bank[0].u_sram.gen_macros.gen_row[0].gen_column[0].gen_128x64.u_macro/raddr_in[3]``
-     - 4
-   * - -0
+     - ``u_bpu.s3_ftb_entry_q[64]/CLK``
+     - ``u_ifu.f5_chk[143]/D``
+     - 73
+   * - -76
      - lvf_top
-     - ``u_ifu.f5_pred[14]/CLK``
-     - ``u_ftq.u_redirect.restart_data[47]/D``
-     - 18
+     - ``u_ifu.u_uop_cache.u3_block[46]/CLK``
+     - ``u_ifu.f5_target[599]/D``
+     - 280
+   * - -26
+     - lvf_ftq
+     - ``be_redirect[1211]``
+     - ``u_redirect.restart_data[56]/D``
+     - 13
    * - 3
      - lvf_ifu
      - ``f5_pred[19]/CLK``
      - ``f5_target[533]/D``
      - 360
-   * - 26
+   * - 17
      - lvf_top
-     - ``u_bpu.s3_ptr_q[2]/CLK``
-     - ``u_ifu.f5_chk[134]/D``
-     - 44
+     - ``u_bpu.s1_pc_q[8]/CLK``
+     - ``u_bpu.u_ubtb.plru_q[19]/D``
+     - 16
    * - 28
      - lvf_ifu
      - ``u_uop_cache.u3_block[48]/CLK``
      - ``f5_target[449]/D``
      - 48
-   * - 39
-     - lvf_top
-     - ``u_bpu.s1_pc_q[2]/CLK``
-     - ``u_bpu.u_ubtb.plru_q[20]/D``
-     - 16
-   * - 48
-     - lvf_top
-     - ``u_bpu.s3_ptr_q[2]/CLK``
-     - ``u_ftq.u_entry_state.sent_q[60]/D``
-     - 60
-   * - 50
+   * - 42
+     - lvf_bpu
+     - ``ftq.restart[236]``
+     - ``u_ras.state_q[8]/D``
+     - 49
+   * - 87
      - lvf_ftq
-     - ``be_redirect[1211]``
-     - ``u_redirect.restart_data[43]/D``
-     - 50
-   * - 51
+     - ``u_control.ifu_ptr_q[5]/CLK``
+     - ``u_targets.entries[6230]/D``
+     - 701
+   * - 127
+     - lvf_ftq
+     - ``be_redirect[1219]``
+     - ``u_targets.entries[7578]/D``
+     - 245
+   * - 136
      - lvf_top
-     - ``u_bpu.s3_ptr_q[2]/CLK``
-     - ``u_ifu.f3_data[148]/D``
-     - 68
-   * - 79
-     - lvf_top
-     - ``u_bpu.s3_ptr_q[2]/CLK``
-     - ``u_fetch_mem.f1_vaddr_q[49]/D``
-     - 50
+     - ``u_bpu.train_q[208]/CLK``
+     - ``u_bpu.u_ubtb.write_q[39]/D``
+     - 2
 
 Start and end points are registers unless they are named as ports. The
 warnings of the run follow.
@@ -323,14 +325,11 @@ warnings of the run follow.
      - FLOW-082
      - module lvf_bpu: copies under dont_touch share gates, as some of what they read is not copied: u_ftb.g_bank[0].g_way[1].sram_addr and 5 more
 
-The s1 loop ends at the address pins of the FTB and TAGE macros. The TAGE
-ones are the worst paths of ``make synth``, from the start PC of s1 through
-the s1 prediction, the path history update, the s0 select and the index
-hash to the address pins of the longest table's banks. When each TAGE bank
-was eight 32 x 46 macros, whose address pins one gate drove for all four
-banks of a table, ``make synth-lvf_bpu`` missed the clock by 4,493 ps there.
-Each bank is now one 128 x 64 macro holding two rows per word, as the
-TAGE-SC section of the branch prediction unit's document gives it.
+The s1 loop ends at the address pins of the FTB and TAGE macros. Each TAGE
+bank is one 128 x 64 macro with its own copy of the last XOR of its read
+address, as the Timing section of the branch prediction unit's document
+describes. No TAGE address pin is among the thousand worst endpoints of
+``make synth``, the last of which has 282 ps of slack.
 
 Known issues
 ------------
@@ -338,19 +337,15 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. ``make synth`` misses the clock by 75 ps, on four endpoints: the
-   s1 loop from ``u_bpu.s1_pc_q`` to the address pins of the TAGE table
-   with the longest history. Every unit meets the clock alone. Before the
-   new units were put together, the block met it with TAGE-SC alone by
-   185 ps, with the return stack and ITTAGE alone by 5 ps and with the
-   prefetcher alone by 9 ps, and missed it by 78 ps with the micro-op cache
-   alone, on the IFU redirect into the FTQ. With all of them, it missed by
-   72 ps, from the FTQ's commit pointer through the enqueue
-   to the same TAGE address pins. The s0 select now picks its data without
-   waiting for the enqueue, which took the FTQ and the return stack off
-   those paths, and the next run missed by 75 ps on the s1 loop alone. The
-   remaining fix is in the TAGE index: the path history term of the s1
-   block arrives last, after the s1 prediction.
+1. ``make synth`` misses the clock by 135 ps on 73 endpoints, from the
+   BPU's s3 FTB entry (``u_bpu.s3_ftb_entry_q``) through the FTQ to the
+   IFU's ``f5_chk``, and by 76 ps inside the IFU, from the micro-op cache's
+   ``u3_block`` to ``f5_target``. In a run of ``make synth`` on the RTL
+   before the TAGE useful counters moved into RAM, the same endpoints had
+   26 ps and 106 ps, and their own RTL has not changed since (see issue 2). Most of the first path's delay is in the FTQ
+   and the IFU, in a select with a fan-out of 154 and a chain of AND gates
+   behind it. The next worst path of the block, the uBTB replacement state
+   from ``u_bpu.s1_pc_q``, has 17 ps.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area
@@ -360,17 +355,17 @@ issue names another run.
    ``u_mshr`` ranged from -24 ps to 168 ps in runs of ``make synth`` whose
    RTL differed only in the FTQ and the BPU.
 
-3. ``make synth-lvf_ftq`` meets the clock by 151 ps, from the back-end
+3. ``make synth-lvf_ftq`` misses the clock by 26 ps, from the back-end
    redirect port through the start PC read and the PC adder to the
-   registered restart (``u_redirect.restart_data``). In the whole block the
-   same path is not among the thousand worst endpoints.
+   registered restart (``u_redirect.restart_data``). The unit run gives the
+   port 600 ps of input delay. In the whole block the same endpoint has
+   180 ps, from the IFU's ``f5_chk``.
 
 4. Synthesis warns that the address muxes of the FTB ways share gates. They
    share the read of the head entry of their bank's write buffer, which
    synthesis does not copy. That input is not on the s1 loop, and each way's
    final mux stays its own, so the warning is expected.
 
-5. In the whole block every macro of the units is kept (140). Earlier runs
-   removed 4 of the 6 macros of the FTQ predictor meta RAM, because nothing
-   read those columns of the meta before TAGE-SC. The meta is now 24 bits
-   narrower, and ``make synth-lvf_ftq`` places 4 macros where it placed 8.
+5. In the whole block every macro of the units is kept (142). The FTQ
+   predictor meta RAM holds the 32-bit TAGE meta and is 8 macros of 32 x 46,
+   so ``make synth-lvf_ftq`` places 10 macros.
