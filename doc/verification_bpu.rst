@@ -617,8 +617,9 @@ Where the specification is open
 * The packet offered in the last reset cycle cannot be told apart from one
   that was ignored, because reset and the walk clear everything it could
   change. The check that the unit ignores inputs in reset is therefore weak.
-* Resetting a newly allocated entry's useful count to 0 changes nothing,
-  because only an entry whose count is 0 is allocated.
+* Writing a newly allocated entry's useful count as 0 changes the RAM only
+  when the count that training took from its recent list or meta was older
+  than the RAM's. No test requires such a packet.
 
 Limits of the TAGE-SC testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
