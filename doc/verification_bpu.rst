@@ -626,6 +626,9 @@ Limits of the TAGE-SC testbench
 
 * The useful counters are checked as the lookup reads them into the meta.
   Counters that no block looks up again are not checked.
+* No test wraps the reset count while an aging walk runs. A walk ends
+  after 128 cycles unless training keeps one bank's write port busy in
+  nearly every cycle, far fewer than the 16,384 packets of a period.
 * ``theta`` never reaches 0 or 255, and SC counters are trained at their
   limits only now and then in random traffic (no test requires it).
 * The unit is tested alone. Its s3 override, the history correction, the
