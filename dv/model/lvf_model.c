@@ -1035,6 +1035,53 @@ double lvf_branch_mispredict_percent(void) {
 
 long long lvf_branches(void) { return (long long)stats.branches; }
 
+// Instruction at pc in the memory image, expanded, with its length
+static uint32_t image_inst(uint64_t pc, int *length) {
+  uint32_t low = (uint32_t)mem_read(pc, 2) & 0xFFFF;
+  *length = op_length(low);
+  if (*length == 4) return low | (((uint32_t)mem_read(pc + 2, 2) & 0xFFFF) << 16);
+  return expanded(low);
+}
+
+// Op index of pc in its 32-byte window, decoding the image from the window
+// start (or from its second parcel when that is where decoding meets pc),
+// with a fused pair counted as one op; -1 when neither start meets pc
+static int window_op_index(uint64_t pc, int fusion) {
+  uint64_t window = pc & ~31ull;
+  for (uint64_t start = window; start <= window + 2 && start <= pc; start += 2) {
+    uint64_t at = start;
+    int index = 0;
+    while (at < pc) {
+      int length, second_length;
+      uint32_t first = image_inst(at, &length);
+      uint32_t second = image_inst(at + length, &second_length);
+      if (fusion && at + length < pc && at + length < window + 32 && fusion_kind(first, second))
+        at += (uint64_t)(length + second_length);
+      else
+        at += (uint64_t)length;
+      index++;
+    }
+    if (at == pc) return index;
+  }
+  return -1;
+}
+
+// Class of the first op at a redirect target, from the memory image:
+// 0 plain, 1 fused pair, 2 control flow. The op index in the window goes
+// to *index.
+int lvf_target_class(long long target, int fusion, int *index) {
+  uint64_t pc = (uint64_t)target;
+  int length, second_length;
+  *index = -1;
+  if (!mem_in_ram(pc, 4)) return 0;
+  uint32_t first = image_inst(pc, &length);
+  uint32_t second = image_inst(pc + length, &second_length);
+  *index = window_op_index(pc, fusion);
+  if (is_control(first)) return 2;
+  if (fusion && pc + (uint64_t)length < (pc & ~31ull) + 32 && fusion_kind(first, second)) return 1;
+  return 0;
+}
+
 #ifdef __cplusplus
 }
 #endif
