@@ -53,7 +53,10 @@ module lvf_tb_backend
     input  logic [3:0][63:0]      pcr_start_pc,
     input  logic [3:0]            pcr_taken_valid,
     input  logic [3:0][3:0]       pcr_taken_offset,
-    input  logic [3:0][63:0]      pcr_next_pc
+    input  logic [3:0][63:0]      pcr_next_pc,
+
+    // Micro-op hit event
+    input  logic                  uop_hit
 );
 
   localparam int READ_START = 0;
@@ -156,8 +159,9 @@ module lvf_tb_backend
   longint      latency_max = 0;
   // With +latency_uop_hits=1 only redirects whose target block the micro-op cache served count
   bit          latency_uop_hits = 0;
-  bit          latency_uop_hit;
-  int          latency_ptr;
+  longint      latency_first_hit;
+  longint      latency_gap;
+  longint      last_redirect_cycle = 0;
   longint      latency_not_hit = 0;
 
   // Throughput window on the benchmark loop
@@ -315,6 +319,7 @@ module lvf_tb_backend
     entry.fused_jump = dlv_fusion[lane] == 2'd2;
     rob.push_back(entry);
     in_rob[handle] = 1;
+    tb.latency.delivered(handle, entry.pc, flags);
     delivered_ops++;
     if (!(flags & OP_CORRECT) && lvf_op_stack_kind(handle) != 0) wrong_path_stack_ops++;
     if (verbosity > 1)
@@ -364,6 +369,7 @@ module lvf_tb_backend
                                    int'(pcr_taken_offset[port]), longint'(pcr_next_pc[port])});
       if (read_registered[port].kind == READ_START) begin
         void'(lvf_check_start(read_registered[port].handle, longint'(pcr_start_pc[port])));
+        tb.latency.start_read(read_registered[port].handle, pcr_taken_valid[port]);
         entry_checked[read_registered[port].ptr] = 1;
       end else begin
         longint target;
@@ -586,9 +592,11 @@ module lvf_tb_backend
       latency_pending = 1;
       latency_start = now + 1;
       latency_target = target;
-      latency_uop_hit = 0;
-      latency_ptr = (entry.ptr + 1) % 128;
+      latency_first_hit = -1;
+      latency_gap = now - last_redirect_cycle;
     end
+    last_redirect_cycle = now;
+    tb.latency.redirected();
   endtask
 
   // Commit from the head, in order, up to the width chosen for this cycle
@@ -699,6 +707,7 @@ module lvf_tb_backend
       have_last_ptr = 0;
       last_committed_ptr = -1;
       latency_pending = 0;
+      tb.latency.reset();
       bench_iteration = 0;
       bench_ops = 0;
       bench_first_cycle = -1;
@@ -719,15 +728,23 @@ module lvf_tb_backend
       read_registered = read_on_port;
       read_registered_valid = read_on_port_valid;
       check_bundle();
+      // The target block hit when the first hit event after the redirect
+      // cycle came two or more cycles before its op. A later block can hit
+      // only once the target has entered the check stage, from which its op
+      // reaches the port in the next cycle.
+      if (latency_pending && uop_hit && latency_first_hit < 0 && now > latency_start)
+        latency_first_hit = now - latency_start;
       if (latency_pending && dlv_valid[0] && dlv_pc[0] == 64'(latency_target)) begin
         automatic longint latency = now - latency_start;
+        automatic bit served = latency_first_hit >= 0 && latency_first_hit <= latency - 2;
         latency_pending = 0;
-        if (latency_uop_hits && !latency_uop_hit) begin
+        if (latency_uop_hits && !served) begin
           latency_not_hit++;
         end else begin
           latency_count++;
           latency_sum += latency;
           if (latency > latency_max) latency_max = latency;
+          tb.latency.measured(latency_target, latency, latency_first_hit, latency_gap);
         end
       end
       if (dlv_valid[0] && ready_now) begin

@@ -49,6 +49,7 @@ package lvf_tb_pkg;
   import "DPI-C" function void lvf_note_axi_error(input longint paddr);
   import "DPI-C" function void lvf_note_walk_fault(input longint vpn);
   import "DPI-C" function longint lvf_line_store_cycle(input longint addr);
+  import "DPI-C" function int lvf_target_class(input longint target, input int fusion, output int index);
 
   // Op flags from the model
   localparam int OP_CORRECT = 1 << 0;

@@ -184,7 +184,13 @@ module tb;
       .apb_pslverr         (apb_pslverr)
   );
 
+  // Micro-op hit events, for the latency of redirects to hot targets
+  logic uop_hit;
+  assign uop_hit = dut.uop_events.hit;
+
   lvf_tb_backend backend (.*);
+
+  lvf_tb_latency latency ();
 
   lvf_tb_axi l2 (.*);
 
@@ -237,12 +243,6 @@ module tb;
   bit          running = 0;
 
   always @(posedge clk) cycle++;
-
-  // Note a redirect target that the micro-op cache serves, from its hit event
-  always @(posedge clk) begin
-    if (rst_n && backend.latency_pending && dut.uop_events.hit && int'(dut.u_ifu.u3_ptr) == backend.latency_ptr)
-      backend.latency_uop_hit = 1;
-  end
 
   // Count the blocks that enter the check stage from each path in the benchmark window
   longint bench_uop_blocks = 0;
@@ -432,6 +432,7 @@ module tb;
           $display("measure: only micro-op hits counted, %0d redirects to targets that missed left out",
                    backend.latency_not_hit);
         if (backend.latency_max > latency_limit) tb_error("measure: above target");
+        latency.report(latency_limit);
       end
     end
     if (measure == "direction") begin

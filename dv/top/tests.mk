@@ -101,7 +101,8 @@ $(call lvf_top_test,top_perf_cache_shifted,bench_shifted,1,+ctrl=1FE +commit_ful
 $(call lvf_top_test,top_perf_uop_aligned,bench_aligned,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
 $(call lvf_top_test,top_perf_uop_cross8k,bench_cross8k,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
 $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
-$(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1)
+$(call lvf_top_test,top_latency_cache_cases,latency_cases,1,+ctrl=1FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000 +latency_cases=1)
+$(call lvf_top_test,top_latency_uop,latency_cases,1 2,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1 +latency_cases=1)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 
 # Units that are not built yet, for example TOP_ABSENT="perf pf uop". Their
