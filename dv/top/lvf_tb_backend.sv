@@ -320,6 +320,7 @@ module lvf_tb_backend
     rob.push_back(entry);
     in_rob[handle] = 1;
     tb.latency.delivered(handle, entry.pc, flags);
+    tb.evict.delivered(handle, entry.pc, flags, now);
     delivered_ops++;
     if (!(flags & OP_CORRECT) && lvf_op_stack_kind(handle) != 0) wrong_path_stack_ops++;
     if (verbosity > 1)

@@ -5,6 +5,7 @@ dv/top/lvf_tb_walker.sv
 dv/top/lvf_tb_counters.sv
 dv/top/lvf_tb_prefetch.sv
 dv/top/lvf_tb_latency.sv
+dv/top/lvf_tb_evict.sv
 dv/top/lvf_tb_backend.sv
 dv/top/lvf_tb_reach.sv
 dv/top/lvf_tb_parity.sv

@@ -192,6 +192,8 @@ module tb;
 
   lvf_tb_latency latency ();
 
+  lvf_tb_evict evict (.*);
+
   lvf_tb_axi l2 (.*);
 
   lvf_tb_walker walker (.*);
@@ -435,6 +437,7 @@ module tb;
         latency.report(latency_limit);
       end
     end
+    if (measure == "evict") evict.report();
     if (measure == "direction") begin
       real percent = lvf_branch_mispredict_percent();
       report_direction_classes();

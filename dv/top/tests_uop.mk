@@ -51,3 +51,8 @@ $(eval $(call lvf_uop_parity_test,top_uop_parity_tag,1 2,+uop_parity=tag +uop_pa
 # Loops of 1 to 8 blocks started from an empty micro-op cache, which must
 # hit after their first passes whatever their length
 $(call lvf_top_test,top_uop_loops,uop_loops,1 2 3,+uop_window_min=20 +uop_windows_min=8 +commit_full=1 $(LVF_UOP_ARGS))
+
+# The hot loop's instruction cache lines evicted on every other pass while
+# the micro-op cache holds them, with the prefetcher off so that every read
+# is a miss. Each pass must hit at least 140 times in its 160 blocks.
+$(call lvf_top_test,top_uop_evict,uop_evict,1 2,+ctrl=1FD +commit_full=1 +measure=evict +evict_measure=1 +uop_window_min=140 +uop_window_warmup=2 +uop_windows_min=8 $(LVF_UOP_ARGS))
