@@ -60,6 +60,7 @@ module lvf_tb_prefetch
   // A CTRL write stops prefetch allocations from the next cycle, and an
   // allocation reaches the AR channel within 10 cycles
   localparam longint OFF_SETTLE = 12;
+  localparam longint ALLOC_TO_AR = 10;
 
   // Cycles the front end must have waited before the fill for a race to count
   localparam longint RACE_WAIT = 4;
@@ -95,6 +96,8 @@ module lvf_tb_prefetch
   // Knobs
   bit          absent = 0;
   bit          arready_always = 0;
+  longint      last_fence_i = -1_000_000;
+  bit          ar_waiting_since_fence = 0;
   string       scenario = "";
   bit          measure = 0;
   int unsigned passes_on = 'b10100;
@@ -192,6 +195,7 @@ module lvf_tb_prefetch
       all_busy_cycles++;
       all_busy_seen = 1;
     end
+    if (!axi_arvalid) ar_waiting_since_fence = 0;
     if (axi_arvalid && axi_arready) begin
       int id = int'(axi_arid);
       longint addr = longint'(axi_araddr);
@@ -207,7 +211,10 @@ module lvf_tb_prefetch
         end
         duplicate_checks++;
       end
-      reads[id] = '{1, addr, now, prefetch, 0};
+      // A read that transfers within the allocation delay after a fence.i,
+      // or that waited at the AR channel since one, may come from an MSHR
+      // that the fence.i marked, so a second read of its line is allowed
+      reads[id] = '{1, addr, now, prefetch, now - last_fence_i <= ALLOC_TO_AR || ar_waiting_since_fence};
       last_activity[id] = now;
       if (verbosity > 0)
         $display("prefetch: %0d read %h on ID %0d, %0d bytes ahead of the port, %0d reads in flight%s", now, addr, id,
@@ -362,7 +369,11 @@ module lvf_tb_prefetch
       take_reads();
       if (rd_valid) begin
         translated = rd_priv != 2'd3 && (rd_satp_mode == 4'd8 || rd_satp_mode == 4'd9);
-        if (rd_fence_i) foreach (reads[id]) reads[id].dropped = 1;
+        if (rd_fence_i) begin
+          foreach (reads[id]) reads[id].dropped = 1;
+          last_fence_i = now;
+          ar_waiting_since_fence = axi_arvalid;
+        end
         take_sfence();
       end
       if (tb.backend.hold_delivery) held_cycles++;
