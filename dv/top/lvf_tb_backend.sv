@@ -106,6 +106,7 @@ module lvf_tb_backend
   bit          full_queue_second = 1;
   int unsigned full_queue_stall = 0;
   bit          hold_delivery = 0;
+  int unsigned flush_after_delay_max = 0;
   int          verbosity = 0;
 
   // State
@@ -127,6 +128,8 @@ module lvf_tb_backend
   int          last_ptr;
   bit          have_last_ptr;
   bit          redirect_now;
+  int          victim_handle = -1;
+  int unsigned victim_wait = 0;
   bit          ready_now;
   longint      now = 0;
 
@@ -206,6 +209,7 @@ module lvf_tb_backend
     void'($value$plusargs("full_queue_mid=%d", full_queue_mid));
     void'($value$plusargs("full_queue_second=%d", full_queue_second));
     void'($value$plusargs("full_queue_stall=%d", full_queue_stall));
+    void'($value$plusargs("flush_after_delay_max=%d", flush_after_delay_max));
     void'($value$plusargs("latency_after_items=%d", latency_after_items));
     void'($value$plusargs("latency_uop_hits=%d", latency_uop_hits));
     void'($value$plusargs("verbose=%d", verbosity));
@@ -399,6 +403,15 @@ module lvf_tb_backend
     end
     if (!hold && (rob[0].flags & OP_FLUSH_AFTER) && rob.size() > 1 && entry_checked.exists(rob[0].ptr) &&
         entry_checked[rob[0].ptr]) begin
+      // Hold the flush for a random number of cycles, and every other redirect with it
+      if (victim_handle != rob[0].handle) begin
+        victim_handle = rob[0].handle;
+        victim_wait = pick(0, flush_after_delay_max);
+      end
+      if (victim_wait != 0) begin
+        victim_wait--;
+        return;
+      end
       if (!(rob[1].flags & OP_VICTIM)) tb_error($sformatf("backend: op after a context change is not marked for flush"));
       index = 1;
       reason = REASON_VICTIM;

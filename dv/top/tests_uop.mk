@@ -56,3 +56,16 @@ $(call lvf_top_test,top_uop_loops,uop_loops,1 2 3,+uop_window_min=20 +uop_window
 # the micro-op cache holds them, with the prefetcher off so that every read
 # is a miss. Each pass must hit at least 140 times in its 160 blocks.
 $(call lvf_top_test,top_uop_evict,uop_evict,1 2,+ctrl=1FD +commit_full=1 +measure=evict +evict_measure=1 +uop_window_min=140 +uop_window_warmup=2 +uop_windows_min=8 $(LVF_UOP_ARGS))
+
+# fence.i flushes held 0 to 3 cycles, so that some meet a fill of a two-line
+# block fetched after them between its line writes, seen in the valid flops.
+# The monitor reaches into the micro-op cache, so it is compiled for these
+# tests alone, and left out with +uop_absent.
+LVF_UOP_FILL_LIST := $(if $(findstring uop_absent,$(LVF_UOP_ARGS)),,dv/top/tb_uop_fill.f)
+define lvf_uop_fill_test
+$$(call lvf_sim_test,$1,$(TOP_LISTS) $(LVF_UOP_FILL_LIST),tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+endef
+LVF_UOP_FILL_ARGS := +uop_fill_reach=1 +flush_after_delay_max=3 +commit_full=1 +uop_hits_min=200 $(LVF_UOP_ARGS)
+$(eval $(call lvf_uop_fill_test,top_uop_fence_fill,uop_fence_fill,1 2,$(LVF_UOP_FILL_ARGS)))
+$(eval $(call lvf_uop_fill_test,top_uop_fence_fill_late,uop_fence_fill_late,1 2,$(LVF_UOP_FILL_ARGS)))
