@@ -107,6 +107,9 @@ module lvf_tb_backend
   int unsigned full_queue_stall = 0;
   bit          hold_delivery = 0;
   int unsigned flush_after_delay_max = 0;
+  int unsigned again_permille = 0;
+  int unsigned again_min = 2;
+  int unsigned again_max = 6;
   int          verbosity = 0;
 
   // State
@@ -167,6 +170,16 @@ module lvf_tb_backend
   longint      last_redirect_cycle = 0;
   longint      latency_not_hit = 0;
 
+  // Second redirects a few cycles after a first one, and the targets that
+  // hit at their last measured redirect
+  longint      again_at = -1;
+  int unsigned again_after;
+  bit          again_hot;
+  bit          issuing_again = 0;
+  longint      again_count = 0;
+  longint      again_hot_count[8] = '{default: 0};
+  bit          target_hot[longint];
+
   // Throughput window on the benchmark loop
   longint      bench_start_pc = -1;
   int          bench_iteration = 0;
@@ -210,6 +223,9 @@ module lvf_tb_backend
     void'($value$plusargs("full_queue_second=%d", full_queue_second));
     void'($value$plusargs("full_queue_stall=%d", full_queue_stall));
     void'($value$plusargs("flush_after_delay_max=%d", flush_after_delay_max));
+    void'($value$plusargs("redirect_again_permille=%d", again_permille));
+    void'($value$plusargs("redirect_again_min=%d", again_min));
+    void'($value$plusargs("redirect_again_max=%d", again_max));
     void'($value$plusargs("latency_after_items=%d", latency_after_items));
     void'($value$plusargs("latency_uop_hits=%d", latency_uop_hits));
     void'($value$plusargs("verbose=%d", verbosity));
@@ -437,6 +453,28 @@ module lvf_tb_backend
     end
   endfunction
 
+  // Replay the oldest op as the scheduled second redirect
+  function automatic void choose_again(output int index, output int reason);
+    index = -1;
+    reason = -1;
+    again_at = -1;
+    if (rob.size() == 0 || full_state != FULL_IDLE) return;
+    if (!(rob[0].flags & OP_CORRECT) || (rob[0].flags & (OP_VICTIM | OP_FLUSH_AFTER | OP_TRAP | OP_TRANSIENT))) return;
+    index = 0;
+    reason = REASON_REPLAY;
+    issuing_again = 1;
+    again_count++;
+    if (again_hot && again_after < 8) again_hot_count[again_after]++;
+  endfunction
+
+  function automatic void report_again();
+    if (again_permille == 0) return;
+    $display("backend: %0d second redirects; after a hot target, by cycle 2 to 6: %0d %0d %0d %0d %0d", again_count,
+             again_hot_count[2], again_hot_count[3], again_hot_count[4], again_hot_count[5], again_hot_count[6]);
+    if (again_hot_count[3] == 0)
+      tb_error("backend: no second redirect came in cycle 3 after a redirect to a hot target");
+  endfunction
+
   // Pick an op after the start of the youngest entry, at a different offset
   // each episode, so that the block refetched from it starts at a new PC
   function automatic int mid_entry_op();
@@ -610,6 +648,14 @@ module lvf_tb_backend
       latency_gap = now - last_redirect_cycle;
     end
     last_redirect_cycle = now;
+
+    // Schedule a replay of the oldest op a few cycles after this redirect
+    again_at = -1;
+    if (!issuing_again && again_permille != 0 && ($urandom % 1000) < again_permille) begin
+      again_after = pick(again_min, again_max);
+      again_at = now + again_after;
+      again_hot = target_hot.exists(target) && target_hot[target];
+    end
     tb.latency.redirected();
   endtask
 
@@ -752,6 +798,7 @@ module lvf_tb_backend
         automatic longint latency = now - latency_start;
         automatic bit served = latency_first_hit >= 0 && latency_first_hit <= latency - 2;
         latency_pending = 0;
+        target_hot[latency_target] = served;
         if (latency_uop_hits && !served) begin
           latency_not_hit++;
         end else begin
@@ -775,11 +822,13 @@ module lvf_tb_backend
       foreach (read_on_port_valid[i]) read_on_port_valid[i] = 0;
       redirect_now = 0;
       full_queue_step(index, reason);
+      if (index < 0 && again_at == now) choose_again(index, reason);
       if (index < 0) choose_redirect(index, reason);
       if (index >= 0) begin
         victim_flush = reason == REASON_VICTIM;
         issue_redirect(index, reason);
       end
+      issuing_again = 0;
       if (full_state == FULL_IDLE && (victim_flush || !chance(commit_stall_percent)))
         commit_ops(victim_flush ? 8 : int'(commit_full ? commit_width : pick(1, commit_width)),
                    victim_flush);

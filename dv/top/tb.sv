@@ -530,6 +530,7 @@ module tb;
     train.drain(200);
     parity.finish();
     uop.finish();
+    backend.report_again();
     lvf_report();
     ras.report();
     train.report();

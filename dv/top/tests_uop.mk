@@ -69,3 +69,9 @@ endef
 LVF_UOP_FILL_ARGS := +uop_fill_reach=1 +flush_after_delay_max=3 +commit_full=1 +uop_hits_min=200 $(LVF_UOP_ARGS)
 $(eval $(call lvf_uop_fill_test,top_uop_fence_fill,uop_fence_fill,1 2,$(LVF_UOP_FILL_ARGS)))
 $(eval $(call lvf_uop_fill_test,top_uop_fence_fill_late,uop_fence_fill_late,1 2,$(LVF_UOP_FILL_ARGS)))
+
+# A second back-end redirect 2 to 6 cycles after a redirect to a hot target,
+# cycle 3 being the one in which U3 decides the target, with fast
+# resolution, and with the NLP and micro-BTB off so that every taken block
+# is an FTB override in s2
+$(call lvf_top_test,top_uop_collide,latency_cases,1 2,+ctrl=1F3 +redirect_again_permille=300 +resolve_min=0 +resolve_max=2 +commit_stall_pct=30 +uop_hits_min=1000 $(LVF_UOP_ARGS))
