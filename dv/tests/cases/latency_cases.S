@@ -82,9 +82,14 @@ override_block:
   c.addi a4, 1
   bnez s4, override_loop
   c.li s4, 1
+  // Reach the loop branch through a jump, so that the target of a
+  // mispredicted override_block holds no conditional branch
   .align 5
 override_loop:
   addi s3, s3, -1
+  j override_count
+  .align 5
+override_count:
   bnez s3, override_block
   j override_back
 override_entry:
