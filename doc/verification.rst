@@ -210,6 +210,16 @@ Knobs
      - Measurements and their targets.
    * - ``return_limit``, ``indirect_max``, ``indirect_min``
      - Limits of the return and indirect-jump measurements, in percent.
+   * - ``latency_uop_hits``, ``latency_cases``, ``latency_override``, ``latency_verbose``
+     - Count only redirects whose target the micro-op cache served, report
+       the latency per target case (see Measurements), the symbol of the
+       block that s3 overrides, and one line per measured redirect.
+   * - ``flush_after_delay_max``
+     - Hold each flush after a context change for 0 to N cycles once it is
+       due.
+   * - ``redirect_again_permille``, ``redirect_again_min``, ``redirect_again_max``
+     - After a redirect, with this chance, replay the oldest op a random
+       number of cycles later, counted from the redirect cycle.
    * - ``reach``
      - The scenario that a directed test must reach (see below).
    * - ``parity_inject``, ``parity_count``, ``parity_interval``, ``parity_timeout``, ``parity_start_items``
@@ -633,11 +643,14 @@ Tests
        window that entered the check stage from the micro-op cache (its hit
        events) and from the cache path, and fail below 95% from the micro-op
        cache
-   * - ``top_latency_cache``, ``top_latency_uop``
+   * - ``top_latency_cache``
      - hot loop with a branch on a pseudo-random bit
-     - redirect latency (R11). ``top_latency_uop`` counts only redirects
-       whose target block the micro-op cache served (``+latency_uop_hits``),
-       and prints how many it left out
+     - redirect latency on the cache path (R11)
+   * - ``top_latency_uop``, ``top_latency_cache_cases``
+     - ``latency_cases``: random branches to targets of every case below,
+       micro-op cache on and off
+     - redirect latency per target case (R11). ``top_latency_uop`` counts
+       only the micro-op hits and prints how many redirects it left out
    * - ``top_random_*_cache_path``
      - the random programs with the micro-op cache disabled
      - the cache path alone under the random tests' traffic
@@ -698,7 +711,50 @@ op of iteration 4 to the last op of iteration 13 of the benchmark loop,
 divided by the cycles in that window, with ``dlv_ready`` always high. Redirect
 latency counts from the cycle in which ``rd_valid`` is high to the first cycle
 in which the op at the target is valid, for every redirect after 3,000
-committed instructions of a hot loop. Direction accuracy counts mispredicted
+committed instructions of a hot loop.
+
+A redirect counts as a micro-op hit when the first ``uop_events.hit`` after
+its cycle comes two or more cycles before the target's op. A later block can
+hit only once the target block has entered F5, and from there the target's op
+reaches the port in the next cycle, so such a hit never comes early enough.
+With ``latency_cases`` the testbench also sorts each counted redirect into
+the cases below and prints the count, the largest latency and the spread of
+each. A case that was never reached fails the test, and so does a case above
+the limit. The first op is classified from the memory image by the model,
+and its op index by decoding the image from the start of the target's 32-byte
+window, with a fused pair as one op. A redirect target always starts its own
+micro-op entry at op 0, so "line" and "op of a line" name the target's place
+in the entry that its window would fill from its first parcel.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Counted when
+   * - first op plain, fused pair, branch or jump
+     - the instruction at the target, and for a fused pair the one after it
+       in the same window, by the fusion rules of the interface
+       specification
+   * - s3 override in the release cycle
+     - the target is ``override_block``, and the final prediction read for
+       its entry is not taken. These redirects count for this case alone.
+   * - target in line 1
+     - op index 8 to 15, first op not fused
+   * - target at op k of a line
+     - op index modulo 8 is k, first op not fused
+
+``override_block`` holds one branch, which is taken on at least 7 of every 8
+passes, so its bimodal counter never drops below 2. The program makes that
+branch not taken exactly when the random branch before it fell through into
+the block, with 9 always-taken branches before the random one, so TAGE's
+8-bit history tells the cases apart. A final not-taken prediction is
+therefore TAGE-SC's s3 override of the bimodal direction, made in cycle 4,
+which is the release cycle. The only other redirect target that holds a
+conditional branch is ``branch_first``, whose branch is always taken, so
+TAGE-SC and the bimodal counter agree on it and no other target sees an s3
+override.
+
+Direction accuracy counts mispredicted
 conditional branches after 20,000 committed instructions, and
 ``top_direction`` also prints the rate of each labelled branch of the
 program (periods 1 to 16 and the three correlated branches). Its verdict is on
@@ -751,6 +807,14 @@ access of a run must come from one process at a time.
        set of the hot block, and the cycles allowed for each drop.
    * - ``uop_absent``
      - Skip these checks, for a build without the micro-op cache.
+   * - ``evict_measure``, ``evict_skip``, ``evict_ratio_min``
+     - Measure the hot loop of ``uop_evict`` per pass, the warm-up passes
+       left out, and the least ratio of its ops per cycle after eviction to
+       those without. The default of 0.99 is this plan's reading of
+       "unchanged".
+   * - ``uop_fill_reach``, ``uop_fill_verbose``
+     - Count the ``fence.i`` redirects that meet a fill between its line
+       writes, and print each ``fence.i``.
 
 The parity monitor ``lvf_tb_uop_parity`` writes the micro-op cache's tag
 and data macro models at the instance paths and bit positions that the
@@ -761,6 +825,23 @@ dropped a line must count exactly once, and with a rewritten flip the count
 may also include it. It is bound into the testbench from its own file list,
 ``dv/top/tb_uop_parity.f``, so only ``top_uop_parity_*`` depend on those
 paths. With ``+uop_absent`` in ``LVF_UOP_ARGS`` the list is left out.
+
+The eviction monitor (``lvf_tb_evict``) follows the correct-path ops of
+the program symbols ``hot_0`` to ``hot_3`` (one 32-byte window each). A pass
+runs from the first such op to the first correct-path op outside them, and
+counts as evicted when an op of ``evict_chain`` came since the last pass. Ops
+per cycle of a pass are its ops divided by the cycles from its first op to
+its last. Every AXI read of a line that holds a hot block after the warm-up
+passes fails the test, and the test also fails when no other line was read
+then. With the prefetcher off every read is a demand miss.
+
+The fill monitor (``lvf_tb_uop_fill``) reads the valid flops of the sets of
+``fill_block_0`` and ``fill_block_1``, at the path given above, and counts a
+``fence.i`` redirect when exactly one way of such a set became valid by a
+write in the cycle before the redirect and none in the cycle before that.
+Line 1 of that fill was then due in the redirect cycle, which blocks it. It
+is bound into the testbench from ``dv/top/tb_uop_fill.f`` like the parity
+monitor.
 
 The tests fail on a build without the micro-op cache and its counters,
 because the counter reads answer with PSLVERR. ``make test-NAME
@@ -829,6 +910,28 @@ LVF_UOP_ARGS=+uop_absent=1`` runs them there as plain trace checks.
      - the ``top_full_stall`` program and knobs. After its first pass the
        program fits in the micro-op cache, so the redirect targets are hot.
      - redirect into a full queue with a stalled back end (review U6)
+   * - ``top_uop_evict``
+     - a loop of four blocks in four instruction cache sets and one
+       micro-op set, 12 passes of 40 iterations, and before every odd pass
+       a chain of 24 blocks that the micro-op cache never fills (each at
+       offset 0xFE0 of a page), six in each hot set. Prefetcher off.
+     - the two fetch paths kept apart: the loop's ops per cycle after
+       eviction at least 0.99 of those without, and no AXI read of a hot
+       line after the two warm-up passes
+   * - ``top_uop_fence_fill``, ``top_uop_fence_fill_late``
+     - two ``fence.i`` per iteration, each followed by a two-line block
+       that the other one cleared, one or three windows after it, with the
+       flush held 0 to 3 cycles
+     - ``fence.i`` between the two line writes of a fill, counted as
+       described below
+   * - ``top_uop_collide``
+     - ``latency_cases`` with the NLP and micro-BTB off, resolution within
+       2 cycles, and a replay of the oldest op 2 to 6 cycles after 30% of
+       the redirects
+     - a back-end redirect in the cycle in which U3 decides a hot target,
+       near IFU redirects and FTB overrides. It fails unless some replay
+       comes in cycle 3 after a redirect to a target that hit at its last
+       measured redirect.
 
 These tests do not cover the following.
 
@@ -843,6 +946,15 @@ These tests do not cover the following.
   observed.
 * The windows' bounds are one hit per iteration of the hot loop, which
   shows that the cache served the loop, not that it served every block.
+* The fill monitor sees only a ``fence.i`` that blocks the second line
+  write. One that blocks the first write leaves no trace in the valid flops
+  and is not counted.
+* ``top_uop_collide`` does not see the IFU redirects or FTB overrides, which
+  no port or named observation point shows. The NLP and micro-BTB are off
+  there so that every taken block is an s2 override, but whether one fell in
+  the cycle of a replay is not known. That U3 held a found block in cycle 3
+  is inferred from the target's last measured redirect, because the replay
+  removes the hit event.
 * The monitor's APB reads cannot be combined with ``ctrl_toggle_permille``,
   ``parity_inject`` or windows across resets, so ``top_uop_reset`` only
   counts the hits after its last reset. In the parity tests the reach
@@ -973,6 +1085,13 @@ The following are not checked, or are checked only in part.
 * The events of the memory side and the micro-op cache are not seen at the
   ports, so their counters are checked against the specification's bounds,
   and against 0 or their last value where their source was off.
+* The s3 override case of ``top_latency_uop`` relies on the bimodal
+  counter of ``override_block``'s branch staying taken, as the program
+  arranges, and on the FTB holding the block's entry. Neither is seen at
+  the ports.
+* A read that leaves within 10 cycles after a ``fence.i``, or that waited at
+  the AR channel since one, may belong to an MSHR that the ``fence.i``
+  marked, so a second read of its line is not called a duplicate.
 * Prefetch reads are recognized only where a lower AXI ID was quiet for 20
   cycles, so the MSHR reserve is checked at those reads alone, and a race is
   counted only where the front end visibly waited for a prefetched line.
