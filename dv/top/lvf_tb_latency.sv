@@ -45,8 +45,9 @@ module lvf_tb_latency
     foreach (count[i]) begin
       count[i] = 0;
       worst[i] = 0;
-      foreach (histogram[i, j]) histogram[i][j] = 0;
+      worst_pc[i] = 0;
     end
+    foreach (histogram[i, j]) histogram[i][j] = 0;
   end
 
   function automatic string case_name(int which);
