@@ -53,7 +53,10 @@ module lvf_tb_backend
     input  logic [3:0][63:0]      pcr_start_pc,
     input  logic [3:0]            pcr_taken_valid,
     input  logic [3:0][3:0]       pcr_taken_offset,
-    input  logic [3:0][63:0]      pcr_next_pc
+    input  logic [3:0][63:0]      pcr_next_pc,
+
+    // Micro-op hit event
+    input  logic                  uop_hit
 );
 
   localparam int READ_START = 0;
@@ -103,6 +106,10 @@ module lvf_tb_backend
   bit          full_queue_second = 1;
   int unsigned full_queue_stall = 0;
   bit          hold_delivery = 0;
+  int unsigned flush_after_delay_max = 0;
+  int unsigned again_permille = 0;
+  int unsigned again_min = 2;
+  int unsigned again_max = 6;
   int          verbosity = 0;
 
   // State
@@ -124,6 +131,8 @@ module lvf_tb_backend
   int          last_ptr;
   bit          have_last_ptr;
   bit          redirect_now;
+  int          victim_handle = -1;
+  int unsigned victim_wait = 0;
   bit          ready_now;
   longint      now = 0;
 
@@ -156,9 +165,20 @@ module lvf_tb_backend
   longint      latency_max = 0;
   // With +latency_uop_hits=1 only redirects whose target block the micro-op cache served count
   bit          latency_uop_hits = 0;
-  bit          latency_uop_hit;
-  int          latency_ptr;
+  longint      latency_first_hit;
+  longint      latency_gap;
+  longint      last_redirect_cycle = 0;
   longint      latency_not_hit = 0;
+
+  // Second redirects a few cycles after a first one, and the targets that
+  // hit at their last measured redirect
+  longint      again_at = -1;
+  int unsigned again_after;
+  bit          again_hot;
+  bit          issuing_again = 0;
+  longint      again_count = 0;
+  longint      again_hot_count[8] = '{default: 0};
+  bit          target_hot[longint];
 
   // Throughput window on the benchmark loop
   longint      bench_start_pc = -1;
@@ -202,6 +222,10 @@ module lvf_tb_backend
     void'($value$plusargs("full_queue_mid=%d", full_queue_mid));
     void'($value$plusargs("full_queue_second=%d", full_queue_second));
     void'($value$plusargs("full_queue_stall=%d", full_queue_stall));
+    void'($value$plusargs("flush_after_delay_max=%d", flush_after_delay_max));
+    void'($value$plusargs("redirect_again_permille=%d", again_permille));
+    void'($value$plusargs("redirect_again_min=%d", again_min));
+    void'($value$plusargs("redirect_again_max=%d", again_max));
     void'($value$plusargs("latency_after_items=%d", latency_after_items));
     void'($value$plusargs("latency_uop_hits=%d", latency_uop_hits));
     void'($value$plusargs("verbose=%d", verbosity));
@@ -315,6 +339,8 @@ module lvf_tb_backend
     entry.fused_jump = dlv_fusion[lane] == 2'd2;
     rob.push_back(entry);
     in_rob[handle] = 1;
+    tb.latency.delivered(handle, entry.pc, flags);
+    tb.evict.delivered(handle, entry.pc, flags, now);
     delivered_ops++;
     if (!(flags & OP_CORRECT) && lvf_op_stack_kind(handle) != 0) wrong_path_stack_ops++;
     if (verbosity > 1)
@@ -364,6 +390,7 @@ module lvf_tb_backend
                                    int'(pcr_taken_offset[port]), longint'(pcr_next_pc[port])});
       if (read_registered[port].kind == READ_START) begin
         void'(lvf_check_start(read_registered[port].handle, longint'(pcr_start_pc[port])));
+        tb.latency.start_read(read_registered[port].handle, pcr_taken_valid[port]);
         entry_checked[read_registered[port].ptr] = 1;
       end else begin
         longint target;
@@ -392,6 +419,15 @@ module lvf_tb_backend
     end
     if (!hold && (rob[0].flags & OP_FLUSH_AFTER) && rob.size() > 1 && entry_checked.exists(rob[0].ptr) &&
         entry_checked[rob[0].ptr]) begin
+      // Hold the flush for a random number of cycles, and every other redirect with it
+      if (victim_handle != rob[0].handle) begin
+        victim_handle = rob[0].handle;
+        victim_wait = pick(0, flush_after_delay_max);
+      end
+      if (victim_wait != 0) begin
+        victim_wait--;
+        return;
+      end
       if (!(rob[1].flags & OP_VICTIM)) tb_error($sformatf("backend: op after a context change is not marked for flush"));
       index = 1;
       reason = REASON_VICTIM;
@@ -415,6 +451,28 @@ module lvf_tb_backend
         reason = REASON_REPLAY;
       end
     end
+  endfunction
+
+  // Replay the oldest op as the scheduled second redirect
+  function automatic void choose_again(output int index, output int reason);
+    index = -1;
+    reason = -1;
+    again_at = -1;
+    if (rob.size() == 0 || full_state != FULL_IDLE) return;
+    if (!(rob[0].flags & OP_CORRECT) || (rob[0].flags & (OP_VICTIM | OP_FLUSH_AFTER | OP_TRAP | OP_TRANSIENT))) return;
+    index = 0;
+    reason = REASON_REPLAY;
+    issuing_again = 1;
+    again_count++;
+    if (again_hot && again_after < 8) again_hot_count[again_after]++;
+  endfunction
+
+  function automatic void report_again();
+    if (again_permille == 0) return;
+    $display("backend: %0d second redirects; after a hot target, by cycle 2 to 6: %0d %0d %0d %0d %0d", again_count,
+             again_hot_count[2], again_hot_count[3], again_hot_count[4], again_hot_count[5], again_hot_count[6]);
+    if (again_hot_count[3] == 0)
+      tb_error("backend: no second redirect came in cycle 3 after a redirect to a hot target");
   endfunction
 
   // Pick an op after the start of the youngest entry, at a different offset
@@ -586,9 +644,19 @@ module lvf_tb_backend
       latency_pending = 1;
       latency_start = now + 1;
       latency_target = target;
-      latency_uop_hit = 0;
-      latency_ptr = (entry.ptr + 1) % 128;
+      latency_first_hit = -1;
+      latency_gap = now - last_redirect_cycle;
     end
+    last_redirect_cycle = now;
+
+    // Schedule a replay of the oldest op a few cycles after this redirect
+    again_at = -1;
+    if (!issuing_again && again_permille != 0 && ($urandom % 1000) < again_permille) begin
+      again_after = pick(again_min, again_max);
+      again_at = now + again_after;
+      again_hot = target_hot.exists(target) && target_hot[target];
+    end
+    tb.latency.redirected();
   endtask
 
   // Commit from the head, in order, up to the width chosen for this cycle
@@ -699,6 +767,7 @@ module lvf_tb_backend
       have_last_ptr = 0;
       last_committed_ptr = -1;
       latency_pending = 0;
+      tb.latency.reset();
       bench_iteration = 0;
       bench_ops = 0;
       bench_first_cycle = -1;
@@ -719,15 +788,24 @@ module lvf_tb_backend
       read_registered = read_on_port;
       read_registered_valid = read_on_port_valid;
       check_bundle();
+      // The target block hit when the first hit event after the redirect
+      // cycle came two or more cycles before its op. A later block can hit
+      // only once the target has entered the check stage, from which its op
+      // reaches the port in the next cycle.
+      if (latency_pending && uop_hit && latency_first_hit < 0 && now > latency_start)
+        latency_first_hit = now - latency_start;
       if (latency_pending && dlv_valid[0] && dlv_pc[0] == 64'(latency_target)) begin
         automatic longint latency = now - latency_start;
+        automatic bit served = latency_first_hit >= 0 && latency_first_hit <= latency - 2;
         latency_pending = 0;
-        if (latency_uop_hits && !latency_uop_hit) begin
+        target_hot[latency_target] = served;
+        if (latency_uop_hits && !served) begin
           latency_not_hit++;
         end else begin
           latency_count++;
           latency_sum += latency;
           if (latency > latency_max) latency_max = latency;
+          tb.latency.measured(latency_target, latency, latency_first_hit, latency_gap);
         end
       end
       if (dlv_valid[0] && ready_now) begin
@@ -744,11 +822,13 @@ module lvf_tb_backend
       foreach (read_on_port_valid[i]) read_on_port_valid[i] = 0;
       redirect_now = 0;
       full_queue_step(index, reason);
+      if (index < 0 && again_at == now) choose_again(index, reason);
       if (index < 0) choose_redirect(index, reason);
       if (index >= 0) begin
         victim_flush = reason == REASON_VICTIM;
         issue_redirect(index, reason);
       end
+      issuing_again = 0;
       if (full_state == FULL_IDLE && (victim_flush || !chance(commit_stall_percent)))
         commit_ops(victim_flush ? 8 : int'(commit_full ? commit_width : pick(1, commit_width)),
                    victim_flush);
