@@ -543,7 +543,7 @@ software.
        the bit reads 0. Bits 31:2 read 0.
    * - 0x100 to 0x1C4
      - counters
-     - RO
+     - RW
      - 0
      - The 25 performance counters of the next section, two words each.
 
@@ -559,10 +559,10 @@ Performance counters
 
 Each performance counter is 64 bits wide. Counter ``k`` has its low word
 (``_LO``, bits 31:0) at offset 0x100 + 8k and its high word (``_HI``, bits
-63:32) at 0x104 + 8k. The counters are read-only, are 0 after reset, count
-only while ``rst_n`` is high and wrap from 2^64 - 1 to 0. Writes to them are
-ignored with ``apb_pslverr`` set, like writes to any read-only register, and
-offsets from 0x1C8 to 0xFFF are unmapped.
+63:32) at 0x104 + 8k. The counters are 0 after reset, count
+only while ``rst_n`` is high and wrap from 2^64 - 1 to 0. Both words can be
+written, so that software can save and restore them. Offsets from 0x1C8 to
+0xFFF are unmapped.
 
 An event in cycle t is added to its counter at the end of cycle t+1. A read
 whose access phase is in cycle m therefore returns the count of every event
@@ -584,6 +584,19 @@ count otherwise. Reset empties the buffer, so a ``_HI`` read before any
 buffer. Writes, other reads, ``FREEZE`` and ``CLEAR`` leave it as it is, so
 the two halves come from one cycle whatever happens between the two reads,
 unless a ``_LO`` read of another counter comes between them.
+
+Writing a counter
+^^^^^^^^^^^^^^^^^
+
+A write of a ``_LO`` or ``_HI`` word in cycle n replaces the bytes of that
+word whose ``apb_pstrb`` bit is set, and the increment that lands at the end
+of cycle n (the events of cycle n-1) is added to the result as usual. So no
+event is lost, and an increment can carry from a written low word into the
+high word. For example, writing 0xFFFFFFFF to ``CYCLES_LO`` in cycle n while
+``FREEZE`` is 0 gives a low word of 0 and a high word one larger at the end
+of cycle n. A write is answered without ``apb_pslverr`` and does not change
+the high-word buffer. To restore a counter exactly, set ``FREEZE``, write
+both words, and clear ``FREEZE``.
 
 Freeze and clear
 ^^^^^^^^^^^^^^^^

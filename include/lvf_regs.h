@@ -62,7 +62,8 @@
 #define LVF_PERF_CTRL_MASK       0x00000001u
 
 /* Performance counters, 64 bits each. Read the low word first, and the high
-   word read after it returns the half copied with it. */
+   word read after it returns the half copied with it. Both words are
+   writable: set FREEZE before restoring a counter. */
 #define LVF_PERF_BASE     0x100u
 #define LVF_PERF_COUNTERS 25u
 #define LVF_PERF_LO(k)    (LVF_PERF_BASE + 8u * (k))

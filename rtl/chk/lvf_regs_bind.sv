@@ -20,12 +20,17 @@ bind lvf_regs lvf_regs_checker u_regs_checker (
 );
 
 bind lvf_regs_counters lvf_regs_counters_checker u_counters_checker (
-    .clk       (clk),
-    .rst_n     (rst_n),
-    .freeze    (freeze),
-    .clear     (clear),
-    .top_events(top_events),
-    .mem_events(mem_events),
-    .uop_events(uop_events),
-    .count     (count)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .freeze      (freeze),
+    .clear       (clear),
+    .write       (write),
+    .write_index (write_index),
+    .write_high  (write_high),
+    .write_data  (write_data),
+    .write_strobe(write_strobe),
+    .top_events  (top_events),
+    .mem_events  (mem_events),
+    .uop_events  (uop_events),
+    .count       (count)
 );

@@ -132,9 +132,9 @@ module lvf_regs_checker
       apb_prdata == count[counter_index][63:32] && !apb_pslverr)
   else $error("counter high word read without a buffered half is wrong");
 
-  a_counter_write_error :
-  assert property (@(posedge clk) disable iff (!rst_n) counter_access && apb_pwrite |-> apb_pslverr)
-  else $error("counter write without PSLVERR");
+  a_counter_write_accepted :
+  assert property (@(posedge clk) disable iff (!rst_n) counter_access && apb_pwrite |-> !apb_pslverr)
+  else $error("counter write answered with PSLVERR");
 
   // PERF_CTRL
   logic perf_ctrl_write;

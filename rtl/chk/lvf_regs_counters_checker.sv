@@ -8,6 +8,11 @@ module lvf_regs_counters_checker
     input logic                            rst_n,
     input logic                            freeze,
     input logic                            clear,
+    input logic                            write,
+    input perf_index_t                     write_index,
+    input logic                            write_high,
+    input logic        [  PERF_WORD_W-1:0] write_data,
+    input logic        [PERF_WORD_W/8-1:0] write_strobe,
     input top_events_t                     top_events,
     input mem_events_t                     mem_events,
     input uop_events_t                     uop_events,
@@ -99,6 +104,18 @@ module lvf_regs_counters_checker
   assert property (@(posedge clk) disable iff (!rst_n) clear |=> count == '0 ##1 count == '0)
   else $error("counters not cleared, or the events before the clear added");
 
+  // Value of each counter after this cycle's write, before the increment
+  perf_count_t [PERF_COUNTERS-1:0] written;
+
+  always_comb begin
+    written = count;
+    for (int b = 0; b < PERF_WORD_W / 8; b++) begin
+      if (write && write_strobe[b] && (int'(write_index) < PERF_COUNTERS)) begin
+        written[write_index][(write_high?PERF_WORD_W : 0)+8*b+:8] = write_data[8*b+:8];
+      end
+    end
+  end
+
   for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
     a_step :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
@@ -110,7 +127,7 @@ module lvf_regs_counters_checker
     ) && !$past(
         clear
     ) |-> count[k] == $past(
-        count[k]
+        written[k]
     ) + ($past(
         freeze, 2
     ) ? '0 : $past(

@@ -32,6 +32,7 @@ package lvf_perf_pkg;
 
   localparam int unsigned PERF_INDEX_W = 5;
   localparam int unsigned PERF_COUNT_W = 64;
+  localparam int unsigned PERF_WORD_W = 32;
   localparam int unsigned PERF_INCREMENT_W = 4;
 
   typedef logic [PERF_COUNT_W-1:0] perf_count_t;

@@ -108,7 +108,7 @@ module lvf_regs
   end
 
   assign read_only = (sel == REG_ID) || (sel == REG_VERSION) || (sel == REG_STATUS)
-      || (sel == REG_PARITY_ERRORS) || (sel == REG_COUNTER);
+      || (sel == REG_PARITY_ERRORS);
 
   // Complete every access phase in one cycle, never in reset
   assign access = apb_psel && apb_penable && rst_n;
@@ -164,15 +164,24 @@ module lvf_regs
   end
 
   // Performance counters
+  logic counter_write;
+
+  assign counter_write = access && apb_pwrite && (sel == REG_COUNTER);
+
   lvf_regs_counters u_counters (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .freeze    (freeze_q),
-      .clear     (clear),
-      .top_events(top_events),
-      .mem_events(mem_events),
-      .uop_events(uop_events),
-      .count     (count)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .freeze      (freeze_q),
+      .clear       (clear),
+      .write       (counter_write),
+      .write_index (counter_index),
+      .write_high  (counter_high),
+      .write_data  (apb_pwdata),
+      .write_strobe(apb_pstrb),
+      .top_events  (top_events),
+      .mem_events  (mem_events),
+      .uop_events  (uop_events),
+      .count       (count)
   );
 
   // Pad the read mux to a power of two, so no index passes the end

@@ -8,6 +8,11 @@ module lvf_regs_counters
     input  logic                            rst_n,
     input  logic                            freeze,
     input  logic                            clear,
+    input  logic                            write,
+    input  perf_index_t                     write_index,
+    input  logic                            write_high,
+    input  logic        [  PERF_WORD_W-1:0] write_data,
+    input  logic        [PERF_WORD_W/8-1:0] write_strobe,
     input  top_events_t                     top_events,
     input  mem_events_t                     mem_events,
     input  uop_events_t                     uop_events,
@@ -92,13 +97,33 @@ module lvf_regs_counters
     return {high ^ carry, low[PERF_INCREMENT_W-1:0]};
   endfunction
 
-  // Add, wrapping at 64 bits
+  // Merge the written bytes into the word they address
+  logic [PERF_COUNT_W/8-1:0] write_bytes;
+
+  assign write_bytes = write_high ? {write_strobe, (PERF_WORD_W / 8)'(0)} : {(PERF_WORD_W / 8)'(0), write_strobe};
+
+  function automatic perf_count_t merge_write(perf_count_t value);
+    perf_count_t merged;
+    merged = value;
+    for (int b = 0; b < PERF_COUNT_W / 8; b++) begin
+      if (write_bytes[b]) begin
+        merged[8*b+:8] = write_data[8*(b%(PERF_WORD_W/8))+:8];
+      end
+    end
+    return merged;
+  endfunction
+
+  // Add, wrapping at 64 bits. A written word takes the increment too.
   for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
+    perf_count_t base;
+
+    assign base = (write && (write_index == PERF_INDEX_W'(k))) ? merge_write(count[k]) : count[k];
+
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         count[k] <= '0;
       end else begin
-        count[k] <= add_step(count[k], increment_q[k]);
+        count[k] <= add_step(base, increment_q[k]);
       end
     end
   end
