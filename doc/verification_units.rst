@@ -417,14 +417,28 @@ Return stack testbench
 
 The return stack testbench (``dv/ras``) drives ``lvf_ras`` alone, as the BPU
 would: one s2 block, s3 override or restart per cycle, and a commit of the
-oldest block beside it, with s1 held while ``full`` is high. Its reference
-keeps the committed stack and the actions of the blocks in flight, and after
-every edge it compares the speculative top with the top of the committed
-stack followed by those actions, and the committed entries and count with
-the count rule of the branch prediction unit's document, section
-Observation for verification. It was written by the unit's designer and
-reads the speculative top inside the unit, so it is a designer's check and
-not the independent one, which is the top-level call-stack check.
+oldest block beside it, with s1 held while ``full`` is high. A restart
+replays the snapshot that ``s1_state`` gave for its block. The reference
+keeps the speculative slots, the pointers, ``top``, ``bos`` and the committed
+ring by the rules of the branch prediction unit's document, section Return
+stack, and the testbench reads only the unit's ports. Before every edge it
+checks:
+
+* ``s2_top`` against the reference top,
+* ``s1_state`` against the reference state after the s2 action, where a
+  ``tosr`` that is not both valid and live counts as no pointer, because its
+  value is then left open,
+* ``full`` against ``tosw - bos`` being 32,
+* ``s3_top``, whenever s3 holds the block that s2 had in the cycle before,
+  against the top before that block.
+
+``s2_top``, ``s1_state`` and ``full`` are not checked in a cycle with a
+restart or an s3 override, because the block in s1 and s2 is then dropped
+and the description defines no value for them. ``commit_count`` cannot be
+seen at the ports, because the speculative side reads the committed ring at
+``ssp`` whatever the count. The count is checked by the top-level call-stack
+check. Committed entries are seen only when a pop takes its top from the
+committed ring.
 
 .. list-table::
    :header-rows: 1
@@ -434,11 +448,15 @@ not the independent one, which is the top-level call-stack check.
      - Must reach
    * - ``ras_random``
      - Random pushes, pops, pop then push, s3 overrides, restarts and
-       commits at depths up to 30, with phases of held commits
-     - the full stall, and 1,000 tops checked
+       commits at depths up to 30, with phases of held commits and five
+       resets in mid-traffic, seeds 1 to 6
+     - the full stall, 1,000 ``s2_top`` and 100 ``s3_top`` checks, and 100
+       tops from the committed ring
    * - ``ras_deep``
-     - Committed chains up to 45 deep, checked against the count rule only
-     - a committed chain deeper than 32
+     - Committed chains up to 45 deep, seeds 1 to 4. Returns past the 32
+       kept calls read the entries that younger calls overwrote, and their
+       tops are checked exactly.
+     - a committed chain deeper than 32, and the checks above
 
 Faults planted in the reference models
 --------------------------------------

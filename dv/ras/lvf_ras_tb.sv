@@ -6,11 +6,23 @@ module lvf_ras_tb;
   import lvf_ras_pkg::*;
 
   localparam int unsigned CycleLimit = 200000;
+  localparam int unsigned Slots = 32;
 
-  // One predicted block on the modelled path
+  // Speculative pointers and top of the reference
   typedef struct {
-    ras_action_t action;
-    ras_state_t  snapshot;
+    logic [5:0] tosw;
+    logic [5:0] tosr;
+    bit         tosr_valid;
+    logic [4:0] ssp;
+    vaddr_t     top;
+  } model_state_t;
+
+  // One predicted block on the modelled path, with its snapshot as the
+  // reference holds it and as s1_state gave it
+  typedef struct {
+    ras_action_t  action;
+    model_state_t snapshot;
+    ras_state_t   port_snapshot;
   } block_t;
 
   typedef enum int {
@@ -60,38 +72,129 @@ module lvf_ras_tb;
   initial clk = 1'b0;
   always #5 clk = !clk;
 
-  // Reference: the committed stack and the blocks predicted after it
-  vaddr_t      committed     [$];
-  block_t      inflight      [$];
-  int unsigned commit_model;
-  int unsigned max_depth;
-  event_e      last_event;
-  logic        may_enqueue;
-  bit          prev_push;
+  // Reference state, kept by the rules of the return stack's description
+  vaddr_t       slot_addr     [Slots];
+  logic   [5:0] slot_nos      [Slots];
+  bit           slot_nos_valid[Slots];
+  model_state_t state;
+  logic   [5:0] bos;
+  vaddr_t       committed     [Slots];
+  logic   [4:0] commit_ptr;
+  model_state_t s3_before;
+  bit           s3_holds;
+
+  // Architectural depth of the path, for drawing actions
+  int           depth_committed;
+  block_t       inflight      [$];
+  int unsigned  max_depth;
+  event_e       last_event;
+  bit           may_enqueue;
+  ras_state_t   s1_sampled;
 
   // Coverage counts
-  int unsigned count_s2;
-  int unsigned count_s3;
-  int unsigned count_restart;
-  int unsigned count_commit;
-  int unsigned count_full;
-  int unsigned count_checked;
-  int unsigned deepest;
-  int unsigned cycles;
+  int unsigned  count_s2;
+  int unsigned  count_s3;
+  int unsigned  count_restart;
+  int unsigned  count_commit;
+  int unsigned  count_full;
+  int unsigned  count_s2_tops;
+  int unsigned  count_s3_tops;
+  int unsigned  count_states;
+  int unsigned  count_committed_tops;
+  int unsigned  count_errors;
+  int unsigned  deepest;
+  int unsigned  cycles;
+  int           verbosity = 0;
 
-  // Return the stack after the committed entries and every block in flight
-  function automatic void speculative_stack(output vaddr_t stack[$]);
-    stack = committed;
-    foreach (inflight[i]) begin
-      if (inflight[i].action.pop && stack.size() != 0) void'(stack.pop_back());
-      if (inflight[i].action.push) stack.push_back(inflight[i].action.addr);
-    end
+  function automatic bit live(logic [5:0] slot, logic [5:0] tosw);
+    return 6'(slot - bos) < 6'(tosw - bos);
   endfunction
 
-  // Depth before block index, or after every block when index is the count
+  // Apply one action to a state. The slot a push writes is returned, and
+  // written only at the edge.
+  function automatic model_state_t apply(model_state_t prior, ras_action_t action, output bit write,
+                                         output logic [5:0] write_slot, output logic [5:0] write_nos,
+                                         output bit write_nos_valid, output bit from_committed);
+    model_state_t after = prior;
+    write = 0;
+    write_slot = '0;
+    write_nos = '0;
+    write_nos_valid = 0;
+    from_committed = 0;
+
+    // Pop: follow the link of a live top, else fall back to the committed stack
+    if (action.pop) begin
+      if (after.tosr_valid && live(after.tosr, after.tosw)) begin
+        logic [4:0] index = after.tosr[4:0];
+        after.tosr = slot_nos[index];
+        after.tosr_valid = slot_nos_valid[index];
+      end else begin
+        after.tosr_valid = 0;
+      end
+      after.ssp = after.ssp - 5'd1;
+      if (after.tosr_valid && live(after.tosr, after.tosw)) begin
+        after.top = slot_addr[after.tosr[4:0]];
+      end else begin
+        after.top = committed[after.ssp];
+        from_committed = 1;
+      end
+    end
+
+    // Push into slot tosw
+    if (action.push) begin
+      write = 1;
+      write_slot = after.tosw;
+      write_nos = after.tosr;
+      write_nos_valid = after.tosr_valid && live(after.tosr, after.tosw);
+      after.tosr = after.tosw;
+      after.tosr_valid = 1;
+      after.tosw = after.tosw + 6'd1;
+      after.ssp = after.ssp + 5'd1;
+      after.top = action.addr;
+    end
+    return after;
+  endfunction
+
+  function automatic model_state_t peek(model_state_t prior, ras_action_t action);
+    bit write, nos_valid, from_committed;
+    logic [5:0] slot, nos;
+    return apply(prior, action, write, slot, nos, nos_valid, from_committed);
+  endfunction
+
+  // Apply an action at the edge, slot write included
+  function automatic model_state_t commit_apply(model_state_t prior, ras_action_t action, output bit from_committed);
+    bit write, nos_valid;
+    logic [5:0] slot, nos;
+    model_state_t after = apply(prior, action, write, slot, nos, nos_valid, from_committed);
+    if (write) begin
+      slot_addr[slot[4:0]] = action.addr;
+      slot_nos[slot[4:0]] = nos;
+      slot_nos_valid[slot[4:0]] = nos_valid;
+    end
+    return after;
+  endfunction
+
+  function automatic void report(string message);
+    count_errors++;
+    $error("%s", message);
+  endfunction
+
+  // Compare a snapshot at the port with the reference. A tosr that is not
+  // both valid and live stands for the committed stack whatever it holds.
+  function automatic void check_snapshot(ras_state_t seen, model_state_t expected);
+    bit seen_tosr = seen.tosr_valid && live(seen.tosr, seen.tosw);
+    bit expected_tosr = expected.tosr_valid && live(expected.tosr, expected.tosw);
+    count_states++;
+    if (seen.tosw !== expected.tosw || seen.ssp !== expected.ssp || seen.top !== expected.top ||
+        seen_tosr !== expected_tosr || expected_tosr && seen.tosr !== expected.tosr)
+      report($sformatf("s1_state tosw %0d ssp %0d top %h tosr %0d/%0d, expected tosw %0d ssp %0d top %h tosr %0d/%0d",
+                       seen.tosw, seen.ssp, seen.top, seen.tosr, seen_tosr, expected.tosw, expected.ssp,
+                       expected.top, expected.tosr, expected_tosr));
+  endfunction
+
+  // Depth of the path before block index, or after every block when index is the count
   function automatic int depth_before(int unsigned index);
-    int depth;
-    depth = committed.size();
+    int depth = depth_committed;
     for (int unsigned i = 0; i < index; i++) begin
       if (inflight[i].action.pop && depth != 0) depth--;
       if (inflight[i].action.push) depth++;
@@ -117,47 +220,18 @@ module lvf_ras_tb;
     return action;
   endfunction
 
-  function automatic int unsigned live_pushes();
-    int unsigned live;
-    live = 0;
-    foreach (inflight[i]) live += inflight[i].action.push;
-    return live;
-  endfunction
-
-  // Compare the state with the reference after each edge
-  task automatic check_state(input bit check_top);
-    vaddr_t stack[$];
-    int unsigned expected_count;
-    speculative_stack(stack);
-    if (check_top && stack.size() != 0) begin
-      count_checked++;
-      if (u_dut.state_q.top !== stack[$]) begin
-        $error("speculative top %h, expected %h at depth %0d", u_dut.state_q.top, stack[$],
-               stack.size());
-      end
-    end
-    expected_count = commit_model;
-    if (u_dut.commit_count_q !== RAS_COUNT_W'(expected_count)) begin
-      $error("committed count %0d, expected %0d", u_dut.commit_count_q, expected_count);
-    end
-    for (int unsigned k = 0; k < expected_count; k++) begin
-      vaddr_t seen;
-      seen = u_dut.commit_stack_q[RAS_IDX_W'(u_dut.commit_ptr_q-RAS_IDX_W'(k))];
-      if (seen !== committed[committed.size()-1-k]) begin
-        $error("committed entry %0d is %h, expected %h", k, seen, committed[committed.size()-1-k]);
-        break;
-      end
-    end
-  endtask
-
-  // Drive one cycle of events and update the reference at the edge
-  task automatic cycle(input int unsigned restart_pct, input int unsigned s3_pct,
-                       input int unsigned s2_pct, input int unsigned commit_pct,
-                       input bit check_top);
-    event_e      chosen;
-    int unsigned victim;
-    ras_action_t action;
-    bit          do_commit;
+  // Drive one cycle of events, check the outputs before the edge and update
+  // the reference at it
+  task automatic cycle(input int unsigned restart_pct, input int unsigned s3_pct, input int unsigned s2_pct,
+                       input int unsigned commit_pct);
+    event_e       chosen;
+    int unsigned  victim;
+    ras_action_t  action;
+    bit           do_commit;
+    block_t       oldest;
+    model_state_t restored;
+    model_state_t after_s2;
+    bit           full_expected;
 
     s2_valid      <= 1'b0;
     s3_override   <= 1'b0;
@@ -171,8 +245,9 @@ module lvf_ras_tb;
       victim = $urandom_range(inflight.size() - 1);
       action = random_action(depth_before(victim));
       restart_valid  <= 1'b1;
-      restart_state  <= inflight[victim].snapshot;
+      restart_state  <= inflight[victim].port_snapshot;
       restart_action <= action;
+      restored = inflight[victim].snapshot;
       while (inflight.size() > victim + 1) void'(inflight.pop_back());
       inflight[victim].action = action;
       count_restart++;
@@ -188,7 +263,8 @@ module lvf_ras_tb;
       chosen = EVENT_S2;
       action = random_action(depth_before(inflight.size()));
       block.action = action;
-      block.snapshot = u_dut.state_q;
+      block.snapshot = state;
+      block.port_snapshot = s1_sampled;
       s2_valid  <= 1'b1;
       s2_action <= action;
       inflight.push_back(block);
@@ -199,48 +275,75 @@ module lvf_ras_tb;
     do_commit = inflight.size() > 1 && $urandom_range(99) < commit_pct &&
         !(chosen == EVENT_RESTART && victim == 0);
     if (do_commit) begin
-      block_t oldest;
       oldest = inflight.pop_front();
       commit_valid  <= 1'b1;
       commit_tosw   <= oldest.snapshot.tosw;
       commit_action <= oldest.action;
-      if (oldest.action.pop) begin
-        if (committed.size() != 0) void'(committed.pop_back());
-        if (commit_model != 0) commit_model--;
-      end
-      if (oldest.action.push) begin
-        committed.push_back(oldest.action.addr);
-        if (committed.size() > deepest) deepest = committed.size();
-        if (commit_model != RAS_ENTRIES) commit_model++;
-      end
+      if (oldest.action.pop && depth_committed != 0) depth_committed--;
+      if (oldest.action.push) depth_committed++;
+      if (depth_committed > int'(deepest)) deepest = depth_committed;
       count_commit++;
     end
 
-    // The s1 block may enter s2 next cycle only without the full stall. After a
-    // restart or an s3 override, s1 is refilled first and holds no block yet.
+    // Outputs of this cycle. The s2 top and the s1 snapshot are checked when
+    // s2 may act, the s3 top whenever s3 holds the block s2 had.
     #1;
+    after_s2 = chosen == EVENT_S2 ? peek(state, action) : state;
+    if (verbosity > 0)
+      $display("ras: %0d %s push %b pop %b addr %h commit %b, state tosw %0d ssp %0d top %h, port tosw %0d ssp %0d top %h s2_top %h",
+               cycles, chosen.name(), action.push, action.pop, action.addr, do_commit, state.tosw, state.ssp,
+               state.top, s1_state.tosw, s1_state.ssp, s1_state.top, s2_top);
     if (chosen == EVENT_S2 || chosen == EVENT_NONE) begin
-      // The slot of the last committed block is freed by the next commit
-      if (full !== (live_pushes() + (do_commit && commit_action.push) + prev_push == RAS_ENTRIES))
-      begin
-        $error("full %b with %0d pushes in flight", full,
-               live_pushes() + (do_commit && commit_action.push) + prev_push);
-      end
-      may_enqueue = !full;
-      count_full += full;
+      count_s2_tops++;
+      if (s2_top !== state.top) report($sformatf("s2_top %h, expected %h", s2_top, state.top));
+      check_snapshot(s1_state, after_s2);
+      s1_sampled = s1_state;
+      full_expected = 6'(after_s2.tosw - bos) == 6'(Slots);
+      if (full !== full_expected)
+        report($sformatf("full %b, expected %b with %0d slots live", full, full_expected, 6'(after_s2.tosw - bos)));
+      may_enqueue = !full_expected;
+      count_full += full_expected;
     end else begin
       may_enqueue = 1'b0;
     end
-    if (do_commit) prev_push = commit_action.push;
+    if (s3_holds) begin
+      count_s3_tops++;
+      if (s3_top !== s3_before.top) report($sformatf("s3_top %h, expected %h", s3_top, s3_before.top));
+    end
+
+    // Speculative state at the edge: a restart, else an s3 override, else s2
+    begin
+      model_state_t next = state;
+      bit from_committed = 0;
+      case (chosen)
+        EVENT_RESTART: next = commit_apply(restored, action, from_committed);
+        EVENT_S3: next = commit_apply(s3_before, action, from_committed);
+        EVENT_S2: next = commit_apply(state, action, from_committed);
+        default: ;
+      endcase
+      count_committed_tops += from_committed;
+      s3_before = state;
+      s3_holds = chosen == EVENT_S2;
+      state = next;
+    end
+
+    // Committed stack and bos at the same edge
+    if (do_commit) begin
+      if (oldest.action.pop) commit_ptr = commit_ptr - 5'd1;
+      if (oldest.action.push) begin
+        commit_ptr = commit_ptr + 5'd1;
+        committed[commit_ptr] = oldest.action.addr;
+      end
+      bos = oldest.snapshot.tosw;
+    end
+
     last_event = chosen;
     cycles++;
-    if (cycles % 5000 == 0) begin
-      $display("ras: cycle %0d, %0d blocks in flight, committed depth %0d", cycles,
-               inflight.size(), committed.size());
-    end
+    if (cycles % 5000 == 0)
+      $display("ras: cycle %0d, %0d blocks in flight, committed depth %0d, %0d tops checked", cycles,
+               inflight.size(), depth_committed, count_s2_tops + count_s3_tops);
     @(posedge clk);
     #1;
-    check_state(check_top);
   endtask
 
   // Hold reset for three cycles with random requests, which it must override.
@@ -265,55 +368,74 @@ module lvf_ras_tb;
     s3_override   <= 1'b0;
     restart_valid <= 1'b0;
     commit_valid  <= 1'b0;
-    committed.delete();
+
+    // Reset clears the pointers, the top and the committed addresses
+    state = '{tosw: '0, tosr: '0, tosr_valid: 0, ssp: '0, top: '0};
+    s3_before = state;
+    s3_holds = 0;
+    bos = '0;
+    commit_ptr = '0;
+    foreach (committed[i]) committed[i] = '0;
+    depth_committed = 0;
     inflight.delete();
-    commit_model = 0;
-    last_event   = EVENT_NONE;
-    may_enqueue  = 1'b1;
-    prev_push    = 1'b0;
+    last_event  = EVENT_NONE;
+    may_enqueue = 1'b1;
     #1;
-    check_state(1'b1);
+
+    // The first block's snapshot is the state straight out of reset
+    if (s2_top !== state.top) report($sformatf("s2_top %h after reset, expected %h", s2_top, state.top));
+    check_snapshot(s1_state, state);
+    s1_sampled = s1_state;
   endtask
 
   initial begin
     string test;
     if (!$value$plusargs("test=%s", test)) test = "ras_random";
+    void'($value$plusargs("verbose=%d", verbosity));
     count_s2 = 0;
     count_s3 = 0;
     count_restart = 0;
     count_commit = 0;
     count_full = 0;
-    count_checked = 0;
+    count_s2_tops = 0;
+    count_s3_tops = 0;
+    count_states = 0;
+    count_committed_tops = 0;
+    count_errors = 0;
     deepest = 0;
     cycles = 0;
     max_depth = 30;
+    foreach (slot_addr[i]) begin
+      slot_addr[i] = '0;
+      slot_nos[i] = '0;
+      slot_nos_valid[i] = 0;
+    end
     reset();
 
     case (test)
       "ras_random": begin
         // Mixed traffic, then bursts with commits held back to fill the slots
-        repeat (4000) cycle(8, 10, 70, 40, 1'b1);
+        repeat (4000) cycle(8, 10, 70, 40);
         repeat (20) begin
-          repeat (150) cycle(2, 5, 90, 3, 1'b1);
-          repeat (150) cycle(5, 5, 40, 80, 1'b1);
+          repeat (150) cycle(2, 5, 90, 3);
+          repeat (150) cycle(5, 5, 40, 80);
         end
         $display("ras_random: mixed and stalled phases done");
 
         // Reset in mid-traffic, with blocks in flight and slots live
         repeat (5) begin
-          repeat (300) cycle(5, 5, 80, 20, 1'b1);
+          repeat (300) cycle(5, 5, 80, 20);
           reset();
         end
-        repeat (1000) cycle(8, 10, 70, 40, 1'b1);
+        repeat (1000) cycle(8, 10, 70, 40);
         $display("ras_random: resets in mid-traffic done");
       end
       "ras_deep": begin
-        // Committed chains deeper than 32, checked against the count rule only
+        // Committed chains deeper than 32, whose deepest returns read
+        // committed entries that younger calls overwrote
         max_depth = 45;
         repeat (3) begin
-          for (int unsigned i = 0; i < 6000; i++) begin
-            cycle(3, 3, 70, 60, 1'b0);
-          end
+          repeat (6000) cycle(3, 3, 70, 60);
           reset();
         end
         $display("ras_deep: deep chains done");
@@ -321,13 +443,16 @@ module lvf_ras_tb;
       default: $fatal(1, "unknown test %s", test);
     endcase
 
-    $display("ras: %0d s2 blocks, %0d s3 overrides, %0d restarts, %0d commits", count_s2, count_s3,
-             count_restart, count_commit);
-    $display("ras: %0d cycles held for a free slot, %0d tops checked, committed depth up to %0d",
-             count_full, count_checked, deepest);
+    $display("ras: %0d s2 blocks, %0d s3 overrides, %0d restarts, %0d commits", count_s2, count_s3, count_restart,
+             count_commit);
+    $display("ras: %0d s2 tops, %0d s3 tops and %0d s1 snapshots checked, %0d tops from the committed stack",
+             count_s2_tops, count_s3_tops, count_states, count_committed_tops);
+    $display("ras: %0d cycles held for a free slot, committed depth up to %0d", count_full, deepest);
     if (test == "ras_random" && count_full == 0) $error("the full stall was never reached");
-    if (test == "ras_random" && count_checked < 1000) $error("too few tops checked");
+    if (count_s2_tops < 1000 || count_s3_tops < 100) $error("too few tops checked");
+    if (count_committed_tops < 100) $error("too few tops taken from the committed stack");
     if (test == "ras_deep" && deepest <= RAS_ENTRIES) $error("no chain deeper than the stack");
+    $display("ras: %s, %0d mismatches", count_errors == 0 ? "PASS" : "FAIL", count_errors);
     $finish;
   end
 

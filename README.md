@@ -171,9 +171,7 @@ Misses and weaknesses:
   their page size.
 - The return stack shares no entry between repeated pushes of one address,
   so the returns past the 32 most recent calls of a deeper chain are
-  mispredicted (`doc/bpu.rst`, Committed stack). Its own testbench
-  (`make test-ras_random`) was written by its designer and reads the
-  speculative top inside the unit. An indirect call that is not predicted
+  mispredicted (`doc/bpu.rst`, Committed stack). An indirect call that is not predicted
   and whose target equals the block's predicted next PC is pushed only when
   the back end redirects on it, so a return fetched before that redirect is
   mispredicted.
