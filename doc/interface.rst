@@ -713,7 +713,8 @@ micro-op cache are given in Event bundles below.
      - 1
      - Bound. The six IFU counters together are at most
        ``BLOCKS_PREDICTED``, because each taken IFU redirect names a
-       distinct enqueued block.
+       distinct enqueued block. IFU redirects are internal and show at the
+       ports only as timing.
    * - 10
      - 0x150
      - ``IFU_MISSED_JALS``
@@ -758,14 +759,16 @@ micro-op cache are given in Event bundles below.
      - 1
      - Bound. At most ``ICACHE_LOOKUPS``, and at least half of the AR
        transfers minus ``PREFETCHES``, because a demand lookup that misses
-       starts at most two reads and every demand read is started by one.
+       starts at most two reads and every demand read is started by one. A
+       miss that joins a read in flight starts no read of its own.
    * - 17
      - 0x188
      - ``ITLB_LOOKUPS``
      - ``mem_events.itlb_lookup``, the number of bits set.
      - 0 to 2
      - Bound, at most twice ``CYCLES``. Exact 0 while every fetch runs in
-       machine mode or with ``satp`` mode bare.
+       machine mode or with ``satp`` mode bare. Replays and lookups of
+       killed requests are internal.
    * - 18
      - 0x190
      - ``ITLB_MISSES``
@@ -786,12 +789,14 @@ micro-op cache are given in Event bundles below.
      - ``uop_events.lookup``.
      - 1
      - Bound, at most ``CYCLES``. Exact 0 while ``CTRL.UOP_CACHE`` is 0.
+       Lookups of killed blocks are internal.
    * - 21
      - 0x1A8
      - ``UOP_HITS``
      - ``uop_events.hit``.
      - 1
      - Bound, at most ``UOP_LOOKUPS``. Exact 0 where ``UOP_LOOKUPS`` is.
+       The delivery port does not show which path supplied an op.
    * - 22
      - 0x1B0
      - ``PREFETCHES``
@@ -799,7 +804,8 @@ micro-op cache are given in Event bundles below.
      - 1
      - Bound, at most the AR transfers plus 4, because at most four
        MSHRs hold a read that is not yet requested. Exact 0 while
-       ``CTRL.PREFETCH`` is 0.
+       ``CTRL.PREFETCH`` is 0. An AR transfer does not show whether a
+       prefetch or a demand miss started it.
    * - 23
      - 0x1B8
      - ``ICACHE_PARITY_ERRORS``

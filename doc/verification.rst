@@ -504,7 +504,14 @@ with parity flips takes none, because the parity monitor reads
      - ``random_2`` with stalls and replays, ``paging``, and ``straight`` with
        the prefetcher off
      - every counter, reset values, access types, freeze, clear, reads that
-       meet an increment, unmapped addresses
+       meet an increment, unmapped addresses, counter writes
+   * - ``top_perf_counters_presets``
+     - ``random_3``, with every other checker step a counter write: presets
+       just below 2^32 and 2^64 while counting, and a save and restore of
+       every counter under ``FREEZE``, both with byte strobes now and then
+     - the written value plus the pending increment, the carry into the
+       high word and the wrap, seen on ``CYCLES`` and on an event counter,
+       and a restored counter that reads back exactly
    * - ``top_perf_counters_reset``
      - ``random_1`` with two resets made by the checker
      - counters after a reset in mid-traffic

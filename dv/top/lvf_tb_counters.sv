@@ -121,6 +121,26 @@ module lvf_tb_counters
   longint      previous_value[Counters];
   longint      previous_through[Counters];
 
+  // Offsets left by counter writes, so that a read is the port count plus
+  // the offset, and the values known while frozen
+  logic [63:0] offset[Counters];
+  logic [63:0] held[Counters];
+  bit          held_valid[Counters];
+  longint      freeze_cycle = -1;
+
+  // Presets near a word boundary, watched until a read shows the carry or wrap
+  logic [63:0] preset[Counters];
+  int          preset_kind[Counters];
+  int          carries_seen[Counters];
+  int          wraps_seen[Counters];
+  int          counter_writes = 0;
+  int          strobed_writes = 0;
+  int          running_presets = 0;
+  int          restores = 0;
+  int          buffer_write_checks = 0;
+  bit          presets_first = 0;
+  logic [63:0] last_raw;
+
   // High-word buffer
   bit          buffer_valid = 0;
   int          buffer_counter;
@@ -165,11 +185,18 @@ module lvf_tb_counters
     endcase
   endfunction
 
+  function automatic bit exact_counter(int k);
+    return k inside {CYCLES, OPS_DELIVERED, BACKEND_STALL_CYCLES, EMPTY_CYCLES, MISPREDICTS, FLUSHES, WALKS};
+  endfunction
+
   // Start a counting period after reset or a clear
   function automatic void start_period(longint through);
     for (int k = 0; k < Counters; k++) begin
       previous_value[k] = 0;
       previous_through[k] = through;
+      offset[k] = 0;
+      held_valid[k] = 0;
+      preset_kind[k] = 0;
     end
     frozen_since_base = freeze;
     last_pointer = -1;
@@ -183,6 +210,7 @@ module lvf_tb_counters
       foreach (base[k]) base[k] = 0;
       clear_cycle = -1;
       freeze = 0;
+      freeze_cycle = -1;
       buffer_valid = 0;
       ctrl = CTRL_RESET;
       translated = 0;
@@ -222,6 +250,8 @@ module lvf_tb_counters
 
       // Writes in this cycle act from the next one, and a clear from the end of this one
       if (apb_psel && apb_penable && apb_pwrite) begin
+        if (apb_paddr >= REG_PERF_BASE && apb_paddr < REG_PERF_END && apb_paddr[1:0] == 2'b00)
+          counter_write(int'(apb_paddr - REG_PERF_BASE) / 8, apb_paddr[2], apb_pwdata, apb_pstrb);
         if (apb_paddr == REG_PERF_CTRL && apb_pstrb[0]) begin
           if (apb_pwdata[1]) begin
             base = count;
@@ -231,6 +261,8 @@ module lvf_tb_counters
             start_period(edge_index);
           end
           if (apb_pwdata[0] && !freeze && !frozen_since_base) freeze_snapshot = count;
+          if (apb_pwdata[0] && (!freeze || apb_pwdata[1])) freeze_cycle = edge_index;
+          if (!apb_pwdata[0]) foreach (held_valid[k]) held_valid[k] = 0;
           freeze = apb_pwdata[0];
           if (freeze) frozen_since_base = 1;
         end
@@ -248,6 +280,40 @@ module lvf_tb_counters
     if (m - 2 <= clear_cycle) return 0;
     if (m - 2 < release_cycle) return 0;
     return history[(m-2)%Depth][k] - base[k];
+  endfunction
+
+  // Apply a counter write in cycle edge_index. It replaces the strobed bytes
+  // of the value at the end of the cycle before, and the increment of that
+  // cycle lands on top, which the offset carries because the port count
+  // already holds it. A counter known only by its bounds can be written only
+  // while frozen after a read, when the value before the write is known.
+  function automatic void counter_write(int k, bit high, logic [31:0] data, logic [3:0] strobe);
+    logic [63:0] prior, written;
+    int shift = high ? 32 : 0;
+    counter_writes++;
+    if (strobe != 4'hF) strobed_writes++;
+    if (exact_counter(k)) begin
+      prior = 64'(expected(k, edge_index)) + offset[k];
+      if (held_valid[k] && prior != held[k])
+        tb_error($sformatf("counters: %s held at %h while frozen, the ports give %h", names[k], held[k], prior));
+    end else if (held_valid[k] && freeze) begin
+      prior = held[k];
+    end else begin
+      tb_error($sformatf("counters: %s written in cycle %0d without a known value, the checker cannot follow it",
+                         names[k], edge_index));
+      return;
+    end
+    written = prior;
+    for (int b = 0; b < 4; b++) if (strobe[b]) written[shift+8*b+:8] = data[8*b+:8];
+    offset[k] += written - prior;
+    if (held_valid[k]) held[k] = written;
+    if (written >= 64'hFFFF_FFFF_FFFF_F000) preset_kind[k] = 2;
+    else if (written >= 64'h0000_0000_FFFF_F000 && written <= 64'h0000_0000_FFFF_FFFF) preset_kind[k] = 1;
+    else preset_kind[k] = 0;
+    preset[k] = written;
+    if (verbosity > 1)
+      $display("counters: %0d %s_%s written %h strobe %b, now %h", edge_index, names[k], high ? "HI" : "LO", data,
+               strobe, written);
   endfunction
 
   // One APB access, returning the cycle of its access phase
@@ -270,13 +336,35 @@ module lvf_tb_counters
     if (slverr) tb_error($sformatf("counters: PERF_CTRL write of %h answered with PSLVERR", value));
   endtask
 
-  // Check one read value against the exact count, the bounds, or the last read
-  function automatic void check_value(int k, longint value, longint m, string how);
+  // Check one read value against the exact count, the bounds, or the last
+  // read, and return the count without the offset that writes left
+  function automatic longint check_value(int k, logic [63:0] raw, longint m, string how);
+    longint value = longint'(raw - offset[k]);
     longint exact = expected(k, m);
     longint cycles = expected(CYCLES, m);
     bit clear_in = cleared_since_reset;
     bit bounded = !frozen_since_base;
     string what = $sformatf("counters: %s %s read in cycle %0d", names[k], how, m);
+
+    // A frozen counter reads exactly what it held or was written
+    if (freeze && freeze_cycle >= 0 && m >= freeze_cycle + 2) begin
+      if (held_valid[k]) begin
+        exact_checks++;
+        if (raw != held[k]) tb_error($sformatf("%s: %h while frozen, expected %h", what, raw, held[k]));
+      end
+      held[k] = raw;
+      held_valid[k] = 1;
+    end
+
+    // Note a preset that a read has carried past or wrapped
+    if (preset_kind[k] == 1 && raw > 64'h0000_0000_FFFF_FFFF && raw - preset[k] < 64'h1_0000_0000) begin
+      carries_seen[k]++;
+      preset_kind[k] = 0;
+    end
+    if (preset_kind[k] == 2 && raw < preset[k]) begin
+      wraps_seen[k]++;
+      preset_kind[k] = 0;
+    end
 
     // Note a read that met an increment in its own cycle or the one before
     if (history[m%Depth][k] != history[(m-2)%Depth][k]) met_increment[k]++;
@@ -284,11 +372,13 @@ module lvf_tb_counters
     case (k)
       CYCLES, OPS_DELIVERED, BACKEND_STALL_CYCLES, EMPTY_CYCLES, MISPREDICTS, FLUSHES: begin
         exact_checks++;
-        if (value != exact) tb_error($sformatf("%s: %0d, the ports give %0d", what, value, exact));
+        if (value != exact)
+          tb_error($sformatf("%s: %h, the ports give %0d and the writes add %h", what, raw, exact, offset[k]));
       end
       WALKS: if (!mem_absent) begin
         exact_checks++;
-        if (value != exact) tb_error($sformatf("%s: %0d, the ports give %0d", what, value, exact));
+        if (value != exact)
+          tb_error($sformatf("%s: %h, the ports give %0d and the writes add %h", what, raw, exact, offset[k]));
       end
       ICACHE_PARITY_ERRORS, UOP_PARITY_ERRORS: begin
         if (parity_clean) begin
@@ -344,6 +434,7 @@ module lvf_tb_counters
       tb_error($sformatf("%s: %0d, below the %0d read before it", what, value, previous_value[k]));
     previous_value[k] = value;
     if (m - 2 > previous_through[k]) previous_through[k] = m - 2;
+    return value;
   endfunction
 
   // Read a low word, and copy the high half into the buffer as the block does
@@ -352,7 +443,14 @@ module lvf_tb_counters
     logic [63:0] full;
     access(0, REG_PERF_BASE + 12'(8 * k), 0, 0, low, slverr, m);
     if (slverr) tb_error($sformatf("counters: %s_LO read answered with PSLVERR", names[k]));
-    full = 64'(expected(k, m));
+    full = 64'(expected(k, m)) + offset[k];
+
+    // A counter known only by its bounds has counted fewer than 2**32
+    // events, so the low word and the offset give its value
+    if (!exact_counter(k)) begin
+      logic [31:0] counted = low - offset[k][31:0];
+      full = {32'b0, counted} + offset[k];
+    end
     buffer_valid = 1;
     buffer_counter = k;
     buffer_high = full[63:32];
@@ -366,8 +464,16 @@ module lvf_tb_counters
     logic [31:0] expect_high;
     access(0, REG_PERF_BASE + 12'(8 * k + 4), 0, 0, high, slverr, m);
     if (slverr) tb_error($sformatf("counters: %s_HI read answered with PSLVERR", names[k]));
-    full = 64'(expected(k, m));
+    full = 64'(expected(k, m)) + offset[k];
     expect_high = buffer_valid && buffer_counter == k ? buffer_high : full[63:32];
+
+    // Without the buffer, a counter known only by its bounds has its high
+    // half from its last read, or one more if it carried since
+    if (!(buffer_valid && buffer_counter == k) && !exact_counter(k)) begin
+      logic [63:0] low_end = 64'(previous_value[k]) + offset[k];
+      logic [63:0] high_end = low_end + 64'(8 * (m - previous_through[k]));
+      expect_high = high == high_end[63:32] ? high_end[63:32] : low_end[63:32];
+    end
     if (high != expect_high) tb_error($sformatf("counters: %s_HI reads %h, expected %h", names[k], high, expect_high));
   endtask
 
@@ -385,9 +491,9 @@ module lvf_tb_counters
       interleaved_reads++;
     end
     read_high(k, high);
-    value = longint'({high, low});
-    check_value(k, value, m_low, "");
-    if (verbosity > 1) $display("counters: %0d %s = %0d", m_low, names[k], value);
+    last_raw = {high, low};
+    value = check_value(k, last_raw, m_low, "");
+    if (verbosity > 1) $display("counters: %0d %s = %h", m_low, names[k], last_raw);
   endtask
 
   // Freeze, read every counter and check the bounds between them
@@ -465,16 +571,120 @@ module lvf_tb_counters
     access(1, address, 32'hFFFF_FFFF, 4'hF, data, slverr, m);
     if (!slverr) tb_error($sformatf("counters: unmapped write of %h without PSLVERR", address));
 
-    // A counter write is refused and changes nothing
-    access(1, REG_PERF_BASE + 12'(8 * k + 4 * pick(0, 1)), 32'h1234_5678, 4'hF, data, slverr, m);
-    if (!slverr) tb_error($sformatf("counters: write to %s without PSLVERR", names[k]));
-    read_counter(k, 0, value);
+    // A counter write between the halves of a read leaves the high-word
+    // buffer, and the next full read shows the written bytes
+    begin
+      logic [31:0] low, high;
+      int j = exact_counter(k) ? k : CYCLES;
+      read_low(j, low, m);
+      write_counter(j, 1, $urandom, chance(50) ? 4'hF : 4'(pick(1, 15)));
+      read_high(j, high);
+      buffer_write_checks++;
+      read_counter(j, 0, value);
+    end
 
     // A PERF_CTRL write without byte 0 changes nothing
     access(1, REG_PERF_CTRL, 32'h3, 4'hE, data, slverr, m);
     if (slverr) tb_error("counters: PERF_CTRL write without byte 0 answered with PSLVERR");
     read_counter(CYCLES, 0, value);
     invalid_accesses += 3;
+  endtask
+
+  // Write one word of a counter
+  task automatic write_counter(int k, bit high, logic [31:0] data, logic [3:0] strobe = 4'hF);
+    logic [31:0] unused;
+    bit slverr;
+    longint m;
+    access(1, REG_PERF_BASE + 12'(8 * k + (high ? 4 : 0)), data, strobe, unused, slverr, m);
+    if (slverr) tb_error($sformatf("counters: %s_%s write answered with PSLVERR", names[k], high ? "HI" : "LO"));
+  endtask
+
+  // Write both words, in either order and now and then with byte strobes
+  task automatic write_value(int k, logic [63:0] value);
+    bit high_first = chance(50);
+    logic [3:0] strobe[2];
+    foreach (strobe[w]) strobe[w] = chance(25) ? 4'(pick(1, 15)) : 4'hF;
+    write_counter(k, high_first, high_first ? value[63:32] : value[31:0], strobe[0]);
+    write_counter(k, !high_first, high_first ? value[31:0] : value[63:32], strobe[1]);
+  endtask
+
+  // A value just below 2**32 or 2**64, by a margin the counter can cross soon
+  function automatic logic [63:0] near_boundary(int k, bit top);
+    int unsigned margin = k == CYCLES ? pick(4, 200) : k == OPS_DELIVERED ? pick(4, 100) : pick(1, 12);
+    return (top ? 64'hFFFF_FFFF_FFFF_FFFF : 64'h0000_0000_FFFF_FFFF) - 64'(margin);
+  endfunction
+
+  // Pick an exact event counter, OPS_DELIVERED until it has carried and
+  // wrapped, because it moves fastest
+  function automatic int exact_event_counter();
+    int choices[$] = '{OPS_DELIVERED, BACKEND_STALL_CYCLES, EMPTY_CYCLES, MISPREDICTS, FLUSHES};
+    if (!mem_absent) choices.push_back(WALKS);
+    if (carries_seen[OPS_DELIVERED] == 0 || wraps_seen[OPS_DELIVERED] == 0) return OPS_DELIVERED;
+    return choices[pick(0, choices.size() - 1)];
+  endfunction
+
+  // Preset CYCLES and an event counter while counting, then read them on
+
+  task automatic preset_running();
+    longint value;
+    int k[2];
+    bit top[2];
+    k[0] = CYCLES;
+    k[1] = exact_event_counter();
+    foreach (k[i]) begin
+      top[i] = (running_presets + i) % 2 == 1;
+      write_value(k[i], near_boundary(k[i], top[i]));
+    end
+    running_presets++;
+    if (verbosity > 0)
+      $display("counters: %0d presets of %s and %s near 2**%0d and 2**%0d", edge_index, names[k[0]], names[k[1]],
+               top[0] ? 64 : 32, top[1] ? 64 : 32);
+    repeat (pick(0, 3)) begin
+      repeat (pick(0, 150)) @(posedge clk);
+      foreach (k[i]) read_counter(k[i], 1, value);
+    end
+    repeat (pick(100, 400)) @(posedge clk);
+    foreach (k[i]) read_counter(k[i], 1, value);
+  endtask
+
+  // Save every counter while frozen, write others, count on now and then,
+  // and restore the saved values before counting again
+  task automatic save_and_restore();
+    logic [63:0] saved[Counters];
+    longint value;
+    write_perf_ctrl(32'h1);
+    freezes++;
+    for (int k = 0; k < Counters; k++) begin
+      read_counter(k, 0, value);
+      saved[k] = last_raw;
+    end
+    for (int k = 0; k < Counters; k++) begin
+      if (!chance(60)) continue;
+      case (pick(0, 2))
+        0: write_value(k, near_boundary(k, 0));
+        1: write_value(k, near_boundary(k, 1));
+        default: write_value(k, {$urandom, $urandom});
+      endcase
+      read_counter(k, chance(50), value);
+    end
+    if (chance(50)) begin
+      write_perf_ctrl(32'h0);
+      repeat (pick(50, 300)) @(posedge clk);
+      write_perf_ctrl(32'h1);
+      for (int k = 0; k < Counters; k++) read_counter(k, 0, value);
+    end
+    for (int k = 0; k < Counters; k++) begin
+      write_counter(k, 0, saved[k][31:0]);
+      write_counter(k, 1, saved[k][63:32]);
+    end
+    for (int k = 0; k < Counters; k++) begin
+      read_counter(k, 0, value);
+      if (last_raw != saved[k])
+        tb_error($sformatf("counters: %s restored to %h, reads %h", names[k], saved[k], last_raw));
+    end
+    write_perf_ctrl(32'h0);
+    restores++;
+    if (verbosity > 0) $display("counters: %0d counters saved and restored", Counters);
   endtask
 
   // Clear while counting, and read right after
@@ -486,7 +696,7 @@ module lvf_tb_counters
     clears++;
     read_low(OPS_DELIVERED, data, m);
     if (data != 0) tb_error($sformatf("counters: OPS_DELIVERED_LO reads %0d in the second cycle after a clear", data));
-    check_value(OPS_DELIVERED, longint'(data), m, "_LO");
+    void'(check_value(OPS_DELIVERED, 64'(data), m, "_LO"));
     read_counter(CYCLES, 1, value);
   endtask
 
@@ -553,10 +763,16 @@ module lvf_tb_counters
     void'($value$plusargs("perf_uop_absent=%d", uop_absent));
     void'($value$plusargs("perf_interval=%d", interval));
     void'($value$plusargs("perf_resets=%d", resets));
+    void'($value$plusargs("perf_presets_first=%d", presets_first));
     void'($value$plusargs("prefetch_toggle=%d", prefetch_toggle));
     void'($value$plusargs("verbose=%d", verbosity));
     if ($value$plusargs("parity_inject=%s", parity_mode)) parity_clean = parity_mode == "none";
     foreach (met_increment[k]) met_increment[k] = 0;
+    foreach (carries_seen[k]) carries_seen[k] = 0;
+    foreach (wraps_seen[k]) wraps_seen[k] = 0;
+    foreach (offset[k]) offset[k] = 0;
+    foreach (held_valid[k]) held_valid[k] = 0;
+    foreach (preset_kind[k]) preset_kind[k] = 0;
     if (enabled || prefetch_toggle != 0) begin
       wait (tb.running);
       @(posedge clk);
@@ -583,8 +799,9 @@ module lvf_tb_counters
         if (prefetch_toggle != 0 && chance(int'(prefetch_toggle))) toggle_prefetch();
         if (enabled) begin
           longint value;
-          // Take the steps in turn, so that every kind comes in a short run
-          choice = steps % 10;
+          // Take the steps in turn, so that every kind comes in a short run,
+          // or every other step a write when the presets come first
+          choice = presets_first ? (steps % 2 == 0 ? 10 + steps / 2 % 2 : steps / 2 % 10) : steps % 12;
           steps++;
           if (resets_done < int'(resets) && tb.backend.committed_ops >= next_reset_at) begin
             next_reset_at = tb.backend.committed_ops + pick(100, 400);
@@ -604,7 +821,9 @@ module lvf_tb_counters
           else if (choice < 7) check_access_rules();
           else if (choice < 8) clear_and_read();
           else if (choice < 9) freeze_and_read();
-          else read_counter(pick(0, Counters - 1), 1, value);
+          else if (choice < 10) read_counter(pick(0, Counters - 1), 1, value);
+          else if (choice < 11) preset_running();
+          else save_and_restore();
         end
         busy = 0;
       end
@@ -634,6 +853,27 @@ module lvf_tb_counters
              reads, exact_checks, bound_checks, still_checks);
     $display("counters: %0d snapshots, %0d clears, %0d freezes, %0d access rule checks, %0d interleaved high reads, %0d resets",
              snapshots, clears, freezes, invalid_accesses, interleaved_reads, resets_done);
+    $display("counters: %0d counter writes (%0d with byte strobes), %0d running presets, %0d restores, %0d high-word buffer checks across a write",
+             counter_writes, strobed_writes, running_presets, restores, buffer_write_checks);
+    for (int k = 0; k < Counters; k++)
+      if (carries_seen[k] + wraps_seen[k] != 0)
+        $display("counters: %-22s carried into the high word %0d times, wrapped %0d times", names[k], carries_seen[k],
+                 wraps_seen[k]);
+
+    // Runs that put the presets first must have seen the carry and the wrap,
+    // on CYCLES and on an event counter, and a restore
+    if (presets_first && !final_only) begin
+      int event_carries = 0, event_wraps = 0;
+      for (int k = 1; k < Counters; k++) begin
+        event_carries += carries_seen[k];
+        event_wraps += wraps_seen[k];
+      end
+      if (carries_seen[CYCLES] == 0 || wraps_seen[CYCLES] == 0)
+        tb_error("counters: no read of CYCLES showed both a carry into the high word and a wrap");
+      if (event_carries == 0 || event_wraps == 0)
+        tb_error("counters: no read of an event counter showed both a carry into the high word and a wrap");
+      if (restores == 0 || strobed_writes == 0) tb_error("counters: the run made no restore or no strobed write");
+    end
     if (tb.backend.done && !final_only) begin
       int met = 0;
       for (int k = 1; k < Counters; k++) met += met_increment[k];

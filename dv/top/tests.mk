@@ -116,6 +116,7 @@ $(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=1FE +s
 $(call lvf_top_test,top_perf_counters_paging,paging,1,$(TOP_PERF_ARGS) +ptw_latency_max=60 +ptw_ready_pct=50 +perf_interval=150)
 $(call lvf_top_test,top_perf_counters_reset,random_1,1,$(TOP_PERF_ARGS) +perf_resets=2 +axi_stale_after_reset=1 +axi_latency_max=80 +perf_interval=200)
 $(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +ctrl=1FD +perf_interval=100)
+$(call lvf_top_test,top_perf_counters_presets,random_3,3,$(TOP_PERF_ARGS) +perf_presets_first=1 +stall_pct=10 +perf_interval=100)
 
 # Prefetcher: cold code measured off and on, races, the MSHR reserve, walks
 # cut by sfence.vma or faulting, enable toggles and resets
