@@ -374,8 +374,8 @@ waiver was entered.
    * - M039
      - bpu
      - data
-     - waived
-     - ``top_ittage`` survives, see below
+     - killed
+     - ``top_ittage_long``
    * - M040
      - uop
      - control
@@ -412,7 +412,8 @@ waiver was entered.
      - killed
      - ``top_perf_counters``
 
-Of the 41 rows, 37 are killed, 2 are proved equivalent and 2 are waived.
+Of the 41 rows, 38 are killed, 2 are proved equivalent and 1 is waived.
+M039 was decided by its own run after ``top_ittage_long`` was written.
 
 M009 survives ``mem_random`` and is proved equivalent by the job
 ``lvf_fetch_rq``. The flag that it inverts, written when a request is pushed,
@@ -451,15 +452,9 @@ input of a lint sink of the prefetcher, which nothing reads. Earlier, the
 equivalence checker gave no answer for M013 on ``lvf_bpu`` within 1,200 s,
 nor for the unmutated BPU netlist against its own sources within 300 s, and
 eqy did not finish partitioning the whole ``lvf_top`` within 25 minutes. For
-M042 on ``lvf_uop_cache`` it gave no answer within 360 s. Two rows are
-waived, and the waivers give the argument for each:
+M042 on ``lvf_uop_cache`` it gave no answer within 360 s. One row is
+waived, and its waiver gives the argument:
 
-* M039: the fault inverts the provider number that ITTAGE reports at s2, so
-  a provider in the longest table reads as no provider and the other two
-  swap. The indirect programs with a measured bound are learned by the two
-  shorter tables, which still predict, and the pattern that only the longest
-  table learns (``top_indirect``) has no measured bound. The row needs an
-  indirect test whose pattern only the longest table can learn.
 * M042: the fault gives ``clear_all_q`` the reset value 1, so the micro-op
   cache clears every line in the first cycle after reset. Reset has already
   cleared every valid bit, no fill can be written in that cycle, and a

@@ -683,6 +683,12 @@ Tests
        region more than 8 MiB from the others, follow the two branches
        before them, with ``CTRL.ITTAGE`` set and clear
      - indirect target mispredictions with and without ITTAGE
+   * - ``top_ittage_long``, ``top_ittage_long_off``
+     - one ``jr`` whose four targets follow two random branches with ten
+       taken branches between them and the jump, so the outcomes sit at
+       history bits 10 and 11, past the 4 bits of ITTAGE table 2 and within
+       the 21 of table 3, with ``CTRL.ITTAGE`` set and clear
+     - targets that only the longest ITTAGE table can learn
 
 A testbench flips micro-op cache parity through the macro models, as for the
 instruction cache. The tag array of ``u_ifu.u_uop_cache`` is
@@ -721,6 +727,13 @@ fails below 50%, which shows that the FTB alone cannot reach these targets,
 so the two runs together show what ITTAGE gains. The requirements ask for a
 rate well below the FTB's and give no figure, and 10% is this plan's reading
 of it.
+
+``top_ittage_long`` counts the jumps other than returns after 6,000
+committed instructions and fails above 5% mispredicted. It measured 0.00%
+(0 of 602 jumps), and ``top_ittage_long_off``, which fails below 50%,
+measured 75.58% with ``CTRL.ITTAGE`` clear. The bound leaves room for a
+slower warm-up and is far below the 69.77% that mutant M039 gives, which
+hides the longest table's provider.
 
 Micro-op cache tests
 ~~~~~~~~~~~~~~~~~~~~

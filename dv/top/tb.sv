@@ -458,11 +458,15 @@ module tb;
       end
     end
     if (measure == "ras_chain") report_chain();
-    if (measure == "indirect") begin
+    if (measure == "indirect" || measure == "indirect_long") begin
       longint count, mispredicts;
       lvf_kind_stats(KIND_INDIRECT, count, mispredicts);
-      report_branch("switch jump", "switch_jump");
-      report_branch("virtual call", "virtual_call");
+      if (measure == "indirect") begin
+        report_branch("switch jump", "switch_jump");
+        report_branch("virtual call", "virtual_call");
+      end else begin
+        report_branch("long jump", "long_jump");
+      end
       if (count == 0) begin
         tb_error("measure: no indirect jump after warm-up");
       end else begin

@@ -164,6 +164,8 @@ $(call lvf_top_test,top_ras_ctrl,ras_calls,3,+ctrl_toggle_permille=6 +resolve_ma
 # Indirect targets more than 8 MiB apart, with ITTAGE on and off
 $(call lvf_top_test,top_ittage,indirect_far,1,+measure=indirect +warmup_items=3000 +indirect_max=10)
 $(call lvf_top_test,top_ittage_off,indirect_far,1,+ctrl=1BF +measure=indirect +warmup_items=3000 +indirect_min=50)
+$(call lvf_top_test,top_ittage_long,ittage_long,1,+measure=indirect_long +warmup_items=6000 +indirect_max=5)
+$(call lvf_top_test,top_ittage_long_off,ittage_long,1,+ctrl=1BF +measure=indirect_long +warmup_items=6000 +indirect_min=50)
 
 # Redirects racing the front end's own with TAGE-SC overriding at s3
 $(call lvf_top_test,top_collide_tage,direction,1,+resolve_min=0 +resolve_max=2 +replay_permille=10 +max_cycles=900000)

@@ -68,6 +68,7 @@ named beside it, on the RTL of this commit.
 | Direction mispredictions after warm-up | under 2% | not met: 10.56% with TAGE-SC | `make test-top_direction` |
 | Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
+| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.58% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 16.6% fewer empty cycles, 15.3% fewer cycles | `make test-top_pf_cold` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
@@ -79,9 +80,9 @@ The tables are in `doc/synthesis.rst`. Place and route has not been run.
 
 The FTQ's pointer order, no reuse of an entry before commit and
 exactly-once commit are proved unbounded at eight entries (`make formal`,
-`doc/formal.rst`). Of the 41 rows of the mutant table, 37 are
-killed by their tests, two are proved equivalent and two are waived with
-reasons (`make mutants`, `doc/mutants.rst`).
+`doc/formal.rst`). Of the 41 rows of the mutant table, 38 are
+killed by their tests, two are proved equivalent and one is waived with
+its reason (`make mutants`, `doc/mutants.rst`).
 
 ## Running
 
