@@ -448,11 +448,19 @@ specification, and snoops the APB writes of ``PERF_CTRL`` and ``CTRL``. Every
 word, a random gap, sometimes the high word of another counter, then the high
 word), freezes and reads every counter, clears and reads in the second cycle
 after the clear, freezes and checks that nothing moves, reads unmapped and
-unaligned addresses and writes read-only counters, or resets the block
-(``perf_resets``). ``CYCLES``, ``OPS_DELIVERED``, ``BACKEND_STALL_CYCLES``,
+unaligned addresses, writes a high word between the two halves of a read,
+presets ``CYCLES`` and an exact event counter just below 2^32 or 2^64 while
+counting, saves and restores every counter under ``FREEZE``, or resets the
+block (``perf_resets``). ``perf_presets_first`` makes every other step a
+counter write. ``CYCLES``, ``OPS_DELIVERED``, ``BACKEND_STALL_CYCLES``,
 ``EMPTY_CYCLES``, ``MISPREDICTS``, ``FLUSHES`` and ``WALKS`` must equal the
 count exactly, and the counters that the specification gives as 0 must read
-0. The others are checked against the specification's bounds, the bounds
+0. A counter write adds an offset that the checker keeps for each counter,
+from the strobed bytes and the value at the end of the cycle before the
+write, and every check then applies to the value less that offset. A counter
+that has only bounds is written only while frozen and after a read, when its
+value is known, and a frozen counter must read exactly what it last read or
+was written. The others are checked against the specification's bounds, the bounds
 between counters in frozen snapshots taken with no freeze since the last
 reset or clear. After a clear, the checker allows 64 blocks for the lower
 bound of ``BLOCKS_PREDICTED`` and the upper bound of the IFU redirect
