@@ -458,11 +458,19 @@ specification, and snoops the APB writes of ``PERF_CTRL`` and ``CTRL``. Every
 word, a random gap, sometimes the high word of another counter, then the high
 word), freezes and reads every counter, clears and reads in the second cycle
 after the clear, freezes and checks that nothing moves, reads unmapped and
-unaligned addresses and writes read-only counters, or resets the block
-(``perf_resets``). ``CYCLES``, ``OPS_DELIVERED``, ``BACKEND_STALL_CYCLES``,
+unaligned addresses, writes a high word between the two halves of a read,
+presets ``CYCLES`` and an exact event counter just below 2^32 or 2^64 while
+counting, saves and restores every counter under ``FREEZE``, or resets the
+block (``perf_resets``). ``perf_presets_first`` makes every other step a
+counter write. ``CYCLES``, ``OPS_DELIVERED``, ``BACKEND_STALL_CYCLES``,
 ``EMPTY_CYCLES``, ``MISPREDICTS``, ``FLUSHES`` and ``WALKS`` must equal the
 count exactly, and the counters that the specification gives as 0 must read
-0. The others are checked against the specification's bounds, the bounds
+0. A counter write adds an offset that the checker keeps for each counter,
+from the strobed bytes and the value at the end of the cycle before the
+write, and every check then applies to the value less that offset. A counter
+that has only bounds is written only while frozen and after a read, when its
+value is known, and a frozen counter must read exactly what it last read or
+was written. The others are checked against the specification's bounds, the bounds
 between counters in frozen snapshots taken with no freeze since the last
 reset or clear. After a clear, the checker allows 64 blocks for the lower
 bound of ``BLOCKS_PREDICTED`` and the upper bound of the IFU redirect
@@ -514,7 +522,14 @@ with parity flips takes none, because the parity monitor reads
      - ``random_2`` with stalls and replays, ``paging``, and ``straight`` with
        the prefetcher off
      - every counter, reset values, access types, freeze, clear, reads that
-       meet an increment, unmapped addresses
+       meet an increment, unmapped addresses, counter writes
+   * - ``top_perf_counters_presets``
+     - ``random_3``, with every other checker step a counter write: presets
+       just below 2^32 and 2^64 while counting, and a save and restore of
+       every counter under ``FREEZE``, both with byte strobes now and then
+     - the written value plus the pending increment, the carry into the
+       high word and the wrap, seen on ``CYCLES`` and on an event counter,
+       and a restored counter that reads back exactly
    * - ``top_perf_counters_reset``
      - ``random_1`` with two resets made by the checker
      - counters after a reset in mid-traffic
@@ -689,6 +704,12 @@ Tests
        region more than 8 MiB from the others, follow the two branches
        before them, with ``CTRL.ITTAGE`` set and clear
      - indirect target mispredictions with and without ITTAGE
+   * - ``top_ittage_long``, ``top_ittage_long_off``
+     - one ``jr`` whose four targets follow two random branches with ten
+       taken branches between them and the jump, so the outcomes sit at
+       history bits 10 and 11, past the 4 bits of ITTAGE table 2 and within
+       the 21 of table 3, with ``CTRL.ITTAGE`` set and clear
+     - targets that only the longest ITTAGE table can learn
 
 A testbench flips micro-op cache parity through the macro models, as for the
 instruction cache. The tag array of ``u_ifu.u_uop_cache`` is
@@ -770,6 +791,13 @@ fails below 50%, which shows that the FTB alone cannot reach these targets,
 so the two runs together show what ITTAGE gains. The requirements ask for a
 rate well below the FTB's and give no figure, and 10% is this plan's reading
 of it.
+
+``top_ittage_long`` counts the jumps other than returns after 6,000
+committed instructions and fails above 5% mispredicted. It measured 0.00%
+(0 of 602 jumps), and ``top_ittage_long_off``, which fails below 50%,
+measured 75.58% with ``CTRL.ITTAGE`` clear. The bound leaves room for a
+slower warm-up and is far below the 69.77% that mutant M039 gives, which
+hides the longest table's provider.
 
 Micro-op cache tests
 ~~~~~~~~~~~~~~~~~~~~

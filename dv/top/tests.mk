@@ -117,6 +117,7 @@ $(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=1FE +s
 $(call lvf_top_test,top_perf_counters_paging,paging,1,$(TOP_PERF_ARGS) +ptw_latency_max=60 +ptw_ready_pct=50 +perf_interval=150)
 $(call lvf_top_test,top_perf_counters_reset,random_1,1,$(TOP_PERF_ARGS) +perf_resets=2 +axi_stale_after_reset=1 +axi_latency_max=80 +perf_interval=200)
 $(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +ctrl=1FD +perf_interval=100)
+$(call lvf_top_test,top_perf_counters_presets,random_3,3,$(TOP_PERF_ARGS) +perf_presets_first=1 +stall_pct=10 +perf_interval=100)
 
 # Prefetcher: cold code measured off and on, races, the MSHR reserve, walks
 # cut by sfence.vma or faulting, enable toggles and resets
@@ -164,6 +165,8 @@ $(call lvf_top_test,top_ras_ctrl,ras_calls,3,+ctrl_toggle_permille=6 +resolve_ma
 # Indirect targets more than 8 MiB apart, with ITTAGE on and off
 $(call lvf_top_test,top_ittage,indirect_far,1,+measure=indirect +warmup_items=3000 +indirect_max=10)
 $(call lvf_top_test,top_ittage_off,indirect_far,1,+ctrl=1BF +measure=indirect +warmup_items=3000 +indirect_min=50)
+$(call lvf_top_test,top_ittage_long,ittage_long,1,+measure=indirect_long +warmup_items=6000 +indirect_max=5)
+$(call lvf_top_test,top_ittage_long_off,ittage_long,1,+ctrl=1BF +measure=indirect_long +warmup_items=6000 +indirect_min=50)
 
 # Redirects racing the front end's own with TAGE-SC overriding at s3
 $(call lvf_top_test,top_collide_tage,direction,1,+resolve_min=0 +resolve_max=2 +replay_permille=10 +max_cycles=900000)
