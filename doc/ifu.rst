@@ -75,6 +75,10 @@ Ports
      - ``be_redirect_t``, in
      - the back-end redirect port, for the context, ``fence.i`` and
        ``sfence.vma`` of the micro-op cache
+   * - ``s3_valid``, ``s3_ptr``, ``s3_pred``
+     - 1, ``ftq_ptr_t``, ``block_pred_t``, in
+     - the BPU's s3 result as the FTQ receives it, for the F5 prediction
+       read
    * - ``uop_events``
      - ``uop_events_t``, out
      - micro-op cache events
@@ -306,9 +310,9 @@ The fused op uses the offset of its first instruction and carries the second
 in ``inst2``, ``raw2`` and ``is_rvc2``. The first instruction of a pair is
 never a control-flow instruction, so the predecode results mark an
 ``auipc``/``jalr`` pair with ``fused_jump`` at the ``auipc`` offset and the
-``jalr`` keeps its own control-flow kind. When the block end that F5 finds
-falls between the two instructions of a pair, F5 delivers the first one
-unfused. The ops are placed in lanes in order, lane 0 first.
+``jalr`` keeps its own control-flow kind. F5 treats a pair as one op for the
+block end (see Block end), so a pair is never split. The ops are placed in
+lanes in order, lane 0 first.
 
 Spill and skip
 ~~~~~~~~~~~~~~
@@ -339,10 +343,18 @@ it never registers the prediction of the block ahead. The FTQ must answer in the
 F5 works from the registered ``chk_pred``, ``chk_written`` and ``chk_final``
 and reads them again every cycle until ``chk_final`` is 1.
 
+In a cycle in which the BPU's s3 result names the F5 block (``s3_valid`` and
+``s3_ptr`` equal to its pointer), F5 registers ``s3_pred`` instead of
+``chk_pred``, because the FTQ writes that result only at the end of the
+cycle. The s3 result is the entry's last prediction, so this copy counts as
+read after every override of the entry, including the override that s3
+raises in the same cycle.
+
 A block completes in F5 when its registered ``chk_written`` is 1, its
 prediction is final and ``ibuf.enq_ready`` is high. The prediction is final
 when the registered ``chk_final`` is 1, or when ``chk_final`` is 1 in this
-cycle and no override has named the entry since the registered copy was read.
+cycle and no override has named the entry since the registered copy was read
+(an s3 result registered as above counts as read after its own override).
 In the second case the registered copy is the final prediction, so the first
 block after a redirect completes in F5 in cycle 5 when s3 has passed it in
 cycle 4. The first block after a redirect also waits in F5 until s1 has
@@ -368,6 +380,14 @@ start before the prediction's end (at or before ``taken_offset`` when taken,
 before ``min(fall_through, 16)`` otherwise). The first instruction that stops
 the block ends it, and is kept.
 
+A fused pair counts as one op here. The second instruction of a pair is
+within the end whenever the first one is, and a ``taken_offset`` on a parcel
+of the first instruction of a pair stops the block at the second one, as a
+false hit with the PC after the pair as the target. A not-taken end between
+the two instructions is therefore a cut end after the pair. Every prediction
+keeps the first op of a block that does not skip its first parcel, fused or
+not.
+
 .. list-table::
    :header-rows: 1
 
@@ -391,6 +411,10 @@ the block ends it, and is kept.
      - none, the back end resolves it
      - no redirect
      - 0
+   * - first instruction of a fused pair holding ``taken_offset``
+     - false hit
+     - 0, PC after the pair
+     - 1
    * - instruction holding ``taken_offset``, and no control-flow instruction
        starts at that offset
      - false hit
@@ -434,11 +458,14 @@ Micro-op cache
 The micro-op cache (``lvf_uop_cache``, in ``rtl/uop``) is the second fetch
 path. It keeps the ops of fetch blocks as F4 placed them, so a block that
 hits skips predecode, expansion and fusion and reaches F5 in cycle 3 after
-its request instead of cycle 5. Every block is still fetched on the cache
+its request instead of cycle 5. Every block is still requested on the cache
 path as well. The two copies of a block meet at the entry of F5, which takes
 exactly one of them, in FTQ order. The cache path is therefore always there
 to fall back on, and the micro-op cache can drop a lookup, a line or a fill
-at any point without a refetch.
+at any point without a refetch. The memory side parks the request of a
+looked-up block that misses until U3 has decided the block, and a hit drops
+it, so a block that hits never starts an instruction cache miss or waits for
+one (see Lookup verdict in the memory side's document).
 
 Structure
 ~~~~~~~~~
@@ -546,8 +573,7 @@ A block fills the cache when it completes F5 from the cache path and
 
 The fill takes every op of the window as F4 placed it, from the first parcel
 (or the second, when the block skipped) to parcel 15, before the check trims
-it to the predicted end. Fused pairs are stored fused, as F4 built them, and
-are split again in F5 when the block's end falls between them. Ops 0 to 7
+it to the predicted end. Fused pairs are stored fused, as F4 built them. Ops 0 to 7
 form line 0, and ops 8 to 15 form line 1. The tag takes the context in force
 (privilege, translation mode and ASID), and G is the G bit of the page that
 the memory side reported with the window. It is 1 when translation is off.
@@ -577,8 +603,11 @@ Lookup
 ~~~~~~
 
 A lookup starts with every window request that the memory side accepts while
-``CTRL.UOP_CACHE`` is 1, except the fetch that an IFU redirect starts, whose
-late target is kept off the SRAM address. A lookup that U1 cannot take
+``CTRL.UOP_CACHE`` is 1, and ``mem.req_lookup`` is 1 on exactly those
+requests. The fetch that an IFU redirect starts is looked up in the cycle
+after the redirect, from the held redirect fetch registers, so that its late
+target stays off the SRAM address. F0 sends no request in that cycle, which
+keeps the lookups in request order. A lookup that U1 cannot take
 (because U3 waits for a cache-path block ahead of it) waits in a one-entry
 skid register and reads the tags when U1 frees, and F0 holds the FTQ request
 and a held redirect fetch while that register is full, so that no hot block
@@ -611,8 +640,12 @@ up at once.
 A way matches when it is valid, was not written by a fill in the cycle of
 the tag read, and its ``pc``, ``line``, ``skip``, ``mode`` and ``priv`` equal
 the block's, with G set or its ASID equal to the current one. The skip that
-the block needs is known only in F4 or U3, so U1 picks skip 0 when it
-matches and skip 1 otherwise.
+the block needs is known only in F4 or U3, so U1 picks the form from the
+lookup ahead of it. It expects skip 1 when the previous lookup was for the
+entry just before, found its block, that block's last line has ``end`` 17,
+and this block starts exactly 32 bytes after that one. Otherwise it expects
+skip 0. U1 takes the expected form when it is cached and the other form
+otherwise, and U3 still checks the skip against the block ahead.
 
 The lookup finds the block when line 0 matches and, if its ``end`` is below
 16, line 1 matches with the same skip, its ``start`` equals line 0's
@@ -686,13 +719,13 @@ of these hold in one cycle:
 * the block came from U3 and its prediction is not final yet,
 * ``f5_written`` is 1, so s1 wrote the entry at least two cycles before and
   s3 writes it in this cycle at the latest,
-* it did not skip its first parcel, and its lane 0 op is not fused,
-* the instruction buffer and the delivery register are empty, and no
-  back-end flush arrives.
+* it did not skip its first parcel,
+* the instruction buffer and the delivery register are empty, the block does
+  not complete in this cycle, and no back-end flush arrives.
 
-The op at the block's first parcel belongs to the block whatever s2 or s3
-decide, because every prediction keeps the first instruction of a block that
-starts on its first parcel, and an unfused op cannot be split. It is
+The lane 0 op may be a fused pair. It belongs to the block whatever s2 or s3
+decide, because every prediction keeps the first op of a block that starts
+on its first parcel (see Block end), and a pair is never split. It is
 enqueued alone. When the block completes, the remaining kept ops are
 enqueued shifted down by one lane, and the writeback is made as usual.
 
@@ -700,24 +733,20 @@ enqueued shifted down by one lane, and the writeback is made as usual.
 allocation that s1 has written, so no release happens while a full FTQ holds
 the write of the block's entry.
 
-Two checks keep this safe:
-
-* The released op is not valid at the delivery port before the cycle in
-  which its block completes. The release condition makes s3 write the entry
-  by the release cycle, so the block completes in the next cycle unless an
-  override names it in a cycle in which ``chk_final`` is still 0. The IFU
-  registers exactly that condition as ``dlv_hold``, which keeps
-  ``dlv_valid`` low in the next cycle. The buffer held nothing else, so the
-  hold never removes a bundle already shown, and the delivery port is
-  still driven from flops. In the normal case the hold is not raised. When
-  s3 overrides the block in the release cycle, F5 reads the new prediction
-  and completes one cycle later, and the op waits with it. So the back end
-  never names an op whose entry has not been written back, and the
-  prediction it reads for the op is final.
-* At completion, the check keeps the first parcel and does not split lane 0.
-  A prediction can never end the block before an op that was released, so
-  the second form of the stale fall-through case (ops delivered twice)
-  cannot occur. The checker asserts both.
+The released op is not valid at the delivery port before the cycle in which
+its block completes, so the back end never sees an op of an entry that has
+not been written back, and the entry's IFU redirect, if any, is made no
+later than the cycle the op can transfer. The release condition makes s3
+write the entry by the release cycle. When s3 also overrides the entry in
+that cycle, F5 registers ``s3_pred`` (see Prediction read) and the block
+completes in the next cycle with the new prediction, like any other. The op
+can be late only when the next cycle's ``chk_final`` is 0 after an override
+of the entry that did not come from s3. The IFU registers that condition as
+``dlv_hold``, which keeps ``dlv_valid`` low in the next cycle. The buffer
+held nothing else, so the hold never removes a bundle already shown, and the
+delivery port is still driven from flops. The checker asserts that the
+released op is kept at completion and that it is not valid at the port in a
+cycle in which its block does not complete.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -826,15 +855,11 @@ both caches.
      - the other ops of the block at the port
      - first op valid at the port
 
-A hit therefore takes 5 cycles and the cache path 6. Without the early
-release, a hit would take 6 cycles too, because a block can leave F5 only
-once its prediction is final, which is cycle 5. A hit that s3 overrides in
-cycle 4 takes 6, because the entry's prediction really changes in that
-cycle. A hit whose first op is a fused pair also takes 6, because the pair
-cannot be released fused while a stale prediction could still end the block
-between its instructions, and releasing its first instruction unfused would
-deliver a fusible pair unfused. A miss is served by the cache path in 6
-cycles.
+A hit therefore takes 5 cycles and the cache path 6, whatever its first op
+is and whatever s3 decides. A miss is served by the cache path in 6 cycles.
+The fetch of an IFU redirect that hits enters F5 four cycles after the
+redirect, one cycle later than a back-end redirect's fetch, because its
+lookup starts in the next cycle.
 
 On the benchmark loop, every block is one line and hits after the first
 iteration, so the micro-op path enters one block per cycle into F5 and the
@@ -928,8 +953,20 @@ by ``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
      - a block enters F5 only at ``next_ptr`` and while ``chk_ptr`` names it,
        and never from F4 and U3 at once
    * - ``a_early_conditions``, ``a_early_kept``
-     - an early release meets its conditions, and its op is kept unsplit at
+     - an early release meets its conditions, and its op is kept at
        completion
+   * - ``a_no_split``
+     - F5 never delivers the first instruction of a fused pair alone
+   * - ``a_s3_capture``
+     - a block whose entry s3 wrote while it was in F5 and that completes
+       carries that s3 prediction
+   * - ``a_uop_redirect_lookup``
+     - an IFU redirect fetch that the memory side took with
+       ``CTRL.UOP_CACHE`` 1 is looked up in the next cycle unless a
+       back-end flush arrives
+   * - ``a_uop_verdict``
+     - every decision of U3 with a pointer names a request sent with
+       ``req_lookup``
    * - ``a_early_completes``
      - a block with a released op completes, or is flushed, within two
        cycles of the release
@@ -954,13 +991,9 @@ by ``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
 Limitations
 -----------
 
-* Every block is fetched on the cache path as well, so an instruction cache
-  miss on a block that the micro-op cache serves still holds the memory
-  side until its fill returns, and the lookups that depend on the memory
-  side accepting a request wait with it.
-* The fetch that an IFU redirect starts is not looked up, and U1 picks skip
-  0 when both skip forms of a start PC are cached, so such blocks take the
-  cache path.
+* When both skip forms of a start PC are cached and the block ahead was not
+  found in the micro-op cache, U1 expects skip 0, so a block that needs
+  skip 1 then takes the cache path.
 * The FTQ must not drive ``flush.backend`` from the writeback of the same
   cycle. The IFU does not gate its writeback with the flush, to keep the
   path from the writeback to the FTQ flush free of a loop, and relies on the

@@ -51,7 +51,8 @@ Ports
        next reset.
    * - ``cfg``
      - in
-     - Configuration enables. Only ``cfg.prefetch`` is used.
+     - Configuration enables. Only ``cfg.prefetch`` and ``cfg.uop_cache`` are
+       used.
    * - ``be_redirect``
      - in
      - The back-end redirect as received at the top-level port. Only
@@ -78,8 +79,9 @@ Ports
 Window requests
 ---------------
 
-The IFU sends a request with ``req_valid``, the FTQ pointer ``req_ptr`` and
-the 50-bit virtual address ``req_vaddr`` of the block start. A request
+The IFU sends a request with ``req_valid``, the FTQ pointer ``req_ptr``,
+the 50-bit virtual address ``req_vaddr`` of the block start and
+``req_lookup`` (see Lookup verdict). A request
 transfers in a cycle in which ``req_valid`` and ``req_ready`` are both high.
 The address must be 2-byte aligned.
 
@@ -140,8 +142,9 @@ Misses and replay
 
 A request that cannot be answered at F2 (a line misses in the cache or in the
 ITLB, or an older request is still unanswered) waits in the request queue.
-Its misses are sent at once: a cache miss takes or joins an MSHR, and an ITLB
-miss starts the demand walk when it is free. Younger requests keep flowing
+Its misses are sent at once, unless it is parked (see Lookup verdict): a
+cache miss takes or joins an MSHR, and an ITLB miss starts the demand walk
+when it is free. Younger requests keep flowing
 through F1 and F2 behind it, so their misses are sent while the first fill is
 in flight, but they are answered only after it.
 
@@ -173,6 +176,40 @@ A request that waits behind another is answered at the earliest in the cycle
 after the one before it. A request held in F2 by ``resp_ready`` while a fill
 is written does not allocate MSHRs when it leaves, because the line it missed
 may just have been installed. It waits and replays instead.
+
+Lookup verdict
+~~~~~~~~~~~~~~
+
+The IFU looks up most blocks in the micro-op cache as well, and sets
+``req_lookup`` on the request of each block that it looks up. Three cycles
+or more after the request, U3 decides the block and the IFU reports it with
+``uop_valid``, ``uop_ptr`` and ``uop_hit`` (a one-cycle pulse, at most one
+per cycle). A request with ``req_lookup`` 1 is pending from its acceptance
+until that report, and counts as decided while ``cfg.uop_cache`` is 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - pending, and complete at F2
+     - answered as usual
+   * - pending, and a line needs a fill or a walk at F2
+     - parked: it waits in the queue, takes no MSHR, starts no walk, touches
+       no replacement state and makes no miss event
+   * - report with ``uop_hit`` 0
+     - decided. A parked request replays once it is the first waiting one,
+       and then misses as usual
+   * - report with ``uop_hit`` 1
+     - served. It is never answered. When it is the oldest request and
+       waits in the queue, it leaves the queue in the report's cycle, or in
+       the cycle it reaches that state. In F2 it leaves as if answered,
+       without ``resp_valid`` and without acting on its lookup
+
+A hit is reported only for the oldest unanswered block, because a block
+enters F5 in FTQ order, so a served request never holds the requests behind
+it for more than the report's cycle. A report that names no live request
+(the IFU has taken the cache path's answer) is ignored.
 
 Kills
 ~~~~~
@@ -531,14 +568,17 @@ Prefetcher
 ----------
 
 The prefetcher (``lvf_prefetch``) takes the blocks that the FTQ offers at
-``pf_ptr`` and prefetches, for each block, the line that holds its start PC.
+``pf_ptr`` and prefetches, for each block, the line that holds its start PC,
+and the next line too when the block's window crosses into it (start PC bit
+5 set).
 It translates the address on the ITLB's prefetch port, probes the cache tags
 in a cycle in which the demand path leaves them idle, and takes an MSHR when
 the line is neither in the cache nor already being read. From then on the
 read is an ordinary fill. The line is installed when it arrives, and a demand
-miss on the line joins the MSHR and waits for it. Only the line of the start
-PC is prefetched. In straight-line code every line holds the start of a
-block, because a block is at most 32 bytes long.
+miss on the line joins the MSHR and waits for it. The second line of a
+crossing block follows the first through P1 to P3 as a prefetch of its own,
+with its own translation, and the FTQ's next block is taken only after it
+has left P1.
 
 Two kinds of block are taken from the FTQ and dropped at once, without a
 lookup:
@@ -549,10 +589,12 @@ lookup:
   demand fetch asks for such a block soon, and its miss then takes one of
   the MSHRs that prefetches leave free, while the prefetches read further
   ahead. That pointer is wrap 0, index 0 after reset.
-* a block whose start PC lies in the same line as the start PC of the block
-  taken just before it, because that line was already handled. The
-  comparison uses virtual line addresses, and it starts afresh after a
-  back-end redirect and after the prefetcher is disabled.
+* a block whose window lies in the last line handled, because that line
+  was already prefetched. The last line handled is the last line of the
+  block taken just before, and the comparison uses virtual line addresses.
+  It starts afresh after a back-end redirect and after the prefetcher is
+  disabled. A crossing block whose first line is the last line handled
+  prefetches only its second line.
 
 .. list-table::
    :header-rows: 1
