@@ -5,7 +5,9 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked from the requirements and the plan alone. They worked
 concrete cases through the plan and kept only faults they could show. A second
 review of the plan, done the same way, added five cases, and a review of the
-micro-op cache's plan, by a reviewer who had no part in it, added six. The table gives each
+micro-op cache's plan, by a reviewer who had no part in it, added six, and a
+review of the five-cycle release and of the separation of the two fetch
+paths, done the same way, added five. The table gives each
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. A case marked "not yet run" has no test that reaches it yet,
 and its rule is already in the specification.
@@ -242,20 +244,21 @@ accepted, U4 in part.
      - Two-line blocks: the data array is split into two banks by way bit
        2, line 1 is always filled into the other bank than line 0, and U1
        reads both lines at once, so such hits take 5 cycles. Fused first
-       op: not changed. Releasing the pair fused is unsafe while a stale
-       prediction can still end the block between its instructions, and
-       releasing the first instruction unfused would deliver a fusible pair
-       unfused, against the interface. Such hits take 6 cycles, and this is
-       listed as a known issue.
+       op: the check stage treats a pair as one op for the block end, so no
+       prediction can end a block between its instructions, and the pair is
+       released whole.
      - ``top_latency_uop`` (its loop-end target is a two-line block);
-       not yet run (a fused first op at a hot target)
+       ``a_no_split``, ``a_early_kept``; a fused first op at a hot target
+       is reached only by the reworked ``top_latency_uop``, which is not yet
+       on this branch
    * - U5
      - A fill's line write in the cycle of a ``fence.i`` could set a valid
        bit that the ``fence.i`` clears in the same cycle.
      - minor
-     - A back-end redirect blocks the line write of its cycle and drops
-       the rest of the fill. The specification says so, and the checker
-       asserts that every line is invalid after a ``fence.i``.
+     - A redirect with ``fence.i`` or ``sfence.vma``, or one that changes
+       the context or the PMP settings, blocks the line write of its cycle
+       and drops the rest of the fill. The specification says so, and the
+       checker asserts that every line is invalid after a ``fence.i``.
      - ``a_uop_no_hit_after_clear``, ``top_smc``, ``top_fence_inflight``;
        ``top_uop_smc`` (a fill timed into the ``fence.i`` cycle is sought
        by the stimulus but not observed)
@@ -269,3 +272,64 @@ accepted, U4 in part.
        two cycles.
      - ``a_early_completes``, ``top_review_s4``, ``top_full_queue``, run
        with the micro-op cache on, and ``top_uop_full_stall``
+
+Release and path separation review
+----------------------------------
+
+The reviewer worked from the specification of the five-cycle release and of
+the lookup verdict, without the RTL. Cases U7 to U11 were all accepted.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - U7
+     - A verdict named its request by FTQ pointer alone. When F5 raised an
+       IFU redirect for entry 10 while U3 decided the old entry 11, the
+       report could land on the new entry 11 that the redirect fetched, so
+       it was served without a hit and F5 waited for it forever.
+     - critical
+     - A block that a kill removes in its report's cycle or earlier is not
+       reported, and a report applies only to requests accepted before its
+       cycle.
+     - ``served_in_order`` and ``hit_in_order`` in the memory side's
+       checker, in every top-level test; not yet run (no test aims a
+       redirect at the cycle U3 decides the entry after it)
+   * - U8
+     - Turning ``CTRL.UOP_CACHE`` off emptied U3 without a report, and a
+       request parked at that time became pending again when the bit was
+       set, so it was never decided.
+     - critical
+     - A cycle with ``cfg.uop_cache`` 0 decides every pending request for
+       good, and a decided request never becomes pending again.
+     - ``top_uop_toggle``; a request parked at the toggle is not known to
+       be reached
+   * - U9
+     - Parking made instruction cache misses follow one another. A parked
+       request replayed only when it was the first waiting one, and a
+       found block waiting in U3 held the verdicts behind it.
+     - major
+     - U1 reports a block that it does not find in the next cycle, and a
+       parked request that has been decided replays as soon as it is ready,
+       ahead of older waiting requests, so its misses overlap theirs.
+     - ``top_pf_cold``, ``top_uop_paths``; the overlap is not measured
+   * - U10
+     - The prefetcher still reads the lines of blocks that hit in the
+       micro-op cache.
+     - minor
+     - Not changed. The prefetcher has no port into the micro-op cache
+       tags, and a prefetch never makes a block wait. The memory side's
+       specification states the exception.
+     - none
+   * - U11
+     - ``pf_req_ready`` could take the next block while the second line of
+       a crossing block still needed P1.
+     - minor
+     - ``pf_req_ready`` stays low until the second line has left P1.
+     - ``mem_prefetch``, ``top_pf_cold``; no test checks the second line
+       of a crossing block

@@ -463,9 +463,10 @@ path as well. The two copies of a block meet at the entry of F5, which takes
 exactly one of them, in FTQ order. The cache path is therefore always there
 to fall back on, and the micro-op cache can drop a lookup, a line or a fill
 at any point without a refetch. The memory side parks the request of a
-looked-up block that misses until U3 has decided the block, and a hit drops
-it, so a block that hits never starts an instruction cache miss or waits for
-one (see Lookup verdict in the memory side's document).
+looked-up block that misses until the micro-op cache has reported on the
+block (from U1 when it is not found, from U3 otherwise), and a hit drops it,
+so a block that hits never starts a demand miss or waits for one (see
+Lookup verdict in the memory side's document).
 
 Structure
 ~~~~~~~~~
@@ -566,10 +567,13 @@ A block fills the cache when it completes F5 from the cache path and
 * a line of its window had an exception, or it is a faulting redirect
   target,
 * its window crosses a 4 KiB page (start PC bits 11:5 all ones),
-* its lookup found every line of the block and missed only because a fill
-  wrote the set during the lookup, so that the refill of a block in a tight
-  loop cannot spoil the next lookup of the same block again and again,
-* a back-end flush arrives before the fill is written.
+* its lookup missed only because a fill wrote one of the ways of the block
+  during the lookup, so that the refill of a block in a tight loop cannot
+  spoil the next lookup of the same block again and again,
+* a back-end redirect that stops fills arrives before the fill is written.
+  A redirect stops fills when it carries ``fence.i`` or ``sfence.vma``, or
+  changes the privilege, translation mode, ASID or PMP settings. Any other
+  redirect leaves the fetched bytes valid, and the fill goes on.
 
 The fill takes every op of the window as F4 placed it, from the first parcel
 (or the second, when the block skipped) to parcel 15, before the check trims
@@ -595,9 +599,10 @@ choice above is then made among the four ways of that bank, the pseudo-LRU
 victim being taken from the bank's half of the tree, and a valid way with the
 same fill key in the other bank is invalidated by the same write. The fill
 sets the line's valid, G, ASID and fill key, and touches the way in the
-pseudo-LRU state. A back-end redirect in the cycle of a line write blocks
-that write and drops the rest of the fill, so a ``fence.i`` or
-``sfence.vma`` never meets a line written in its own cycle.
+pseudo-LRU state. A redirect that stops fills, in the cycle in which a
+line's way is chosen, blocks that write and drops the rest of the fill, so
+a ``fence.i`` or ``sfence.vma`` never meets a line written in its own
+cycle.
 
 Lookup
 ~~~~~~
@@ -656,8 +661,11 @@ a fill cut short by a flush). Both lines hold every op of the window, so a found
 reaches the block's predicted end whatever the prediction is or becomes. A
 block with line 0 but not line 1 is a miss, and the cache path serves it.
 
-A fill that writes the set of a lookup after its tag read and before its last
-data read makes the lookup a miss.
+A way that a fill writes after the lookup's tag read holds a stale tag word
+for that lookup, so U1 leaves it out of the compare and of the parity check,
+and the other ways of the set stay usable. A fill that writes one of the
+ways found, in the cycle in which U1 reads their data, makes the lookup a
+miss.
 
 Hit rule and merge
 ~~~~~~~~~~~~~~~~~~
@@ -775,8 +783,7 @@ reads, so a lookup started in the redirect cycle already sees it.
        context in force
      - every line, because lines are not checked against PMP when they hit
 
-Every back-end flush also drops the fill in flight and every lookup in U0
-to U3. A reset clears the valid, G, ASID and fill key flops and the
+Every back-end flush also drops every lookup in U0 to U3. A reset clears the valid, G, ASID and fill key flops and the
 pseudo-LRU state, and the SRAMs are not walked, so the micro-op cache adds
 nothing to the initialization time. A tag or data word that was never
 written is never compared, because its valid bit is 0.
@@ -921,7 +928,8 @@ by ``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
    * - ``a_req_in_order``
      - FTQ requests come in order, after the entry each redirect fetched
    * - ``a_f3_in_order``, ``a_f5_in_order``
-     - windows enter F3 and blocks enter F5 in FTQ order between redirects
+     - windows enter F3 and blocks enter F5 in FTQ order between redirects,
+       and F3 skips only blocks that the micro-op cache served
    * - ``a_wb_in_order``, ``a_wb_once``
      - one writeback per entry, in order, between back-end flushes
    * - ``a_wb_written``
@@ -958,15 +966,14 @@ by ``lvf_ifu_bind.sv`` and listed in ``rtl/chk/ifu_chk.f``.
    * - ``a_no_split``
      - F5 never delivers the first instruction of a fused pair alone
    * - ``a_s3_capture``
-     - a block whose entry s3 wrote while it was in F5 and that completes
-       carries that s3 prediction
+     - a block in F5 whose entry s3 writes in a cycle in which it does not
+       complete holds that s3 prediction in the next cycle
    * - ``a_uop_redirect_lookup``
      - an IFU redirect fetch that the memory side took with
        ``CTRL.UOP_CACHE`` 1 is looked up in the next cycle unless a
        back-end flush arrives
-   * - ``a_uop_verdict``
-     - every decision of U3 with a pointer names a request sent with
-       ``req_lookup``
+   * - ``a_uop_written_unused``
+     - a found block never uses a way that a fill wrote after its tag read
    * - ``a_early_completes``
      - a block with a released op completes, or is flushed, within two
        cycles of the release

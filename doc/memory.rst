@@ -150,7 +150,8 @@ in flight, but they are answered only after it.
 
 When every fill and walk that the oldest waiting request needs has finished,
 it goes through F1 and F2 again (a replay), followed by the waiting requests
-behind it in order. A replay has priority over a new request. A request that
+behind it in order. A parked request that has been decided may go first (see
+Lookup verdict). A replay has priority over a new request. A request that
 still cannot be answered waits again, so a line evicted before the replay
 reads it is simply fetched again.
 
@@ -181,11 +182,32 @@ Lookup verdict
 ~~~~~~~~~~~~~~
 
 The IFU looks up most blocks in the micro-op cache as well, and sets
-``req_lookup`` on the request of each block that it looks up. Three cycles
-or more after the request, U3 decides the block and the IFU reports it with
-``uop_valid``, ``uop_ptr`` and ``uop_hit`` (a one-cycle pulse, at most one
-per cycle). A request with ``req_lookup`` 1 is pending from its acceptance
-until that report, and counts as decided while ``cfg.uop_cache`` is 0.
+``req_lookup`` on the request of each block that it looks up
+(``cfg.uop_cache`` of the request's cycle). The micro-op cache reports its
+verdicts on two ports, each a one-cycle pulse for one FTQ pointer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Cycle
+     - Meaning
+   * - ``uop_miss_valid``, ``uop_miss_ptr``
+     - the cycle after U1 compared the block's tags, and every later cycle
+       in which U1 still holds it
+     - the block is not in the micro-op cache
+   * - ``uop_valid``, ``uop_ptr``, ``uop_hit``
+     - the cycle in which U3 decides the block
+     - ``uop_hit`` 1: the block enters F5 from U3. 0: it does not
+
+A block that a kill removes in its report's cycle or earlier is not
+reported. A report applies only to requests accepted before its cycle, so it
+never reaches a new request of the same entry that a redirect starts.
+
+A request with ``req_lookup`` 1 is pending from its acceptance until the
+first report for it, or until a cycle in which ``cfg.uop_cache`` is 0, which
+decides every pending request for good. A decided request never becomes
+pending again.
 
 .. list-table::
    :header-rows: 1
@@ -196,20 +218,26 @@ until that report, and counts as decided while ``cfg.uop_cache`` is 0.
      - answered as usual
    * - pending, and a line needs a fill or a walk at F2
      - parked: it waits in the queue, takes no MSHR, starts no walk, touches
-       no replacement state and makes no miss event
-   * - report with ``uop_hit`` 0
-     - decided. A parked request replays once it is the first waiting one,
-       and then misses as usual
-   * - report with ``uop_hit`` 1
-     - served. It is never answered. When it is the oldest request and
-       waits in the queue, it leaves the queue in the report's cycle, or in
-       the cycle it reaches that state. In F2 it leaves as if answered,
-       without ``resp_valid`` and without acting on its lookup
+       no replacement state and makes no lookup or miss event
+   * - parked, then decided without a hit
+     - replays as soon as its replay is otherwise ready, even when older
+       requests still wait, so that its misses overlap theirs. It is then
+       handled as usual
+   * - served (a report with ``uop_hit`` 1)
+     - never answered. When it is the oldest request and waits in the
+       queue, it leaves the queue at once, and the room check counts its
+       entry free in that cycle. In F2 it leaves as if answered, without
+       ``resp_valid`` and without acting on its lookup
 
-A hit is reported only for the oldest unanswered block, because a block
-enters F5 in FTQ order, so a served request never holds the requests behind
-it for more than the report's cycle. A report that names no live request
-(the IFU has taken the cache path's answer) is ignored.
+Blocks enter F5 in FTQ order, so every request older than a served one has
+been answered or served as well. Served requests therefore leave the queue
+from its head in order, and a served request never holds the requests behind
+it once it waits there. A report that names no live request (the IFU has
+taken the cache path's answer) is ignored.
+
+The prefetcher does not consult the micro-op cache. A block that hits can
+still have its lines prefetched when it is more than 8 entries ahead of the
+demand fetch, which takes an MSHR but never makes the block wait.
 
 Kills
 ~~~~~
@@ -618,7 +646,8 @@ lookup:
      - MSHR request, waiting for a free MSHR.
 
 ``pf_req_ready`` is high while ``rst_n``, ``init_done`` and ``cfg.prefetch``
-are high and P1 is empty or its prefetch leaves P1 in that cycle. While it is
+are high and P1 is empty or its prefetch leaves P1 in that cycle without a
+second line of the same block to follow. While it is
 low the FTQ holds ``pf_ptr``, which moves with ``ifu_ptr`` when the fetch
 passes it, so the blocks that the fetch has already requested are not
 prefetched.
@@ -825,7 +854,11 @@ The bound checkers assert these properties while ``rst_n`` is high:
   once, a probe reads the tags only in a free cycle, and each
   ``events.prefetch`` pulse is one MSHR taken by the prefetch in P3,
 * each ``events.parity_error`` pulse follows a
-  lookup that left F2 with a parity error one cycle earlier.
+  lookup that left F2 with a parity error one cycle earlier,
+* a parked or served request takes no MSHR, starts no walk and acts on no
+  cache state, a served request is never answered, every live request
+  older than a reported hit was served, and only a live request holds a
+  pending or served decision.
 
 While ``rst_n`` is low they assert that ``axi_arvalid``, ``axi_rready`` and
 ``ptw_req_valid`` are low.
