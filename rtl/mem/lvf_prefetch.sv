@@ -56,18 +56,25 @@ module lvf_prefetch
   logic      p1_valid_q;
   vaddr_t    p1_vaddr_q;
   logic      p1_walked_q;
+  logic      p1_next_q;
+  vline_t    p1_next_line_q;
   logic      p2_valid_q;
   ppn_t      p2_ppn_q;
   set_t      p2_set_q;
   logic      p3_valid_q;
   mshr_key_t p3_key_q;
 
-  // P0: take a block, but probe each line only once in a row
+  // P0: take a block, but probe each line only once in a row. A block whose window crosses
+  // into the next line prefetches that line too, after the first.
   vline_t    pf_line;
+  vline_t    pf_next_line;
+  logic      pf_cross;
   logic      take;
   logic      same_line;
 
   assign pf_line = pf_req_start_pc[VADDR_W-1:LINE_OFFSET_W];
+  assign pf_next_line = pf_line + vline_t'(1);
+  assign pf_cross = pf_req_start_pc[LINE_OFFSET_W-1];
   assign take = pf_req_valid && pf_req_ready;
 
   // Leave the next blocks to the demand fetch, which asks for them soon. Its own misses then take
@@ -97,7 +104,7 @@ module lvf_prefetch
   end
 
   always_ff @(posedge clk) begin
-    if (take) last_line_q <= pf_line;
+    if (take) last_line_q <= pf_cross ? pf_next_line : pf_line;
   end
 
   // P1: translate, then probe when the tags and the stages behind are free
@@ -126,13 +133,19 @@ module lvf_prefetch
   assign probe_read = tlb_valid && probe_free && !p2_valid_q && !p3_valid_q;
   assign probe_set = p1_set;
 
-  assign pf_req_ready = rst_n && enable && (!p1_valid_q || p1_leave);
+  assign pf_req_ready = rst_n && enable && (!p1_valid_q || (p1_leave && !p1_next_q));
 
+  // Load the second line of a crossing block into P1 as the first one leaves. When the first
+  // line was the last one handled, the second line goes first.
   always_ff @(posedge clk) begin
     if (!rst_n || flush || !enable) begin
       p1_valid_q <= 1'b0;
+      p1_next_q  <= 1'b0;
     end else if (take) begin
-      p1_valid_q <= !same_line && !near;
+      p1_valid_q <= !near && (!same_line || pf_cross);
+      p1_next_q  <= !near && !same_line && pf_cross;
+    end else if (p1_leave && p1_next_q) begin
+      p1_next_q <= 1'b0;
     end else if (p1_leave) begin
       p1_valid_q <= 1'b0;
     end
@@ -140,7 +153,11 @@ module lvf_prefetch
 
   always_ff @(posedge clk) begin
     if (take) begin
-      p1_vaddr_q  <= pf_req_start_pc;
+      p1_vaddr_q     <= same_line ? {pf_next_line, LINE_OFFSET_W'(0)} : pf_req_start_pc;
+      p1_next_line_q <= pf_next_line;
+      p1_walked_q    <= 1'b0;
+    end else if (p1_leave && p1_next_q) begin
+      p1_vaddr_q  <= {p1_next_line_q, LINE_OFFSET_W'(0)};
       p1_walked_q <= 1'b0;
     end else if (walk_valid) begin
       p1_walked_q <= 1'b1;
