@@ -42,12 +42,19 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .f5_final          (f5_final),
     .f5_from_uop       (f5_from_uop),
     .f5_skip           (f5_skip),
-    .lane0_fused       (f5_lanes[0].fusion != lvf_pkg::FUSE_NONE),
+    .keep_parcels      (keep_parcels),
     .ibuf_empty        (ibuf.empty),
     .early_release     (early_release),
     .early_sent        (early_sent),
-    .early_kept        (keep_parcels[f5_lanes[0].offset] && !unfuse_lanes[0]),
-    .dlv_hold          (ibuf.dlv_hold)
+    .early_kept        (keep_parcels[f5_lanes[0].offset]),
+    .dlv_hold          (ibuf.dlv_hold),
+    .s3_valid          (s3_valid),
+    .s3_ptr            (s3_ptr),
+    .s3_pred           (s3_pred),
+    .f5_pred           (f5_pred),
+    .uop_cache         (cfg.uop_cache),
+    .lookup_valid      (lookup_valid),
+    .lookup_ptr        (lookup_ptr)
 );
 
 bind lvf_ibuf lvf_ibuf_checker u_ibuf_checker (

@@ -46,20 +46,31 @@ module lvf_ifu_checker
     input vaddr_t   f5_start_pc,
 
     // Merge of the two paths and the early release
-    input logic     f4_move,
-    input logic     u3_take,
-    input ftq_ptr_t next_ptr,
-    input ftq_ptr_t chk_ptr,
-    input logic     f5_done,
-    input logic     f5_final,
-    input logic     f5_from_uop,
-    input logic     f5_skip,
-    input logic     lane0_fused,
-    input logic     ibuf_empty,
-    input logic     early_release,
-    input logic     early_sent,
-    input logic     early_kept,
-    input logic     dlv_hold
+    input logic                         f4_move,
+    input logic                         u3_take,
+    input ftq_ptr_t                     next_ptr,
+    input ftq_ptr_t                     chk_ptr,
+    input logic                         f5_done,
+    input logic                         f5_final,
+    input logic                         f5_from_uop,
+    input logic                         f5_skip,
+    input logic     [BLOCK_PARCELS-1:0] keep_parcels,
+    input logic                         ibuf_empty,
+    input logic                         early_release,
+    input logic                         early_sent,
+    input logic                         early_kept,
+    input logic                         dlv_hold,
+
+    // s3 result taken into F5
+    input logic        s3_valid,
+    input ftq_ptr_t    s3_ptr,
+    input block_pred_t s3_pred,
+    input block_pred_t f5_pred,
+
+    // Micro-op lookups
+    input logic     uop_cache,
+    input logic     lookup_valid,
+    input ftq_ptr_t lookup_ptr
 );
 
   logic be_flush;
@@ -142,8 +153,11 @@ module lvf_ifu_checker
   end
 
   // Order through the pipeline and exactly one writeback per entry
+  // Windows of blocks that the micro-op cache served are never answered, so F3 may skip them
   a_f3_in_order :
-  assert property (@(posedge clk) disable iff (!rst_n) f3_load |-> f3_load_ptr == f3_expected);
+  assert property (@(posedge clk) disable iff (!rst_n) f3_load |-> !ftq_younger(
+      f3_expected, f3_load_ptr
+  ));
 
   a_f5_in_order :
   assert property (@(posedge clk) disable iff (!rst_n) f5_load |-> f5_load_ptr == f5_expected);
@@ -236,7 +250,7 @@ module lvf_ifu_checker
   a_early_conditions :
   assert property (@(posedge clk) disable iff (!rst_n)
     early_release |-> f5_valid && f5_from_uop && !f5_final && f5_written && !f5_skip &&
-      !lane0_fused && ibuf_empty && !be_flush);
+      ibuf_empty && !be_flush);
 
   a_early_kept :
   assert property (@(posedge clk) disable iff (!rst_n) f5_done && early_sent |-> early_kept);
@@ -249,6 +263,41 @@ module lvf_ifu_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     (dlv_hold |-> early_sent && !f5_done) and
     (early_sent && !dlv_hold |-> f5_done || be_flush));
+
+  // A fused pair leaves F5 whole
+  logic [IFU_OPS_MAX-1:0] pair_split;
+
+  always_comb begin
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      logic [4:0] second;
+      second = 5'(enq_ops[i].ftq_offset) + (enq_ops[i].is_rvc ? 5'd1 : 5'd2);
+      pair_split[i] = enq_valid && enq_mask[i] && enq_ops[i].fusion != FUSE_NONE &&
+          (second >= 5'(BLOCK_PARCELS) || !keep_parcels[second[3:0]]);
+    end
+  end
+
+  a_no_split :
+  assert property (@(posedge clk) disable iff (!rst_n) pair_split == '0);
+
+  // The s3 result of the F5 entry is the prediction that F5 checks next
+  a_s3_capture :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f5_valid && !f5_final && !f5_done && !be_flush && s3_valid && s3_ptr == f5_ptr |=>
+      f5_pred == $past(
+      s3_pred
+  ));
+
+  // The fetch of an IFU redirect is looked up in the next cycle
+  ftq_ptr_t redirect_fetch_ptr;
+
+  always_ff @(posedge clk) begin
+    redirect_fetch_ptr <= ftq_ptr_inc(f5_ptr);
+  end
+
+  a_uop_redirect_lookup :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ifu_redirect && mem_req_ready && uop_cache |=>
+      (lookup_valid && lookup_ptr == redirect_fetch_ptr) || flush_valid || !uop_cache);
 
   // Quiet in reset
   a_quiet_in_reset :

@@ -65,6 +65,19 @@ module lvf_mem_checker
     input logic        [  RQ_DEPTH-1:0]                   rq_dead,
     input rq_idx_t                                        rq_head,
     input logic        [RQ_COUNT_W-1:0]                   rq_count,
+    input logic        [  RQ_DEPTH-1:0]                   rq_pending,
+    input logic        [  RQ_DEPTH-1:0]                   rq_served,
+    input ftq_ptr_t    [  RQ_DEPTH-1:0]                   rq_ptr,
+    input logic                                           f2_parked,
+    input logic                                           f2_served,
+    input logic        [     LINES-1:0]                   f2_fill_want,
+    input logic                                           f2_walk_want,
+    input logic                                           f2_act,
+    input logic                                           uop_valid,
+    input ftq_ptr_t                                       uop_ptr,
+    input logic                                           uop_hit,
+    input logic                                           served_leave,
+    input ftq_ptr_t                                       served_leave_ptr,
 
     // Prefetcher
     input logic cfg_prefetch,
@@ -151,6 +164,47 @@ module lvf_mem_checker
     assert property (mshr_matches_axi)
     else $error("MSHR %0d state disagrees with its outstanding AXI read", m);
   end
+
+  // A parked or served request starts no miss and is never answered
+  property parked_quiet;
+    @(posedge clk) disable iff (!rst_n)
+    cache_f2_valid && (f2_parked || f2_served) |-> f2_fill_want == '0 && !f2_walk_want && !f2_act;
+  endproperty
+  assert property (parked_quiet)
+  else $error("parked or served request started a miss or acted on its lookup");
+
+  property served_silent;
+    @(posedge clk) disable iff (!rst_n) resp_valid |-> !f2_served;
+  endproperty
+  assert property (served_silent)
+  else $error("served request answered");
+
+  // Every live request older than a hit was served too, so the queue drops them in order
+  logic hit_behind_live;
+
+  always_comb begin
+    hit_behind_live = 1'b0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (uop_valid && uop_hit && rq_valid[i] && !rq_dead[i] && !rq_killed[i] && ftq_younger(
+              uop_ptr, rq_ptr[i]
+          ) && !rq_served[i]) begin
+        hit_behind_live = 1'b1;
+      end
+    end
+  end
+
+  property hit_in_order;
+    @(posedge clk) disable iff (!rst_n) !hit_behind_live;
+  endproperty
+  assert property (hit_in_order)
+  else $error("micro-op hit reported behind a live request that was not served");
+
+  // Only a request with a lookup waits for a decision
+  property pending_needs_valid;
+    @(posedge clk) disable iff (!rst_n) ((rq_pending | rq_served) & ~rq_valid) == '0;
+  endproperty
+  assert property (pending_needs_valid)
+  else $error("decision state on a free queue entry");
 
   // No line twice among live MSHRs
   logic mshr_duplicate;
@@ -253,7 +307,7 @@ module lvf_mem_checker
     end else begin
       logic [3:0] count;
       count = kept;
-      if (resp_valid && resp_ready) begin
+      if ((resp_valid && resp_ready) || served_leave) begin
         for (int i = 0; i < ORDER_DEPTH - 1; i++) order_q[i] <= order_q[i+1];
         count = count - 4'd1;
         if (req_valid && req_ready) order_q[count] <= req_ptr;
@@ -269,6 +323,14 @@ module lvf_mem_checker
   endproperty
   assert property (answer_in_order)
   else $error("response out of order or for a killed request");
+
+  // A served request leaves without a response, in the same order
+  property served_in_order;
+    @(posedge clk) disable iff (!rst_n)
+    served_leave |-> !resp_valid && (kept != '0) && (served_leave_ptr == order_q[0]);
+  endproperty
+  assert property (served_in_order)
+  else $error("served request left out of order");
 
   property queue_bound;
     @(posedge clk) disable iff (!rst_n) order_count_q <= 4'(RQ_DEPTH);

@@ -9,14 +9,18 @@ module lvf_uop_checker
     input logic enable,
 
     // Redirect and lookup
-    input logic                           redirect_valid,
-    input logic                           fence_i,
-    input logic                           sfence_valid,
-    input logic                           sfence_asid_valid,
-    input asid_t                          sfence_asid,
-    input logic                           u1_valid,
-    input logic                           u1_spoiled,
-    input logic  [1:0][1:0][UOP_WAYS-1:0] match,
+    input logic                                       redirect_valid,
+    input logic                                       fence_i,
+    input logic                                       sfence_valid,
+    input logic                                       sfence_asid_valid,
+    input asid_t                                      sfence_asid,
+    input logic                                       u1_valid,
+    input logic     [UOP_WAYS-1:0]                    u1_written,
+    input logic     [         1:0][1:0][UOP_WAYS-1:0] match,
+    input logic                                       u1_found,
+    input logic                                       u1_two_lines,
+    input uop_way_t                                   u1_way0,
+    input uop_way_t                                   u1_way1,
 
     // Line state
     input logic     [UOP_LINES-1:0] valid_lines,
@@ -43,9 +47,14 @@ module lvf_uop_checker
     end
   end
 
-  // A lookup whose tag read met a fill of its set is not used, and may match twice
+  // Ways written since the tag read are left out, so every line matches at most once
   a_uop_one_match :
-  assert property (@(posedge clk) disable iff (!rst_n) u1_valid && !u1_spoiled |-> &one_match);
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid |-> &one_match);
+
+  // A found block never reads a way that a fill wrote after its tag read
+  a_uop_written_unused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    u1_valid && u1_found |-> !u1_written[u1_way0] && !(u1_two_lines && u1_written[u1_way1]));
 
   // Fills keep the keys of the valid ways of a set distinct
   logic [UOP_SETS-1:0] keys_unique;

@@ -9,6 +9,7 @@ interface lvf_fetch_mem_if;
   logic                   req_ready;
   ftq_ptr_t               req_ptr;
   vaddr_t                 req_vaddr;
+  logic                   req_lookup;
 
   // Window response at the end of F2, in request order
   logic                   resp_valid;
@@ -25,11 +26,19 @@ interface lvf_fetch_mem_if;
   logic                   kill_all;
   ftq_ptr_t               kill_ptr;
 
+  // Micro-op cache decision of a looked-up block
+  logic                   uop_valid;
+  ftq_ptr_t               uop_ptr;
+  logic                   uop_hit;
+  logic                   uop_miss_valid;
+  ftq_ptr_t               uop_miss_ptr;
+
   modport ifu(
       output req_valid,
       input req_ready,
       output req_ptr,
       output req_vaddr,
+      output req_lookup,
       input resp_valid,
       output resp_ready,
       input resp_ptr,
@@ -40,7 +49,12 @@ interface lvf_fetch_mem_if;
       input resp_global,
       output kill_valid,
       output kill_all,
-      output kill_ptr
+      output kill_ptr,
+      output uop_valid,
+      output uop_ptr,
+      output uop_hit,
+      output uop_miss_valid,
+      output uop_miss_ptr
   );
 
   modport mem(
@@ -48,6 +62,7 @@ interface lvf_fetch_mem_if;
       output req_ready,
       input req_ptr,
       input req_vaddr,
+      input req_lookup,
       output resp_valid,
       input resp_ready,
       output resp_ptr,
@@ -58,7 +73,12 @@ interface lvf_fetch_mem_if;
       output resp_global,
       input kill_valid,
       input kill_all,
-      input kill_ptr
+      input kill_ptr,
+      input uop_valid,
+      input uop_ptr,
+      input uop_hit,
+      input uop_miss_valid,
+      input uop_miss_ptr
   );
 
 endinterface

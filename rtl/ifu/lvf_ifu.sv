@@ -12,6 +12,9 @@ module lvf_ifu
     input  lvf_pkg::cfg_enable_t  cfg,
     /* verilator lint_on UNUSEDSIGNAL */
     input  lvf_pkg::be_redirect_t be_redirect,
+    input  logic                  s3_valid,
+    input  lvf_pkg::ftq_ptr_t     s3_ptr,
+    input  lvf_pkg::block_pred_t  s3_pred,
            lvf_ftq_ifu_if.ifu     ftq,
            lvf_fetch_mem_if.ifu   mem,
            lvf_ifu_ibuf_if.ifu    ibuf,
@@ -100,11 +103,7 @@ module lvf_ifu
   // Check stage (F5)
   // -------------------------------------------------------------------------
 
-  offset_t       [  IFU_OPS_MAX-1:0] lane_offset;
-  fusion_e       [  IFU_OPS_MAX-1:0] lane_fusion;
   logic          [BLOCK_PARCELS-1:0] keep_parcels;
-  logic          [  IFU_OPS_MAX-1:0] unfuse_lanes;
-  logic          [  IFU_OPS_MAX-1:0] lane_rvc;
   pd_block_t                         check_pd;
   logic          [BLOCK_PARCELS-1:0] check_op_valid;
   logic                              check_redirect;
@@ -115,14 +114,6 @@ module lvf_ifu
   logic                              check_false_hit;
   logic                              check_spill;
 
-  always_comb begin
-    for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      lane_offset[i] = f5_lanes[i].offset;
-      lane_fusion[i] = f5_lanes[i].fusion;
-      lane_rvc[i]    = f5_lanes[i].is_rvc;
-    end
-  end
-
   lvf_ifu_check u_check (
       .start_pc       (f5_block.start_pc),
       .upper_inc      (f5_block.upper_inc),
@@ -130,13 +121,9 @@ module lvf_ifu
       .fault_block    (f5_block.fault_block),
       .chk            (f5_chk),
       .target         (f5_target),
-      .lane_offset    (lane_offset),
-      .lane_fusion    (lane_fusion),
-      .lane_rvc       (lane_rvc),
       .pred           (f5_pred),
       .ras_top        (f5_ras_top),
       .keep_parcels   (keep_parcels),
-      .unfuse_lanes   (unfuse_lanes),
       .pd             (check_pd),
       .op_valid       (check_op_valid),
       .redirect       (check_redirect),
@@ -155,15 +142,23 @@ module lvf_ifu
   logic override_f4;
   logic pred_final;
 
-  assign be_flush         = ftq.flush.valid && ftq.flush.backend;
-  assign be_fetch         = be_flush && ftq.flush.refetch;
-  assign pred_final       = f5_final || (f5_fresh && ftq.chk_final);
-  assign f5_done          = f5_valid && f5_written && pred_final && ibuf.enq_ready;
-  assign complete         = f5_done && !be_flush;
-  assign ifu_redirect     = complete && check_redirect;
-  assign override         = ftq.flush.valid && !ftq.flush.backend && !ifu_redirect;
-  assign override_f5      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f5_block.ptr;
-  assign override_f4      = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == next_ptr;
+  assign be_flush     = ftq.flush.valid && ftq.flush.backend;
+  assign be_fetch     = be_flush && ftq.flush.refetch;
+  assign pred_final   = f5_final || (f5_fresh && ftq.chk_final);
+  assign f5_done      = f5_valid && f5_written && pred_final && ibuf.enq_ready;
+  assign complete     = f5_done && !be_flush;
+  assign ifu_redirect = complete && check_redirect;
+  assign override     = ftq.flush.valid && !ftq.flush.backend && !ifu_redirect;
+  assign override_f5  = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f5_block.ptr;
+  assign override_f4  = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == next_ptr;
+
+  // Take the s3 result of the entry in F5, or of the one entering, straight from the BPU,
+  // because the FTQ writes it only at the end of the cycle and it is the entry's last word
+  logic s3_f5;
+  logic s3_f4;
+
+  assign s3_f5            = s3_valid && s3_ptr == f5_block.ptr;
+  assign s3_f4            = s3_valid && s3_ptr == next_ptr;
 
   // Writeback
   assign ftq.wb_valid     = rst_n && f5_done;
@@ -182,8 +177,7 @@ module lvf_ifu
   logic early_release;
 
   assign early_release = f5_valid && f5_from_uop && !f5_final && !early_sent && f5_written &&
-      !f5_skip && f5_lanes[0].fusion == FUSE_NONE && f5_lane_count != '0 && ibuf.empty &&
-      !be_flush && !f5_done;
+      !f5_skip && f5_lane_count != '0 && ibuf.empty && !be_flush && !f5_done;
 
   always_ff @(posedge clk) begin
     if (!rst_n || be_flush || f5_done || f5_load) begin
@@ -194,15 +188,16 @@ module lvf_ifu
   end
 
   // Hold the released op off the port in the next cycle when the block cannot complete there.
-  // That happens only when an override names the block before its prediction is final, and
-  // is known a cycle ahead, so the port is driven from a flop.
+  // That happens only when an override that s3 did not raise names the block before its
+  // prediction is final, and is known a cycle ahead, so the port is driven from a flop.
   logic dlv_hold_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n || be_flush) begin
       dlv_hold_q <= 1'b0;
     end else begin
-      dlv_hold_q <= (early_release || (early_sent && !f5_done)) && override_f5 && !ftq.chk_final;
+      dlv_hold_q <= (early_release || (early_sent && !f5_done)) && override_f5 &&
+          !ftq.chk_final && !s3_f5;
     end
   end
 
@@ -259,15 +254,7 @@ module lvf_ifu
       op.exc_cause        = f5_lanes[i].exc_cause;
       op.exc_second_half  = f5_lanes[i].exc_second_half;
       op.pc_from_redirect = f5_block.fault_block;
-
-      // Split a pair whose second instruction lies past the end of the block
-      if (unfuse_lanes[i]) begin
-        op.fusion  = FUSE_NONE;
-        op.inst2   = '0;
-        op.raw2    = '0;
-        op.is_rvc2 = 1'b0;
-      end
-      lane_ops[i] = op;
+      lane_ops[i]         = op;
     end
   end
 
@@ -317,15 +304,29 @@ module lvf_ifu
   logic     take_ftq;
   logic     lookup_ready;
   logic     uop_hold;
+  logic     late_lookup;
+  logic     late_live;
 
-  // Hold a request while U1 cannot take its lookup. A back-end flush empties U1, and the
-  // fetch of an IFU redirect is not looked up, so no redirect fetch waits for it.
-  assign uop_hold     = cfg.uop_cache && !lookup_ready;
+  // Look up the fetch of an IFU redirect in the next cycle from the held fetch registers,
+  // which keeps its late target off the tag SRAM address. F0 sends nothing in that cycle, so
+  // the lookups stay in request order.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      late_lookup <= 1'b0;
+    end else begin
+      late_lookup <= ifu_redirect && mem.req_ready && cfg.uop_cache;
+    end
+  end
+
+  // Hold a request while U1 cannot take its lookup, or while the late lookup takes U0. A
+  // back-end flush empties U1, so its fetch never waits.
+  assign uop_hold     = cfg.uop_cache && (!lookup_ready || late_lookup);
 
   assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
   assign ifu_next_ptr = ftq_ptr_inc(f5_block.ptr);
   assign req_stale    = override && ftq_younger(ftq.req_ptr, ftq.flush.ptr);
   assign pend_killed  = override && ftq_younger(pend_ptr, ftq.flush.ptr);
+  assign late_live    = late_lookup && cfg.uop_cache && !be_flush && !pend_killed;
   assign take_ftq     = !be_flush && !ifu_redirect && !pend_valid && !req_stale;
 
   always_comb begin
@@ -350,6 +351,8 @@ module lvf_ifu
     end
     mem.req_valid = mem.req_valid && rst_n;
   end
+
+  assign mem.req_lookup = cfg.uop_cache;
 
   assign ftq.req_ready  = rst_n && mem.req_ready && take_ftq && !uop_hold;
 
@@ -541,19 +544,19 @@ module lvf_ifu
   // Micro-op path: lookup beside the window request, U3 view and merge
   // -------------------------------------------------------------------------
 
-  // The late target of an IFU redirect stays off the tag SRAM address, so that fetch is not
-  // looked up
+  // The fetch of an IFU redirect is looked up in the next cycle
   logic     lookup_valid;
   ftq_ptr_t lookup_ptr;
   vaddr_t   lookup_vaddr;
 
-  assign lookup_valid = mem.req_valid && mem.req_ready && cfg.uop_cache && !ifu_redirect;
+  assign lookup_valid = late_live ||
+      (mem.req_valid && mem.req_ready && cfg.uop_cache && !ifu_redirect);
 
   always_comb begin
     if (be_flush) begin
       lookup_ptr   = be_next_ptr;
       lookup_vaddr = ftq.flush.target;
-    end else if (pend_valid) begin
+    end else if (pend_valid || late_lookup) begin
       lookup_ptr   = pend_ptr;
       lookup_vaddr = pend_vaddr;
     end else begin
@@ -602,6 +605,8 @@ module lvf_ifu
       .u3_data_bad (u3_data_bad),
       .u3_decide   (u3_decide),
       .u3_hit      (u3_take),
+      .miss_valid  (mem.uop_miss_valid),
+      .miss_ptr    (mem.uop_miss_ptr),
       .fill_valid  (fill_valid),
       .fill        (fill),
       .events      (uop_events)
@@ -634,6 +639,15 @@ module lvf_ifu
   assign u3_info.fill_ok     = 1'b0;
 
   // Take the next block in FTQ order from whichever path has it
+  // Report each decision to the memory side, which parks a looked-up request that misses. A
+  // block that a kill removes is not reported, because a new request of its entry may follow.
+  logic u3_killed;
+
+  assign u3_killed = killed(u3_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr);
+  assign mem.uop_valid = rst_n && u3_valid && u3_decide && !u3_killed;
+  assign mem.uop_ptr = u3_ptr;
+  assign mem.uop_hit = u3_take;
+
   lvf_fetch_merge u_merge (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -725,14 +739,14 @@ module lvf_ifu
       f5_valid    <= 1'b1;
       f5_written  <= ftq.chk_written;
       f5_final    <= ftq.chk_final;
-      f5_fresh    <= !override_f4;
+      f5_fresh    <= !override_f4 || s3_f4;
       f5_from_uop <= u3_take;
     end else if (f5_done || be_flush) begin
       f5_valid <= 1'b0;
     end else if (f5_valid && !f5_final) begin
       f5_written <= ftq.chk_written;
       f5_final   <= ftq.chk_final;
-      f5_fresh   <= !override_f5;
+      f5_fresh   <= !override_f5 || s3_f5;
     end
   end
 
@@ -745,7 +759,7 @@ module lvf_ifu
       f5_target     <= u3_target;
       f5_lanes      <= u3_lanes;
       f5_lane_count <= u3_lane_count;
-      f5_pred       <= ftq.chk_pred;
+      f5_pred       <= s3_f4 ? s3_pred : ftq.chk_pred;
       f5_ras_top    <= ftq.chk_ras_top;
     end else if (f5_load) begin
       f5_block      <= f4_block;
@@ -754,11 +768,11 @@ module lvf_ifu
       f5_target     <= f4_target;
       f5_lanes      <= f4_lanes;
       f5_lane_count <= f4_lane_count;
-      f5_pred       <= ftq.chk_pred;
+      f5_pred       <= s3_f4 ? s3_pred : ftq.chk_pred;
       f5_ras_top    <= ftq.chk_ras_top;
     end else begin
       if (f5_valid && !f5_final) begin
-        f5_pred    <= ftq.chk_pred;
+        f5_pred    <= s3_f5 ? s3_pred : ftq.chk_pred;
         f5_ras_top <= ftq.chk_ras_top;
       end
     end

@@ -11,18 +11,14 @@ module lvf_ifu_check
     input logic                            fault_block,
     input parcel_chk_t [BLOCK_PARCELS-1:0] chk,
     input vaddr_t      [BLOCK_PARCELS-1:0] target,
-    input offset_t     [  IFU_OPS_MAX-1:0] lane_offset,
-    input fusion_e     [  IFU_OPS_MAX-1:0] lane_fusion,
-    input logic        [  IFU_OPS_MAX-1:0] lane_rvc,
     // Only the end and next PC of the prediction are checked
     /* verilator lint_off UNUSEDSIGNAL */
     input block_pred_t                     pred,
     /* verilator lint_on UNUSEDSIGNAL */
     input vaddr_t                          ras_top,
 
-    // Block end and lanes kept
+    // Parcels kept
     output logic [BLOCK_PARCELS-1:0] keep_parcels,
-    output logic [  IFU_OPS_MAX-1:0] unfuse_lanes,
 
     // Writeback
     output pd_block_t                         pd,
@@ -49,6 +45,7 @@ module lvf_ifu_check
     END_TAKEN_OK,
     END_BAD_TARGET,
     END_FALSE_HIT,
+    END_PAIR_HIT,
     END_CUT
   } end_kind_e;
 
@@ -106,18 +103,56 @@ module lvf_ifu_check
     end
   end
 
-  // Decode the prediction
+  // Mark the second instruction of each fused pair
+  logic [P-1:0] pair_second;
+
+  always_comb begin
+    for (int p = 0; p < P; p++) begin
+      pair_second[p] = start[p] && !op_first[p];
+    end
+  end
+
+  // Decode the prediction. A pair is one op for the block end, so its second instruction is
+  // within the end whenever its first one is, and a taken offset on its first instruction
+  // moves to the second one.
   logic [P-1:0] taken_hot;
   logic [P-1:0] in_bound;
+  logic [P-1:0] pred_bound;
+  logic [P-1:0] taken_at;
   logic [P-1:0] taken_op;
+  logic [P-1:0] pair_taken;
 
   always_comb begin
     for (int p = 0; p < P; p++) begin
       taken_hot[p] = pred.taken && pred.taken_offset == offset_t'(p);
-      in_bound[p]  = pred.taken ? offset_t'(p) <= pred.taken_offset : END_W'(p) < pred.fall_through;
+      pred_bound[p] = pred.taken ? offset_t'(p) <= pred.taken_offset :
+          END_W'(p) < pred.fall_through;
     end
     for (int p = 0; p < P; p++) begin
-      taken_op[p] = start[p] && (taken_hot[p] || (p < P - 1 && !rvc[p] && taken_hot[(p+1)%P]));
+      taken_at[p] = start[p] && (taken_hot[p] || (p < P - 1 && !rvc[p] && taken_hot[(p+1)%P]));
+    end
+    for (int p = 0; p < P; p++) begin
+      logic first_in;
+      logic first_taken;
+      first_in = 1'b0;
+      first_taken = 1'b0;
+      if (p >= 1 && start[(p+P-1)%P] && rvc[(p+P-1)%P]) begin
+        first_in = pred_bound[(p+P-1)%P];
+        first_taken = taken_at[(p+P-1)%P];
+      end
+      if (p >= 2 && start[(p+P-2)%P] && !rvc[(p+P-2)%P]) begin
+        first_in = pred_bound[(p+P-2)%P];
+        first_taken = taken_at[(p+P-2)%P];
+      end
+      in_bound[p]   = pred_bound[p] || (pair_second[p] && first_in);
+      pair_taken[p] = pair_second[p] && first_taken;
+    end
+    for (int p = 0; p < P; p++) begin
+      logic pair_first;
+      pair_first = 1'b0;
+      if (p < P - 1 && rvc[p] && pair_second[(p+1)%P]) pair_first = 1'b1;
+      if (p < P - 2 && !rvc[p] && pair_second[(p+2)%P]) pair_first = 1'b1;
+      taken_op[p] = (taken_at[p] && !(start[p] && pair_first)) || pair_taken[p];
     end
   end
 
@@ -187,6 +222,8 @@ module lvf_ifu_check
       last_any = 1'b1;
       if (|(first_stop & stop_fault)) begin
         last_kind = END_FAULT;
+      end else if (|(first_stop & pair_taken)) begin
+        last_kind = END_PAIR_HIT;
       end else if (|(first_stop & stop_jal)) begin
         last_kind = END_MISSED_JAL;
       end else if (|(first_stop & stop_jalr & is_ret)) begin
@@ -271,7 +308,7 @@ module lvf_ifu_check
         taken           = 1'b1;
         redirect_target = ras_top;
       end
-      END_FALSE_HIT: begin
+      END_FALSE_HIT, END_PAIR_HIT: begin
         reason    = IFU_RD_FALSE_HIT;
         false_hit = 1'b1;
       end
@@ -295,25 +332,6 @@ module lvf_ifu_check
   assign op_valid = keep & op_first;
 
   assign keep_parcels = keep;
-
-  // A pair is split where the predicted end falls between its instructions. This is decided
-  // from the prediction alone, because a lane is split only when it is the last one kept.
-  always_comb begin
-    for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      block_end_t first;
-      block_end_t second;
-      logic       end_inside;
-      first  = block_end_t'(lane_offset[i]);
-      second = first + (lane_rvc[i] ? block_end_t'(1) : block_end_t'(2));
-      if (pred.taken) begin
-        end_inside = block_end_t'(pred.taken_offset) == first ||
-            (!lane_rvc[i] && block_end_t'(pred.taken_offset) == first + block_end_t'(1));
-      end else begin
-        end_inside = first < pred.fall_through && pred.fall_through <= second;
-      end
-      unfuse_lanes[i] = lane_fusion[i] != FUSE_NONE && end_inside;
-    end
-  end
 
   // Predecode results of the kept instructions
   always_comb begin

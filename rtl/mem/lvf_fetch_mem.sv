@@ -87,6 +87,7 @@ module lvf_fetch_mem
   rq_idx_t                                   f1_idx_q;
   ftq_ptr_t                                  f1_ptr_q;
   vaddr_t                                    f1_vaddr_q;
+  logic                                      f1_lookup_q;
 
   logic                                      f2_valid_q;
   rq_idx_t                                   f2_idx_q;
@@ -107,6 +108,8 @@ module lvf_fetch_mem
   vaddr_t                                    replay_vaddr;
   logic         [   RQ_DEPTH-1:0][LINES-1:0] rq_axi_error;
   line_fault_t  [   RQ_DEPTH-1:0][LINES-1:0] rq_walk_fault;
+  logic         [   RQ_DEPTH-1:0]            rq_pending;
+  logic         [   RQ_DEPTH-1:0]            rq_served;
 
   itlb_result_t [      LINES-1:0]            tlb_result;
   logic                                      walk_ready;
@@ -185,8 +188,12 @@ module lvf_fetch_mem
 
   assign f2_killed = f2_valid_q &&
       kill_now(f2_ptr_q, ifu.kill_all, ifu.kill_valid, ifu.kill_ptr);
+  // A request that the micro-op cache served leaves F2 without an answer, so it is never held
+  logic f2_served;
+
+  assign f2_served = rq_served[f2_idx_q];
   assign f2_head   = (f2_idx_q == rq_head);
-  assign f2_hold   = f2_head && !ifu.resp_ready;
+  assign f2_hold   = f2_head && !ifu.resp_ready && !f2_served;
   assign f2_stall  = f2_valid_q && f2_hold;
 
   // A fill owns the arrays for its cycle, and a held response owns the read data
@@ -233,8 +240,9 @@ module lvf_fetch_mem
       f1_ptr_q   <= replay_ptr;
       f1_vaddr_q <= replay_vaddr;
     end else if (f1_free) begin
-      f1_ptr_q   <= ifu.req_ptr;
-      f1_vaddr_q <= ifu.req_vaddr;
+      f1_ptr_q    <= ifu.req_ptr;
+      f1_vaddr_q  <= ifu.req_vaddr;
+      f1_lookup_q <= ifu.req_lookup;
     end else begin
       f1_idx_q <= f1_idx;
     end
@@ -318,20 +326,28 @@ module lvf_fetch_mem
   logic resp_valid;
   logic answer;
   logic f2_done;
+  logic f2_parked;
+  logic f2_act;
   logic fire;
   logic to_wait;
 
+  // Park a request whose micro-op lookup is undecided when it cannot be answered, so that a
+  // block that hits never starts a miss or waits for one
+  assign f2_parked = rq_pending[f2_idx_q] && !complete;
+
   // The queue takes an answer that this cycle's kill suppresses as answered, which removes the
-  // request just as the kill would, and keeps the kill off the queue's state.
-  assign resp_valid = rst_n && f2_valid_q && f2_head && !f2_killed && complete;
-  assign answer = f2_valid_q && f2_head && complete && ifu.resp_ready;
+  // request just as the kill would, and keeps the kill off the queue's state. A served request
+  // leaves as if answered, without a response.
+  assign resp_valid = rst_n && f2_valid_q && f2_head && !f2_killed && complete && !f2_served;
+  assign answer = f2_valid_q && f2_head && ((complete && ifu.resp_ready) || f2_served);
   assign fire = f2_valid_q && !f2_stall;
   assign to_wait = fire && !answer;
 
   // Let a lookup that leaves F2 update the cache and MSHRs even when this cycle's kill removes it.
   // The kill then reaches only the response and the request queue, which keeps the redirect off
-  // the array and MSHR state.
+  // the array and MSHR state. A parked or served request acts on nothing.
   assign f2_done = f2_valid_q && !f2_hold;
+  assign f2_act  = f2_done && !f2_parked && !f2_served;
 
   assign ifu.resp_valid = resp_valid;
   assign ifu.resp_ptr = f2_ptr_q;
@@ -351,9 +367,10 @@ module lvf_fetch_mem
 
   // A line that needs a walk or a fill leaves the request incomplete, so these do not wait for
   // the answer logic
-  assign walk_want = fire && (need_walk[0] || (line1_on && need_walk[1]));
+  assign walk_want = fire && !f2_parked && !f2_served &&
+      (need_walk[0] || (line1_on && need_walk[1]));
   assign walk_line = !need_walk[0];
-  assign fill_want = {LINES{f2_done && !f2_stale_q}} & need_fill & {line1_on, 1'b1};
+  assign fill_want = {LINES{f2_act && !f2_stale_q}} & need_fill & {line1_on, 1'b1};
   assign any_mshr_done = mshr_done != '0;
 
   line_wait_t [LINES-1:0] line_wait;
@@ -377,6 +394,7 @@ module lvf_fetch_mem
       .push            (f1_valid_q && f1_new_q),
       .push_ptr        (f1_ptr_q),
       .push_vaddr      (f1_vaddr_q),
+      .push_lookup     (f1_lookup_q),
       .push_idx        (rq_push_idx),
       .space           (rq_space),
       .head            (rq_head),
@@ -392,6 +410,7 @@ module lvf_fetch_mem
       .f2_axi_error    (line_axi_error),
       .f2_retry        (retry),
       .f2_walk_wait    (walk_want && !walk_done),
+      .f2_park         (f2_parked),
       .axi_error       (rq_axi_error),
       .walk_fault      (rq_walk_fault),
       .walk_issue      (walk_want && walk_ready),
@@ -402,7 +421,15 @@ module lvf_fetch_mem
       .mshr_error      (mshr_error),
       .kill_valid      (ifu.kill_valid),
       .kill_all        (ifu.kill_all),
-      .kill_ptr        (ifu.kill_ptr)
+      .kill_ptr        (ifu.kill_ptr),
+      .uop_enable      (cfg.uop_cache),
+      .uop_valid       (ifu.uop_valid),
+      .uop_ptr         (ifu.uop_ptr),
+      .uop_hit         (ifu.uop_hit),
+      .uop_miss_valid  (ifu.uop_miss_valid),
+      .uop_miss_ptr    (ifu.uop_miss_ptr),
+      .pending         (rq_pending),
+      .served          (rq_served)
   );
 
   // ITLB
@@ -475,7 +502,7 @@ module lvf_fetch_mem
       .f2_hit      (cache_hit),
       .f2_parity   (cache_parity),
       .f2_window   (cache_window),
-      .f2_done     (f2_done),
+      .f2_done     (f2_act),
       .f2_used     (used),
       .parity_error(parity_error),
       .fill_valid  (fill_valid),
@@ -592,15 +619,15 @@ module lvf_fetch_mem
   logic lookup_done;
   logic page_cross;
 
-  assign lookup_done = f2_done && lookup[0];
+  assign lookup_done = f2_act && lookup[0];
   assign page_cross  = &f2_vaddr_q[11:LINE_OFFSET_W-1];
 
   always_comb begin
     events = '0;
     events.icache_lookup = lookup_done;
     events.icache_miss = lookup_done && ((used & ~cache_hit) != '0);
-    events.itlb_lookup[0] = f2_done && f2_translate_q;
-    events.itlb_lookup[1] = f2_done && f2_translate_q && page_cross && lookup[0];
+    events.itlb_lookup[0] = f2_act && f2_translate_q;
+    events.itlb_lookup[1] = f2_act && f2_translate_q && page_cross && lookup[0];
     events.itlb_miss[0] = events.itlb_lookup[0] && f2_tlb_q[0].miss;
     events.itlb_miss[1] = events.itlb_lookup[1] && f2_tlb_q[1].miss;
     events.walk = ptw_req_valid && ptw_req_ready;

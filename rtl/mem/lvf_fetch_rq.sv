@@ -11,6 +11,7 @@ module lvf_fetch_rq
     input  logic     push,
     input  ftq_ptr_t push_ptr,
     input  vaddr_t   push_vaddr,
+    input  logic     push_lookup,
     output rq_idx_t  push_idx,
 
     // Room for a request accepted this cycle, after this cycle's answer and kills
@@ -34,6 +35,7 @@ module lvf_fetch_rq
     input logic       [LINES-1:0] f2_axi_error,
     input logic                   f2_retry,
     input logic                   f2_walk_wait,
+    input logic                   f2_park,
 
     // Results recorded for a request
     output logic [RQ_DEPTH-1:0][LINES-1:0] axi_error,
@@ -52,7 +54,17 @@ module lvf_fetch_rq
     // Kills
     input logic     kill_valid,
     input logic     kill_all,
-    input ftq_ptr_t kill_ptr
+    input ftq_ptr_t kill_ptr,
+
+    // Micro-op cache decisions
+    input  logic                    uop_enable,
+    input  logic                    uop_valid,
+    input  ftq_ptr_t                uop_ptr,
+    input  logic                    uop_hit,
+    input  logic                    uop_miss_valid,
+    input  ftq_ptr_t                uop_miss_ptr,
+    output logic     [RQ_DEPTH-1:0] pending,
+    output logic     [RQ_DEPTH-1:0] served
 );
 
   typedef logic [RQ_DEPTH-1:0] rq_mask_t;
@@ -65,6 +77,9 @@ module lvf_fetch_rq
   line_wait_t  [  RQ_DEPTH-1:0][LINES-1:0] line_wait_q;
   rq_mask_t                                retry_q;
   rq_mask_t                                walk_wait_q;
+  rq_mask_t                                pending_q;
+  rq_mask_t                                parked_q;
+  rq_mask_t                                served_q;
   logic        [  RQ_DEPTH-1:0][LINES-1:0] axi_error_q;
   line_fault_t [  RQ_DEPTH-1:0][LINES-1:0] walk_fault_q;
   rq_idx_t                                 head_q;
@@ -75,7 +90,15 @@ module lvf_fetch_rq
   logic        [     LINES-1:0]            owner_lines_q;
 
   assign head = head_q;
-  assign axi_error = axi_error_q;
+  assign pending = pending_q;
+  assign served = served_q;
+
+  // Remove the oldest request once the micro-op cache has served it and it waits in the queue.
+  // It is never in F1 or F2 then, so no answer meets it.
+  logic drop_head;
+
+  assign drop_head  = valid_q[head_q] && !dead_q[head_q] && waiting_q[head_q] && served_q[head_q];
+  assign axi_error  = axi_error_q;
   assign walk_fault = walk_fault_q;
 
   // Register the kill of each request and remove it in the next cycle, so that the kill ports
@@ -109,7 +132,7 @@ module lvf_fetch_rq
   logic room;
   logic any_younger;
 
-  assign live_count = count_q - dead_count + RQ_COUNT_W'(push);
+  assign live_count = count_q - dead_count + RQ_COUNT_W'(push) - RQ_COUNT_W'(drop_head);
   assign room = live_count < RQ_COUNT_W'(RQ_DEPTH);
   assign any_younger = (younger != '0) || (push && push_younger);
   assign space = room || kill_all || (kill_valid && any_younger);
@@ -121,23 +144,28 @@ module lvf_fetch_rq
   always_comb begin
     for (int i = 0; i < RQ_DEPTH; i++) begin
       ready[i] = waiting_q[i] && !line_wait_q[i][0].valid && !line_wait_q[i][1].valid &&
-          !retry_q[i] && !walk_wait_q[i];
+          !retry_q[i] && !walk_wait_q[i] && !(parked_q[i] && pending_q[i]) && !served_q[i];
     end
   end
 
+  // A parked request that has been decided has sent no misses yet, so it replays as soon as it
+  // is ready even when an older request still waits, and its misses overlap the older ones.
   always_comb begin
     logic found;
+    logic seen;
     found = 1'b0;
+    seen = 1'b0;
     replay_valid = 1'b0;
     replay_idx = head_q;
     for (int k = 0; k < RQ_DEPTH; k++) begin
       rq_idx_t i;
       i = head_q + rq_idx_t'(k);
-      if (!found && live[i] && waiting_q[i]) begin
+      if (!found && live[i] && waiting_q[i] && (!seen || (ready[i] && parked_q[i]))) begin
         found = 1'b1;
         replay_idx = i;
         replay_valid = ready[i] && !kill_all && !(kill_valid && younger[i]);
       end
+      if (live[i] && waiting_q[i]) seen = 1'b1;
     end
   end
 
@@ -154,8 +182,9 @@ module lvf_fetch_rq
       head_q  <= '0;
       count_q <= '0;
     end else begin
-      head_q  <= head_q + rq_idx_t'(f2_answer);
-      count_q <= count_q - dead_count - RQ_COUNT_W'(f2_answer) + RQ_COUNT_W'(push);
+      head_q <= head_q + rq_idx_t'(f2_answer) + rq_idx_t'(drop_head);
+      count_q <= count_q - dead_count - RQ_COUNT_W'(f2_answer) - RQ_COUNT_W'(drop_head) +
+          RQ_COUNT_W'(push);
     end
   end
 
@@ -163,9 +192,14 @@ module lvf_fetch_rq
   for (genvar i = 0; i < RQ_DEPTH; i++) begin : g_entry
     logic pushed;
     logic at_f2;
+    logic decided;
+    logic dropped;
 
     assign pushed = push && (push_idx == rq_idx_t'(i));
-    assign at_f2  = (f2_idx == rq_idx_t'(i));
+    assign at_f2 = (f2_idx == rq_idx_t'(i));
+    assign decided = (uop_valid && (pushed ? push_ptr : ptr_q[i]) == uop_ptr) ||
+        (uop_miss_valid && (pushed ? push_ptr : ptr_q[i]) == uop_miss_ptr);
+    assign dropped = drop_head && (head_q == rq_idx_t'(i));
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -175,11 +209,28 @@ module lvf_fetch_rq
         retry_q[i] <= 1'b0;
         walk_wait_q[i] <= 1'b0;
         line_wait_q[i] <= '0;
+        pending_q[i] <= 1'b0;
+        served_q[i] <= 1'b0;
+        parked_q[i] <= 1'b0;
       end else begin
         if (pushed) begin
           valid_q[i] <= 1'b1;
-        end else if (dead_q[i] || (at_f2 && f2_answer)) begin
+        end else if (dead_q[i] || (at_f2 && f2_answer) || dropped) begin
           valid_q[i] <= 1'b0;
+        end
+
+        // Micro-op decision, pending from the push until the decision or the disable
+        if (pushed) begin
+          pending_q[i] <= push_lookup && uop_enable && !decided;
+          served_q[i]  <= uop_valid && uop_hit && push_ptr == uop_ptr;
+        end else if (!valid_q[i] || dead_q[i] || (at_f2 && f2_answer) || dropped) begin
+          pending_q[i] <= 1'b0;
+          served_q[i]  <= 1'b0;
+        end else if (decided) begin
+          pending_q[i] <= 1'b0;
+          served_q[i]  <= uop_valid && uop_hit && ptr_q[i] == uop_ptr;
+        end else if (!uop_enable) begin
+          pending_q[i] <= 1'b0;
         end
 
         // A request pushed in the kill cycle is older than the kill and dies with it
@@ -190,10 +241,16 @@ module lvf_fetch_rq
         end
 
         // Wait flags
-        if (pushed || dead_q[i] || (replay_take && (replay_idx == rq_idx_t'(i)))) begin
+        if (pushed || dead_q[i] || dropped || (replay_take && (replay_idx == rq_idx_t'(i)))) begin
           waiting_q[i] <= 1'b0;
         end else if (at_f2 && f2_wait) begin
           waiting_q[i] <= 1'b1;
+        end
+
+        if (pushed) begin
+          parked_q[i] <= 1'b0;
+        end else if (at_f2 && f2_wait) begin
+          parked_q[i] <= f2_park;
         end
 
         if (pushed) begin

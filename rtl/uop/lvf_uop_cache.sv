@@ -35,6 +35,10 @@ module lvf_uop_cache
     input  logic                        u3_decide,
     input  logic                        u3_hit,
 
+    // Early report of a lookup that U1 did not find
+    output logic     miss_valid,
+    output ftq_ptr_t miss_ptr,
+
     // Fill from F5
     input logic      fill_valid,
     input uop_fill_t fill,
@@ -137,6 +141,13 @@ module lvf_uop_cache
   always_ff @(posedge clk) begin
     clear_asid_value_q <= be_redirect.sfence.asid;
   end
+
+  // Drop the fill on a redirect that clears lines or changes the context of its tag. Other
+  // redirects leave the fetched bytes valid, so the fill carries on.
+  logic fill_stop;
+
+  assign fill_stop = be_redirect.valid && (be_redirect.fence_i || be_redirect.sfence.valid ||
+      pmp_change || ctx_next != ctx_q);
 
   // -------------------------------------------------------------------------
   // Arrays
@@ -257,23 +268,23 @@ module lvf_uop_cache
   // Lookup pipeline
   // -------------------------------------------------------------------------
 
-  logic       u1_valid;
-  ftq_ptr_t   u1_ptr;
-  vaddr_t     u1_vaddr;
-  logic       u1_spoiled;
-  logic       u2_valid;
-  uop_block_t u2_block;
-  logic       u2_spoiled;
-  logic       u3_valid_q;
+  logic                      u1_valid;
+  ftq_ptr_t                  u1_ptr;
+  vaddr_t                    u1_vaddr;
+  logic       [UOP_WAYS-1:0] u1_written;
+  logic                      u2_valid;
+  uop_block_t                u2_block;
+  logic                      u2_spoiled;
+  logic                      u3_valid_q;
 
-  logic       u1_killed;
-  logic       u2_killed;
-  logic       u3_killed;
-  logic       u1_move;
-  logic       u2_move;
-  logic       u2_free;
-  logic       u3_free;
-  logic       u3_leave;
+  logic                      u1_killed;
+  logic                      u2_killed;
+  logic                      u3_killed;
+  logic                      u1_move;
+  logic                      u2_move;
+  logic                      u2_free;
+  logic                      u3_free;
+  logic                      u3_leave;
 
   assign u1_killed = u1_valid && stage_killed(u1_ptr, kill_all, kill_valid, kill_ptr);
   assign u2_killed = u2_valid && stage_killed(u2_block.ptr, kill_all, kill_valid, kill_ptr);
@@ -344,25 +355,40 @@ module lvf_uop_cache
   end
 
   // Load U1 whenever it can take a lookup, so that the late IFU redirect reaches only its
-  // valid bit. A fill of the set in or after the tag read leaves the tags stale, and the
-  // stale word of a way that the fill has just made valid must not be taken for a parity
-  // error.
+  // valid bit. A way that a fill writes in or after the tag read holds a stale tag word, so
+  // U1 neither matches it nor takes its word for a parity error. The other ways stay usable.
+  function automatic logic [UOP_WAYS-1:0] way_hot(uop_way_t way);
+    return UOP_WAYS'(1) << way;
+  endfunction
+
   always_ff @(posedge clk) begin
     if (u1_take) begin
       u1_ptr     <= read_ptr;
       u1_vaddr   <= read_vaddr;
       u1_set_hot <= {UOP_WAYS{set_hot(tag_read_set)}};
-      u1_spoiled <= w_valid && w_set == tag_read_set;
+      u1_written <= (w_valid && w_set == tag_read_set) ? way_hot(w_way) : '0;
     end else if (w_valid && w_set == uop_set(u1_vaddr)) begin
-      u1_spoiled <= 1'b1;
+      u1_written <= u1_written | way_hot(w_way);
     end
   end
+
+  // Remember whether the lookup ahead found a block that spills into the next window
+  logic     ahead_valid;
+  ftq_ptr_t ahead_ptr;
+  vaddr_t   ahead_seq;
+  logic     ahead_spill;
+  logic     expect_skip;
+
+  assign expect_skip = ahead_valid && ahead_spill && ftq_ptr_inc(
+      ahead_ptr
+  ) == u1_ptr && u1_vaddr == ahead_seq;
 
   // U1: compare the ways for both lines and both skip forms, with a clear that is still
   // being written already applied
   uop_pc_tag_t                                   pc_tag;
   logic        [UOP_WAYS-1:0]                    way_live;
   logic        [UOP_WAYS-1:0]                    base_match;
+  logic        [UOP_WAYS-1:0]                    stale_match;
   logic        [UOP_WAYS-1:0]                    tag_bad;
   logic        [         1:0][1:0][UOP_WAYS-1:0] match;
   logic                                          skip_one;
@@ -383,9 +409,11 @@ module lvf_uop_cache
       tag = tag_rdata[w];
       way_live[w] = way_valid[w] && !clear_all_q &&
           !(clear_asid_q && !way_global[w] && way_asid[w] == clear_asid_value_q);
-      base_match[w] = way_live[w] && tag.pc == pc_tag && tag.mode == ctx_q.mode &&
-          tag.priv == ctx_q.priv && (way_global[w] || way_asid[w] == ctx_q.asid);
-      tag_bad[w] = way_live[w] && uop_tag_parity(tag) != tag.parity;
+      base_match[w] = way_live[w] && !u1_written[w] && tag.pc == pc_tag &&
+          tag.mode == ctx_q.mode && tag.priv == ctx_q.priv &&
+          (way_global[w] || way_asid[w] == ctx_q.asid);
+      stale_match[w] = way_live[w] && u1_written[w] && tag.pc == pc_tag && tag.line == 1'b0;
+      tag_bad[w] = way_live[w] && !u1_written[w] && uop_tag_parity(tag) != tag.parity;
       for (int l = 0; l < 2; l++) begin
         for (int s = 0; s < 2; s++) begin
           match[l][s][w] = base_match[w] && tag.line == l[0] && tag.skip == s[0];
@@ -394,7 +422,8 @@ module lvf_uop_cache
     end
   end
 
-  assign skip_one  = match[0][0] == '0;
+  // Take the expected skip form when it is cached, else the other one
+  assign skip_one  = expect_skip ? match[0][1] != '0 : match[0][0] == '0;
   assign hit0      = match[0][skip_one];
   assign hit1      = match[1][skip_one];
   assign found0    = hit0 != '0;
@@ -413,15 +442,50 @@ module lvf_uop_cache
     u1_block           = '0;
     u1_block.ptr       = u1_ptr;
     u1_block.vaddr     = u1_vaddr;
-    u1_block.present   = found0 && (!two_lines || lines_join) && tag_bad == '0;
-    u1_block.found     = u1_block.present && !u1_spoiled;
+    u1_block.found     = found0 && (!two_lines || lines_join) && tag_bad == '0;
+    u1_block.present   = u1_block.found || stale_match != '0;
     u1_block.skip      = skip_one;
     u1_block.two_lines = two_lines;
     u1_block.count0    = tag_rdata[way0].count;
     u1_block.count1    = tag_rdata[way1].count;
     u1_block.way0      = way0;
     u1_block.way1      = way1;
-    u1_block.tag_bad   = u1_spoiled ? '0 : tag_bad;
+    u1_block.tag_bad   = tag_bad;
+  end
+
+  // Report a lookup that U1 did not find in the next cycle, so that the memory side sends its
+  // misses without waiting for U3. The report repeats while U1 holds the block.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      miss_valid <= 1'b0;
+    end else begin
+      miss_valid <= u1_valid && !u1_killed && enable && !u1_block.found;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    miss_ptr <= u1_ptr;
+  end
+
+  // Record the block as the lookup ahead of the next one
+  block_end_t last_end;
+
+  assign last_end = two_lines ? tag_rdata[way1].line_end : tag_rdata[way0].line_end;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || kill_all || !enable) begin
+      ahead_valid <= 1'b0;
+    end else if (u1_move) begin
+      ahead_valid <= !u1_killed;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (u1_move) begin
+      ahead_ptr   <= u1_ptr;
+      ahead_seq   <= u1_vaddr + VADDR_W'(32);
+      ahead_spill <= u1_block.found && last_end == END_W'(WINDOW_PARCELS);
+    end
   end
 
   // Read both lines as the block moves on, each from its own bank
@@ -447,8 +511,10 @@ module lvf_uop_cache
 
   always_ff @(posedge clk) begin
     if (u1_move) begin
-      u2_block   <= u1_block;
-      u2_spoiled <= w_valid && w_set == uop_set(u1_vaddr);
+      u2_block <= u1_block;
+      u2_spoiled <= w_valid && w_set == uop_set(
+          u1_vaddr
+      ) && (w_way == way0 || (two_lines && w_way == way1));
     end
   end
 
@@ -580,10 +646,10 @@ module lvf_uop_cache
   uop_way_t  fill_way;
 
   assign fl_last   = fl_valid && (fl_second || !fl.two_lines);
-  assign fill_take = fill_valid && enable && !be_redirect.valid && (!fl_valid || fl_last);
+  assign fill_take = fill_valid && enable && !fill_stop && (!fl_valid || fl_last);
 
   always_ff @(posedge clk) begin
-    if (!rst_n || be_redirect.valid) begin
+    if (!rst_n || fill_stop) begin
       fl_valid <= 1'b0;
     end else if (fill_take) begin
       fl_valid <= 1'b1;
@@ -679,11 +745,11 @@ module lvf_uop_cache
     end
   end
 
-  // Register the write. A back-end redirect drops it, so a fence.i or sfence.vma never meets
-  // a line chosen in its own cycle.
+  // Register the write. A redirect that stops the fill drops it, so a fence.i or sfence.vma
+  // never meets a line chosen in its own cycle.
   logic choose_write;
 
-  assign choose_write = fl_valid && enable && !be_redirect.valid;
+  assign choose_write = fl_valid && enable && !fill_stop;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
