@@ -366,15 +366,20 @@ module lvf_mem_tb;
           else demand_walks++;
         end
 
-        // Prefetch handshake: the block's line becomes legal to read
+        // Prefetch handshake: the block's lines become legal to read, the next line too when the
+        // window crosses into it
         pf_req_ready_seen = pf_req_valid && pf_req_ready;
         if (pf_req_valid && pf_req_ready) begin
-          line_ref_t line;
           pf_taken++;
-          line = line_ref(env.world, ctx_now, pf_req_start_pc & ~vaddr_t'(LINE_BYTES - 1));
-          if (line.fetch && !line.exc) begin
-            if (!legal_lines.exists(line.paddr)) legal_lines[line.paddr] = 2'b00;
-            legal_lines[line.paddr] |= (ctx_now.priv == PRIV_U) ? 2'b01 : 2'b10;
+          for (int k = 0; k < 2; k++) begin
+            line_ref_t line;
+            if (k == 1 && !pf_req_start_pc[5]) continue;
+            line = line_ref(env.world, ctx_now,
+                            (pf_req_start_pc & ~vaddr_t'(LINE_BYTES - 1)) + vaddr_t'(k * LINE_BYTES));
+            if (line.fetch && !line.exc) begin
+              if (!legal_lines.exists(line.paddr)) legal_lines[line.paddr] = 2'b00;
+              legal_lines[line.paddr] |= (ctx_now.priv == PRIV_U) ? 2'b01 : 2'b10;
+            end
           end
         end
         if (pf_req_ready && !cfg.prefetch) env.fail("pf_req_ready high while cfg.prefetch is 0");

@@ -634,7 +634,9 @@
     base = vaddr_t'(CODE_PA) + vaddr_t'(16'h3000);
     issue_gap_percent = 0;
 
-    $display("%s: eight cold lines, two blocks each", test_name);
+    // The second block of each line crosses into the next one, so the last also prefetches
+    // the ninth line
+    $display("%s: eight cold lines, two blocks each, the second crossing", test_name);
     reads_before  = ar_total;
     events_before = pf_events;
     for (int line = 0; line < 8; line++) begin
@@ -642,11 +644,11 @@
       prefetch(base + vaddr_t'(line * LINE_BYTES + 32));
     end
     prefetch_drain();
-    if (ar_total - reads_before != 8) env.fail($sformatf("eight prefetched lines made %0d reads", ar_total - reads_before));
-    if (pf_events - events_before != 8) env.fail($sformatf("eight prefetched lines made %0d prefetch events", pf_events - events_before));
-    for (int line = 0; line < 8; line++) issue(base + vaddr_t'(line * LINE_BYTES + 4), 1'b1);
+    if (ar_total - reads_before != 9) env.fail($sformatf("eight crossing pairs made %0d reads, expected 9", ar_total - reads_before));
+    if (pf_events - events_before != 9) env.fail($sformatf("eight crossing pairs made %0d prefetch events, expected 9", pf_events - events_before));
+    for (int line = 0; line < 9; line++) issue(base + vaddr_t'(line * LINE_BYTES + 4), 1'b1);
     drain();
-    if (ar_total - reads_before != 8) env.fail("prefetched lines missed on the demand fetch");
+    if (ar_total - reads_before != 9) env.fail("prefetched lines missed on the demand fetch");
 
     $display("%s: blocks close behind the demand fetch are left to it", test_name);
     reads_before = ar_total;
