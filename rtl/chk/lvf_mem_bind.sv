@@ -65,7 +65,9 @@ bind lvf_fetch_mem lvf_mem_checker u_mem_checker (
     .uop_valid         (ifu.uop_valid),
     .uop_ptr           (ifu.uop_ptr),
     .uop_hit           (ifu.uop_hit),
-    .served_leave      (u_rq.drop_head || (f2_valid_q && f2_head && f2_served)),
+    .served_leave      ((u_rq.drop_head || (f2_valid_q && f2_head && f2_served)) &&
+        !ifu.kill_all && !(ifu.kill_valid && lvf_pkg::ftq_younger(
+        u_rq.drop_head ? u_rq.ptr_q[u_rq.head_q] : f2_ptr_q, ifu.kill_ptr))),
     .served_leave_ptr  (u_rq.drop_head ? u_rq.ptr_q[u_rq.head_q] : f2_ptr_q),
     .cfg_prefetch      (cfg.prefetch),
     .pf_req_valid      (pf_req_valid),

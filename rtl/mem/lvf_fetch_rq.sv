@@ -115,7 +115,8 @@ module lvf_fetch_rq
   always_comb begin
     dead_count = '0;
     for (int i = 0; i < RQ_DEPTH; i++) begin
-      answered[i] = f2_answer && (f2_idx == rq_idx_t'(i));
+      answered[i] = (f2_answer && (f2_idx == rq_idx_t'(i))) ||
+          (drop_head && (head_q == rq_idx_t'(i)));
       live[i] = valid_q[i] && !dead_q[i];
       younger[i] = live[i] && ftq_younger(ptr_q[i], kill_ptr);
       killed[i] = live[i] && !answered[i] && (kill_all || (kill_valid && younger[i]));
