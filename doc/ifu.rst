@@ -577,10 +577,11 @@ A block fills the cache when it completes F5 from the cache path and
 
 The fill takes every op of the window as F4 placed it, from the first parcel
 (or the second, when the block skipped) to parcel 15, before the check trims
-it to the predicted end. Fused pairs are stored fused, as F4 built them. Ops 0 to 7
-form line 0, and ops 8 to 15 form line 1. The tag takes the context in force
-(privilege, translation mode and ASID), and G is the G bit of the page that
-the memory side reported with the window. It is 1 when translation is off.
+it to the predicted end. Fused pairs are stored fused, as F4 built them. Ops 0
+to 7 form line 0, and ops 8 to 15 form line 1. The tag takes the context in
+force (privilege, translation mode and ASID), and G is the G bit of the page
+that the memory side reported with the window. It is 1 when translation is
+off.
 
 The fill is registered at the end of the completion cycle. It then chooses
 the way of one line per cycle, line 0 first, and writes that line in the
@@ -653,11 +654,11 @@ skip 0. U1 takes the expected form when it is cached and the other form
 otherwise, and U3 still checks the skip against the block ahead.
 
 The lookup finds the block when line 0 matches and, if its ``end`` is below
-16, line 1 matches with the same skip, its ``start`` equals line 0's
-``end`` and it sits in the other bank, and no valid way of the set has a tag
-parity error. The ``start`` check keeps a line 1 from one fill from joining
-a line 0 from another (for example one filled with other fusion settings, or
-a fill cut short by a flush). Both lines hold every op of the window, so a found block
+16, line 1 matches with the same skip, its ``start`` equals line 0's ``end``
+and it sits in the other bank, and no valid way of the set has a tag parity
+error. The ``start`` check keeps a line 1 from one fill from joining a line 0
+from another (for example one filled with other fusion settings, or a fill cut
+short by a redirect). Both lines hold every op of the window, so a found block
 reaches the block's predicted end whatever the prediction is or becomes. A
 block with line 0 but not line 1 is a miss, and the cache path serves it.
 
@@ -783,10 +784,11 @@ reads, so a lookup started in the redirect cycle already sees it.
        context in force
      - every line, because lines are not checked against PMP when they hit
 
-Every back-end flush also drops every lookup in U0 to U3. A reset clears the valid, G, ASID and fill key flops and the
-pseudo-LRU state, and the SRAMs are not walked, so the micro-op cache adds
-nothing to the initialization time. A tag or data word that was never
-written is never compared, because its valid bit is 0.
+Every back-end flush also drops every lookup in U0 to U3. A reset clears the
+valid, G, ASID and fill key flops and the pseudo-LRU state, and the SRAMs are
+not walked, so the micro-op cache adds nothing to the initialization time. A
+tag or data word that was never written is never compared, because its valid
+bit is 0.
 
 Parity
 ~~~~~~

@@ -63,7 +63,7 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 189 redirects whose target hit | `make test-top_latency_uop` |
+| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 191 redirects whose target hit | `make test-top_latency_uop` |
 | Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.51 | `make test-top_latency_cache` |
 | Direction mispredictions after warm-up | under 2% | not met: 10.56% with TAGE-SC | `make test-top_direction` |
 | Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
@@ -153,18 +153,18 @@ Misses and weaknesses:
   predictor or local histories, which TAGE-SC does not have. Two attempts
   were measured (18.39%, then 11.08% with the FTB set spread, on the earlier
   seven-period program).
-- `top_uop_paths` seed 1 fails its own reach bound with every unit in: two
-  of its 38 measured loop windows show fewer than 5 micro-op hits (4 of 13
-  lookups, and 0 of 3 in the last window).
-- A micro-op hit whose first op is a fused pair, or whose block s3
-  overrides in cycle 4, reaches the delivery port in 6 cycles after a
-  back-end redirect, not 5 (`doc/ifu.rst`, Micro-op cache). No test
-  measures these cases.
-- Every block is also fetched on the cache path, so an instruction cache
-  miss on a block that the micro-op cache serves holds the fetch of later
-  blocks until its fill returns. The fetch that an IFU redirect starts is
-  not looked up in the micro-op cache, and a block whose start PC is cached
-  in both skip forms takes the cache path when it needs the skip form.
+- `top_uop_paths` seed 1 fails its own reach bound by one window: one of
+  its 38 measured loop windows shows 4 micro-op hits against the bound of 5.
+  That window is a pass that walks the twelve conflict blocks, which are
+  cold and evict sets 0 and 1 of the micro-op cache by design, and it holds
+  a mispredict flush. Set 0 also receives at least ten hot lines in every
+  pass, more than its 8 ways, so those blocks miss in every pass.
+- When both skip forms of a start PC are cached and the block ahead was not
+  found in the micro-op cache, the lookup expects skip 0, so a block that
+  needs skip 1 then takes the cache path.
+- The prefetcher does not consult the micro-op cache, so the lines of a
+  block that hits are still prefetched when it is more than 8 entries ahead
+  of the demand fetch (`doc/memory.rst`, Lookup verdict).
 - A micro-op fill that completes while line 1 of the previous fill waits is
   dropped, and an `sfence.vma` that names an address clears every
   non-global line of its ASID (or every line), because lines do not record
