@@ -218,7 +218,8 @@ pending again.
      - answered as usual
    * - pending, and a line needs a fill or a walk at F2
      - parked: it waits in the queue, takes no MSHR, starts no walk, touches
-       no replacement state and makes no lookup or miss event
+       no replacement state and makes no lookup or miss event. A miss report
+       for it in the same cycle decides it at once, so it is not parked
    * - parked, then decided without a hit
      - replays as soon as its replay is otherwise ready, even when older
        requests still wait, so that its misses overlap theirs. It is then

@@ -332,8 +332,10 @@ module lvf_fetch_mem
   logic to_wait;
 
   // Park a request whose micro-op lookup is undecided when it cannot be answered, so that a
-  // block that hits never starts a miss or waits for one
-  assign f2_parked = rq_pending[f2_idx_q] && !complete;
+  // block that hits never starts a miss or waits for one. The early report of this cycle comes
+  // from flops, so it is taken at once.
+  assign f2_parked = rq_pending[f2_idx_q] && !complete &&
+      !(ifu.uop_miss_valid && ifu.uop_miss_ptr == f2_ptr_q);
 
   // The queue takes an answer that this cycle's kill suppresses as answered, which removes the
   // request just as the kill would, and keeps the kill off the queue's state. A served request
@@ -347,7 +349,7 @@ module lvf_fetch_mem
   // The kill then reaches only the response and the request queue, which keeps the redirect off
   // the array and MSHR state. A parked or served request acts on nothing.
   assign f2_done = f2_valid_q && !f2_hold;
-  assign f2_act  = f2_done && !f2_parked && !f2_served;
+  assign f2_act = f2_done && !f2_parked && !f2_served;
 
   assign ifu.resp_valid = resp_valid;
   assign ifu.resp_ptr = f2_ptr_q;
