@@ -314,9 +314,11 @@ the lookup verdict, without the RTL. Cases U7 to U11 were all accepted.
        request replayed only when it was the first waiting one, and a
        found block waiting in U3 held the verdicts behind it.
      - major
-     - U1 reports a block that it does not find in the next cycle, and a
-       parked request that has been decided replays as soon as it is ready,
-       ahead of older waiting requests, so its misses overlap theirs.
+     - U1 reports a block that it does not find in the next cycle, and F2
+       takes that report in the same cycle, so such a block is not parked
+       when the two paths are in step. A parked request that has been
+       decided replays as soon as it is ready, ahead of older waiting
+       requests, so its misses overlap theirs.
      - ``top_pf_cold``, ``top_uop_paths``; the overlap is not measured
    * - U10
      - The prefetcher still reads the lines of blocks that hit in the
