@@ -609,17 +609,17 @@ Lookup
 ~~~~~~
 
 A lookup starts with every window request that the memory side accepts while
-``CTRL.UOP_CACHE`` is 1, and ``mem.req_lookup`` is 1 on exactly those
-requests. The fetch that an IFU redirect starts is looked up in the cycle
-after the redirect, from the held redirect fetch registers, so that its late
-target stays off the SRAM address. F0 sends no request in that cycle, which
-keeps the lookups in request order. A lookup that U1 cannot take
-(because U3 waits for a cache-path block ahead of it) waits in a one-entry
-skid register and reads the tags when U1 frees, and F0 holds the FTQ request
-and a held redirect fetch while that register is full, so that no hot block
-is pushed to the cache path and the hold comes from a flop. A back-end flush
-empties U1 and the skid register, so its fetch is never held and is looked
-up at once.
+``CTRL.UOP_CACHE`` is 1, and ``mem.req_lookup`` carries that bit with every
+request. The fetch that an IFU redirect starts is the one exception: it is
+looked up in the cycle after the redirect, from the held redirect fetch
+registers, so that its late target stays off the SRAM address. F0 sends no
+request in that cycle, which keeps the lookups in request order. A lookup that
+U1 cannot take (because U3 waits for a cache-path block ahead of it) waits in
+a one-entry skid register and reads the tags when U1 frees, and F0 holds the
+FTQ request and a held redirect fetch while that register is full, so that no
+hot block is pushed to the cache path and the hold comes from a flop. A back-
+end flush empties U1 and the skid register, so its fetch is never held and is
+looked up at once.
 
 .. list-table::
    :header-rows: 1
