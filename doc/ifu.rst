@@ -617,9 +617,9 @@ request in that cycle, which keeps the lookups in request order. A lookup that
 U1 cannot take (because U3 waits for a cache-path block ahead of it) waits in
 a one-entry skid register and reads the tags when U1 frees, and F0 holds the
 FTQ request and a held redirect fetch while that register is full, so that no
-hot block is pushed to the cache path and the hold comes from a flop. A back-
-end flush empties U1 and the skid register, so its fetch is never held and is
-looked up at once.
+hot block is pushed to the cache path and the hold comes from a flop. A
+back-end flush empties U1 and the skid register, so its fetch is never held
+and is looked up at once.
 
 .. list-table::
    :header-rows: 1
