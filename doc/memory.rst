@@ -51,7 +51,8 @@ Ports
        next reset.
    * - ``cfg``
      - in
-     - Configuration enables. Only ``cfg.prefetch`` is used.
+     - Configuration enables. Only ``cfg.prefetch`` and ``cfg.uop_cache`` are
+       used.
    * - ``be_redirect``
      - in
      - The back-end redirect as received at the top-level port. Only
@@ -78,8 +79,9 @@ Ports
 Window requests
 ---------------
 
-The IFU sends a request with ``req_valid``, the FTQ pointer ``req_ptr`` and
-the 50-bit virtual address ``req_vaddr`` of the block start. A request
+The IFU sends a request with ``req_valid``, the FTQ pointer ``req_ptr``,
+the 50-bit virtual address ``req_vaddr`` of the block start and
+``req_lookup`` (see Lookup verdict). A request
 transfers in a cycle in which ``req_valid`` and ``req_ready`` are both high.
 The address must be 2-byte aligned.
 
@@ -140,14 +142,16 @@ Misses and replay
 
 A request that cannot be answered at F2 (a line misses in the cache or in the
 ITLB, or an older request is still unanswered) waits in the request queue.
-Its misses are sent at once: a cache miss takes or joins an MSHR, and an ITLB
-miss starts the demand walk when it is free. Younger requests keep flowing
+Its misses are sent at once, unless it is parked (see Lookup verdict): a
+cache miss takes or joins an MSHR, and an ITLB miss starts the demand walk
+when it is free. Younger requests keep flowing
 through F1 and F2 behind it, so their misses are sent while the first fill is
 in flight, but they are answered only after it.
 
 When every fill and walk that the oldest waiting request needs has finished,
 it goes through F1 and F2 again (a replay), followed by the waiting requests
-behind it in order. A replay has priority over a new request. A request that
+behind it in order. A parked request that has been decided may go first (see
+Lookup verdict). A replay has priority over a new request. A request that
 still cannot be answered waits again, so a line evicted before the replay
 reads it is simply fetched again.
 
@@ -173,6 +177,68 @@ A request that waits behind another is answered at the earliest in the cycle
 after the one before it. A request held in F2 by ``resp_ready`` while a fill
 is written does not allocate MSHRs when it leaves, because the line it missed
 may just have been installed. It waits and replays instead.
+
+Lookup verdict
+~~~~~~~~~~~~~~
+
+The IFU looks up most blocks in the micro-op cache as well, and sets
+``req_lookup`` on the request of each block that it looks up
+(``cfg.uop_cache`` of the request's cycle). The micro-op cache reports its
+verdicts on two ports, each a one-cycle pulse for one FTQ pointer:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Cycle
+     - Meaning
+   * - ``uop_miss_valid``, ``uop_miss_ptr``
+     - the cycle after U1 compared the block's tags, and every later cycle
+       in which U1 still holds it
+     - the block is not in the micro-op cache
+   * - ``uop_valid``, ``uop_ptr``, ``uop_hit``
+     - the cycle in which U3 decides the block
+     - ``uop_hit`` 1: the block enters F5 from U3. 0: it does not
+
+A block that a kill removes in its report's cycle or earlier is not
+reported. A report applies only to requests accepted before its cycle, so it
+never reaches a new request of the same entry that a redirect starts.
+
+A request with ``req_lookup`` 1 is pending from its acceptance until the
+first report for it, or until a cycle in which ``cfg.uop_cache`` is 0, which
+decides every pending request for good. A decided request never becomes
+pending again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Request
+     - Outcome
+   * - pending, and complete at F2
+     - answered as usual
+   * - pending, and a line needs a fill or a walk at F2
+     - parked: it waits in the queue, takes no MSHR, starts no walk, touches
+       no replacement state and makes no lookup or miss event. A miss report
+       for it in the same cycle decides it at once, so it is not parked
+   * - parked, then decided without a hit
+     - replays as soon as its replay is otherwise ready, even when older
+       requests still wait, so that its misses overlap theirs. It is then
+       handled as usual
+   * - served (a report with ``uop_hit`` 1)
+     - never answered. When it is the oldest request and waits in the
+       queue, it leaves the queue at once, and the room check counts its
+       entry free in that cycle. In F2 it leaves as if answered, without
+       ``resp_valid`` and without acting on its lookup
+
+Blocks enter F5 in FTQ order, so every request older than a served one has
+been answered or served as well. Served requests therefore leave the queue
+from its head in order, and a served request never holds the requests behind
+it once it waits there. A report that names no live request (the IFU has
+taken the cache path's answer) is ignored.
+
+The prefetcher does not consult the micro-op cache. A block that hits can
+still have its lines prefetched when it is more than 8 entries ahead of the
+demand fetch, which takes an MSHR but never makes the block wait.
 
 Kills
 ~~~~~
@@ -531,14 +597,17 @@ Prefetcher
 ----------
 
 The prefetcher (``lvf_prefetch``) takes the blocks that the FTQ offers at
-``pf_ptr`` and prefetches, for each block, the line that holds its start PC.
+``pf_ptr`` and prefetches, for each block, the line that holds its start PC,
+and the next line too when the block's window crosses into it (start PC bit
+5 set).
 It translates the address on the ITLB's prefetch port, probes the cache tags
 in a cycle in which the demand path leaves them idle, and takes an MSHR when
 the line is neither in the cache nor already being read. From then on the
 read is an ordinary fill. The line is installed when it arrives, and a demand
-miss on the line joins the MSHR and waits for it. Only the line of the start
-PC is prefetched. In straight-line code every line holds the start of a
-block, because a block is at most 32 bytes long.
+miss on the line joins the MSHR and waits for it. The second line of a
+crossing block follows the first through P1 to P3 as a prefetch of its own,
+with its own translation, and the FTQ's next block is taken only after it
+has left P1.
 
 Two kinds of block are taken from the FTQ and dropped at once, without a
 lookup:
@@ -549,10 +618,12 @@ lookup:
   demand fetch asks for such a block soon, and its miss then takes one of
   the MSHRs that prefetches leave free, while the prefetches read further
   ahead. That pointer is wrap 0, index 0 after reset.
-* a block whose start PC lies in the same line as the start PC of the block
-  taken just before it, because that line was already handled. The
-  comparison uses virtual line addresses, and it starts afresh after a
-  back-end redirect and after the prefetcher is disabled.
+* a block whose window lies in the last line handled, because that line
+  was already prefetched. The last line handled is the last line of the
+  block taken just before, and the comparison uses virtual line addresses.
+  It starts afresh after a back-end redirect and after the prefetcher is
+  disabled. A crossing block whose first line is the last line handled
+  prefetches only its second line.
 
 .. list-table::
    :header-rows: 1
@@ -576,7 +647,8 @@ lookup:
      - MSHR request, waiting for a free MSHR.
 
 ``pf_req_ready`` is high while ``rst_n``, ``init_done`` and ``cfg.prefetch``
-are high and P1 is empty or its prefetch leaves P1 in that cycle. While it is
+are high and P1 is empty or its prefetch leaves P1 in that cycle without a
+second line of the same block to follow. While it is
 low the FTQ holds ``pf_ptr``, which moves with ``ifu_ptr`` when the fetch
 passes it, so the blocks that the fetch has already requested are not
 prefetched.
@@ -783,7 +855,11 @@ The bound checkers assert these properties while ``rst_n`` is high:
   once, a probe reads the tags only in a free cycle, and each
   ``events.prefetch`` pulse is one MSHR taken by the prefetch in P3,
 * each ``events.parity_error`` pulse follows a
-  lookup that left F2 with a parity error one cycle earlier.
+  lookup that left F2 with a parity error one cycle earlier,
+* a parked or served request takes no MSHR, starts no walk and acts on no
+  cache state, a served request is never answered, every live request
+  older than a reported hit was served, and only a live request holds a
+  pending or served decision.
 
 While ``rst_n`` is low they assert that ``axi_arvalid``, ``axi_rready`` and
 ``ptw_req_valid`` are low.

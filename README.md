@@ -158,18 +158,18 @@ Misses and weaknesses:
   predictor or local histories, which TAGE-SC does not have. Two attempts
   were measured (18.39%, then 11.08% with the FTB set spread, on the earlier
   seven-period program).
-- `top_uop_paths` seed 1 fails its own reach bound with every unit in: two
-  of its 38 measured loop windows show fewer than 5 micro-op hits (4 of 13
-  lookups, and 0 of 3 in the last window).
-- A micro-op hit whose first op is a fused pair, or whose block s3
-  overrides in cycle 4, reaches the delivery port in 6 cycles after a
-  back-end redirect, not 5 (`doc/ifu.rst`, Micro-op cache). No test
-  measures these cases.
-- Every block is also fetched on the cache path, so an instruction cache
-  miss on a block that the micro-op cache serves holds the fetch of later
-  blocks until its fill returns. The fetch that an IFU redirect starts is
-  not looked up in the micro-op cache, and a block whose start PC is cached
-  in both skip forms takes the cache path when it needs the skip form.
+- `top_uop_paths` seed 1 fails its own reach bound by one window: one of
+  its 38 measured loop windows shows 4 micro-op hits against the bound of 5.
+  That window is a pass that walks the twelve conflict blocks, which are
+  cold and evict sets 0 and 1 of the micro-op cache by design, and it holds
+  a mispredict flush. Set 0 also receives at least ten hot lines in every
+  pass, more than its 8 ways, so those blocks miss in every pass.
+- When both skip forms of a start PC are cached and the block ahead was not
+  found in the micro-op cache, the lookup expects skip 0, so a block that
+  needs skip 1 then takes the cache path.
+- The prefetcher does not consult the micro-op cache, so the lines of a
+  block that hits are still prefetched when it is more than 8 entries ahead
+  of the demand fetch (`doc/memory.rst`, Lookup verdict).
 - A micro-op fill that completes while line 1 of the previous fill waits is
   dropped, and an `sfence.vma` that names an address clears every
   non-global line of its ASID (or every line), because lines do not record
