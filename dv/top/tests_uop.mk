@@ -66,7 +66,7 @@ define lvf_uop_fill_test
 $$(call lvf_sim_test,$1,$(TOP_LISTS) $(LVF_UOP_FILL_LIST),tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
 endef
-LVF_UOP_FILL_ARGS := +uop_fill_reach=1 +flush_after_delay_max=3 +commit_full=1 +uop_hits_min=40 $(LVF_UOP_ARGS)
+LVF_UOP_FILL_ARGS := +uop_fill_reach=1 +flush_after_delay_max=3 +commit_full=1 +uop_hits_min=200 $(LVF_UOP_ARGS)
 $(eval $(call lvf_uop_fill_test,top_uop_fence_fill,uop_fence_fill,1 2,$(LVF_UOP_FILL_ARGS)))
 $(eval $(call lvf_uop_fill_test,top_uop_fence_fill_late,uop_fence_fill_late,1 2,$(LVF_UOP_FILL_ARGS)))
 
