@@ -40,9 +40,9 @@ Ports
      - The BPU's own array walk is done.
    * - ``cfg``
      - in
-     - ``cfg.nlp``, ``cfg.ubtb``, ``cfg.tage``, ``cfg.sc``, ``cfg.ras`` and
-       ``cfg.ittage`` turn the predictions of those tables off (see
-       `Configuration`_).
+     - ``cfg.nlp``, ``cfg.ubtb``, ``cfg.tage``, ``cfg.sc``, ``cfg.ras``,
+       ``cfg.ittage`` and ``cfg.local_hist`` turn the predictions of those
+       tables off (see `Configuration`_).
    * - ``ftq``
      - ``lvf_bpu_ftq_if.bpu``
      - s1 enqueue, s2 and s3 results, kill and restart.
@@ -68,9 +68,10 @@ Pipeline
    * - s2
      - FTB entry and bimodal prediction, return target from the return
        stack, and the block's push or pop. TAGE provider and SC sum, ITTAGE
-       tag compare. Writes ``s2_*`` and overrides when it differs from s1.
+       tag compare, local history lookup and append. Writes ``s2_*`` and
+       overrides when it differs from s1.
    * - s3
-     - Final prediction from the TAGE-SC directions, with the ITTAGE target,
+     - Final prediction from the TAGE-SC and local directions, with the ITTAGE target,
        return target and push or pop for the final direction. Writes
        ``s3_*`` with the final prediction, FTB entry and meta. Overrides when
        it differs from s2.
@@ -95,9 +96,10 @@ captured with the block and returned later as ``s2_ptr`` and ``s3_ptr``. s2
 and s3 never stall.
 
 ``enq_valid`` is low in a cycle with ``kill``, with an s2 or s3 override, in
-a cycle in which an FTB write buffer is full (see `Write buffers`_), and
+a cycle in which an FTB write buffer is full (see `Write buffers`_),
 while the speculative return stack has no free slot (see `Full speculative
-stack`_). While
+stack`_), and while a local history entry has 40 or more outcomes in flight
+(see `Snapshot and stall`_). While
 s1 waits, its start PC and snapshot stay fixed, but its prediction can change
 when a training write lands on the NLP or uBTB entry it reads.
 
@@ -140,6 +142,8 @@ own section specifies.
      - 1
    * - full speculative return stack
      - until a commit frees a slot
+   * - local history entry with 40 outcomes in flight
+     - until a commit lowers the count
 
 Predictions
 -----------
@@ -230,6 +234,8 @@ the rule costs nothing in normal operation.
      - the TAGE and SC meta of the block (see `TAGE-SC meta`_)
    * - ``ittage_meta``
      - the ITTAGE provider of the block (see `ITTAGE meta`_)
+   * - ``local_meta``
+     - the local lookup of the block (see `Local meta`_)
 
 Tables
 ------
@@ -477,6 +483,10 @@ Snapshot
    * - ``ras_sctr``
      - 5
      - Zero. Entries are not shared, so no counter is kept.
+   * - ``local_ptr``
+     - 192
+     - The speculative pointer of each local history entry before the
+       block (see `Snapshot and stall`_).
 
 Restore
 ~~~~~~~
@@ -541,6 +551,8 @@ packet held has an FTB write for a bank whose write buffer is full.
        stack`_).
    * - ITTAGE
      - See `ITTAGE training`_.
+   * - local history
+     - See `Local training`_.
 
 The block's FTB entry is ``new_entry`` with ``ftb_write`` and ``old_entry``
 with ``old_hit``. Without either the uBTB is not filled, and the NLP cannot
@@ -1063,6 +1075,286 @@ and then picks one, compares with ``theta`` and registers the final
 directions and meta into s3. The BPU compares them with s2's prediction at
 s3.
 
+Local history
+-------------
+
+The local predictor (``lvf_local``) gives a direction from each branch's own
+recent outcomes, which TAGE-SC misses when several periodic branches are
+interleaved and the global history rarely repeats. It keeps a speculative
+history of every tracked branch, looks the block's branches up at s2, and
+replaces the TAGE-SC direction of a slot at s3 when it is confident and has
+been the better predictor for that branch. Like the global history, the
+per-branch histories are exact after every redirect, restored in one cycle
+from the FTQ snapshot.
+
+In this section ``spec_ptr``, ``commit_ptr``, the buffers, tags and counters
+are read as they are at the start of the cycle, and every change lands at
+its end. "Steps toward o" and the counter ranges are as in `TAGE-SC`_.
+
+History table
+~~~~~~~~~~~~~
+
+The history table has 32 entries in flops, fully associative. Each entry
+holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Meaning
+   * - ``valid``, ``tag``
+     - 1, 14
+     - The branch held. ``ltag(a) = a[14:1] ^ a[28:15]`` for a branch at
+       address ``a``.
+   * - ``choice``
+     - 4
+     - Signed chooser, -8 to 7. The local direction is used only while it
+       is 0 or more.
+   * - ``buf``
+     - 64
+     - Outcomes, a circular buffer, 1 for taken.
+   * - ``spec_ptr``
+     - 6
+     - Speculative write pointer. Counts the outcomes appended, modulo 64.
+   * - ``commit_ptr``
+     - 6
+     - The ``spec_ptr`` of the entry before the last committed block.
+
+A branch at address ``a`` matches entry e when ``valid`` and
+``tag == ltag(a)``. Entries are allocated only on a miss, so at most one
+entry matches. Two branches with the same ``ltag`` share an entry and its
+history.
+
+Appending bit b to entry e writes ``buf[spec_ptr]`` and increments
+``spec_ptr`` modulo 64. Two bits appended to one entry in one cycle go in
+order. The history of entry e at pointer p is the 16 bits
+``w[i] = buf[(p - 1 - i) mod 64]``, i = 0 to 15, so ``w[0]`` is the
+youngest.
+
+Appended bits
+~~~~~~~~~~~~~
+
+A block appends the same outcomes that it shifts into the global history,
+each to the entry of its own branch. For a block with FTB entry E (all zero
+on a miss) and slot directions d, ``taken = slot_taken(E, d)`` as in
+`Predictions`_, and:
+
+#. slot 0, when it is a valid branch, appends ``taken[0]``,
+#. slot 1, when it is a valid branch and ``taken[0]`` is 0, appends
+   ``taken[1]``.
+
+Each bit goes to the entry that matches the slot's address,
+``start_pc + 2 * offset``. A slot that matches no entry appends nothing.
+
+Speculative update
+~~~~~~~~~~~~~~~~~~
+
+Exactly one of these applies in a cycle, the first that holds:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Update
+   * - ``ftq.restart``
+     - Every ``spec_ptr`` takes the snapshot's ``local_ptr``. Then the
+       bits of the global history restore (see `Restore`_) are appended, at
+       most two: a 0 for each slot in ``restart.pred`` with ``slot_valid``
+       set and ``slot_offset`` below ``cfi_offset``, at address
+       ``pred.start_pc + 2 * slot_offset``, then ``cfi_taken`` at
+       ``cfi_pc`` when ``cfi_valid`` is set and ``cfi_kind`` is a branch.
+   * - s3 override
+     - The bits that the s3 block appended at s2 are removed (each entry's
+       ``spec_ptr`` goes back by its count), and the block appends again
+       with its final directions, to the entries it matched at s2. The s2
+       block appends nothing.
+   * - a block in s2 (``s2_valid``)
+     - The block appends with the s2 directions, the bimodal ones, to the
+       entries it matches in this cycle.
+
+A block that s2 overrides keeps its append, and the s1 block it drops has
+appended nothing. A restart cycle has no block in s2 or s3, because
+``kill`` cleared them. The block in s2 in a ``kill`` cycle still appends,
+and the restart of the next cycle puts the pointers back.
+
+Snapshot and stall
+~~~~~~~~~~~~~~~~~~
+
+The snapshot that s1 enqueues holds ``local_ptr``, 32 pointers of 6 bits,
+entry e in bits ``6 e + 5`` to ``6 e``. It is each entry's ``spec_ptr``
+plus the bits the s2 block appends to it in the same cycle, so it is the
+state before the s1 block whenever that block is enqueued. Every training
+packet sets every ``commit_ptr`` to its snapshot's ``local_ptr``.
+
+s1 does not enqueue while ``(spec_ptr - commit_ptr) mod 64`` is 40 or more
+for any entry. A block appends at most two bits, so the difference never
+exceeds 43. A restore reads back at most 16 bits before a pointer that is not
+older than ``commit_ptr``, and a bit is overwritten only 64 appends after it
+was written, so a restore never reads a bit that a younger block wrote.
+Restores move pointers only and never depend on the buffer contents being
+cleared.
+
+Lookup
+~~~~~~
+
+For each slot k of the s2 block that is a valid branch at address ``a``
+and matches entry e, with w the history of e at its ``spec_ptr``, and
+``rev(x)[i] = x[9 - i]`` for a 10-bit x:
+
+* ``index0 = w[9:0] ^ {4'b0, w[15:10]} ^ a[10:1] ^ a[20:11]``,
+* ``index1 = rev(w[15:6]) ^ {w[5:0], 4'b0} ^ a[10:1] ^ rev(a[20:11])``.
+
+Both slots read the history before the block, also when they share an
+entry. The two pattern tables LT0 and LT1 have 1,024 signed 3-bit counters
+each (-4 to 3), in flops. With ``c0 = LT0[index0]`` and ``c1 = LT1[index1]``:
+
+* ``sum = (2 c0 + 1) + (2 c1 + 1)``, -14 to 14,
+* the local direction is ``sum >= 0``,
+* the local direction is confident when ``|sum| >= 6``,
+* the slot uses it when ``cfg.local_hist`` is set, it is confident and the
+  entry's ``choice`` is 0 or more. ``cfg.local_hist`` is read in the s2
+  cycle.
+
+A slot that is no valid branch or matches no entry does not use it. At s3
+the direction of slot k is the local direction when the slot uses it, and
+the TAGE-SC direction (``s3_taken`` of `TAGE-SC`_) otherwise. The s3
+prediction, its history shift and its override are formed from these
+directions.
+
+Local meta
+~~~~~~~~~~
+
+``s3_meta.local_meta`` is 58 bits, slot 0 in bits 28:0 and slot 1 in bits
+57:29. Within a slot:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Bits
+     - Value
+   * - ``hit``
+     - 28
+     - The slot is a valid branch and matched an entry at s2. The other
+       fields are 0 when it is clear.
+   * - ``entry``
+     - 27:23
+     - The entry matched.
+   * - ``index0``, ``index1``
+     - 22:13, 12:3
+     - As above.
+   * - ``local_taken``, ``confident``
+     - 2, 1
+     - The local direction and its confidence, whether or not it was used.
+   * - ``tsc_taken``
+     - 0
+     - The TAGE-SC direction of the slot.
+
+Local training
+~~~~~~~~~~~~~~
+
+In the cycle that a packet is applied, for each slot k with ``br_valid[k]``
+and the meta's ``hit``, with outcome o = ``br_taken[k]``:
+
+#. ``LT0[index0]`` and ``LT1[index1]`` step toward o. When slot 1 names the
+   row that slot 0 wrote, it steps from slot 0's result.
+#. When ``confident`` is set and ``local_taken`` differs from
+   ``tsc_taken``, ``choice`` of ``entry`` steps toward 7 when
+   ``local_taken`` equals o and toward -8 otherwise, slot 1 after slot 0.
+
+Then, for slot 0 and then slot 1, each with ``br_valid[k]``, at address
+``start_pc + 2 * offset`` where the offset is that of slot k of the block's
+FTB entry (``new_entry`` with ``ftb_write``, else ``old_entry``): when no
+entry matches it and slot 0 did not allocate the same ``ltag`` in this
+packet, the entry named by a 5-bit victim count gets ``valid`` 1, the new
+tag and ``choice`` 0, and the count increments. An allocation overrides a
+``choice`` step of the same entry in the packet. The allocation leaves
+``buf`` and the pointers as they are, so the branch inherits the old
+history until its own outcomes replace it, and the stall count stays exact.
+Last, every ``commit_ptr`` takes the packet's ``local_ptr``.
+
+Counters and ``choice`` are read from the tables at training, not from the
+meta, so back-to-back packets for one counter both count. A lookup in the
+cycle of a training write sees the old value.
+
+Reset and enable
+~~~~~~~~~~~~~~~~
+
+Reset clears every field of every entry, both pattern tables and the victim
+count. ``cfg.local_hist`` (``CTRL.LOCAL``) acts only on the use of the
+local direction. With it clear, the s3 direction is exactly TAGE-SC's, and
+the histories, the stall, the training and the allocations go on as with it
+set.
+
+Local ports
+~~~~~~~~~~~
+
+The BPU instantiates ``lvf_local`` as ``u_local``. Its ports are flat and
+timed against ``clk``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - Clock and synchronous active-low reset.
+   * - ``cfg_local``
+     - in
+     - 1
+     - ``cfg.local_hist``.
+   * - ``s2_block``
+     - in
+     - 1
+     - A block is in s2 (the BPU's ``s2_valid_q``).
+   * - ``s2_pc``, ``s2_entry``, ``s2_dir``
+     - in
+     - 50, ``ftb_entry_t``, 2
+     - Its start, FTB entry (zero on a miss) and bimodal directions.
+   * - ``s1_ptr``, ``full``
+     - out
+     - 192, 1
+     - The snapshot's ``local_ptr`` and the stall.
+   * - ``s3_tsc_taken``
+     - in
+     - 2
+     - TAGE-SC's direction of each slot of the s3 block.
+   * - ``s3_override``
+     - in
+     - 1
+     - The BPU's s3 override.
+   * - ``s3_taken``, ``s3_meta``
+     - out
+     - 2, 58
+     - Final direction of each slot and the local meta.
+   * - ``restart_*``
+     - in
+     - 
+     - ``valid``, the snapshot's ``local_ptr`` and the ``pred``
+       (``start_pc``, ``slot_valid``, ``slot_offset``) and ``cfi_*`` fields
+       of ``ftq.restart``.
+   * - ``train_valid``
+     - in
+     - 1
+     - A packet is applied in this cycle.
+   * - ``train_pc``, ``train_offset``, ``train_br_valid``,
+       ``train_br_taken``
+     - in
+     - 50, 2 x 4, 2, 2
+     - Block start, slot offsets of its FTB entry, and the slots trained.
+   * - ``train_ptr``, ``train_meta``
+     - in
+     - 192, 58
+     - The packet's ``local_ptr`` and ``local_meta``.
+
+``s3_taken`` and ``s3_meta`` describe the block that was in s2 in the
+previous cycle, and ``s3_override`` refers to that block.
+
 Return stack
 ------------
 
@@ -1462,7 +1754,9 @@ are seen (see `Final direction`_). With ``cfg.tage`` off, s3 takes the
 bimodal directions, which are s2's, so s3 never overrides for a direction.
 ``cfg.ras`` acts on the s2 and s3 return targets and ``cfg.ittage`` on the s3
 indirect target of the cycle in which they are seen, and both tables keep
-working while disabled.
+working while disabled. ``cfg.local_hist`` acts on the block in s2, and the
+local histories and tables keep working while it is off (see `Reset and
+enable`_).
 
 Timing
 ------

@@ -516,10 +516,11 @@ software.
    * - 0x008
      - ``CTRL``
      - RW
-     - 0x000001FF
+     - 0x000003FF
      - Enables, one bit each: 0 ``UOP_CACHE``, 1 ``PREFETCH``, 2 ``NLP``,
        3 ``UBTB``, 4 ``TAGE``, 5 ``SC``, 6 ``ITTAGE``, 7 ``RAS``,
-       8 ``FUSION``. Bits 31:9 read 0.
+       8 ``FUSION``, 9 ``LOCAL`` (local history directions). Bits 31:10
+       read 0.
    * - 0x00C
      - ``STATUS``
      - RO
