@@ -1198,12 +1198,12 @@ cleared.
 Lookup
 ~~~~~~
 
-For each slot k of the s2 block that is a valid branch at address ``a``
-and matches entry e, with w the history of e at its ``spec_ptr``, and
-``rev(x)[i] = x[9 - i]`` for a 10-bit x:
+For each slot k of the s2 block that is a valid branch and matches entry e
+(5 bits), with w the history of e at its ``spec_ptr``, and ``rev(x)`` the
+bits of x in reverse order (``rev(x)[i] = x[n - 1 - i]`` for an n-bit x):
 
-* ``index0 = w[9:0] ^ {4'b0, w[15:10]} ^ a[10:1] ^ a[20:11]``,
-* ``index1 = rev(w[15:6]) ^ {w[5:0], 4'b0} ^ a[10:1] ^ rev(a[20:11])``.
+* ``index0 = w[9:0] ^ {4'b0, w[15:10]} ^ {e, e}``,
+* ``index1 = rev(w[15:6]) ^ {w[5:0], 4'b0} ^ {rev(e), e}``.
 
 Both slots read the history before the block, also when they share an
 entry. The two pattern tables LT0 and LT1 have 1,024 signed 3-bit counters
@@ -1211,7 +1211,7 @@ each (-4 to 3), in flops. With ``c0 = LT0[index0]`` and ``c1 = LT1[index1]``:
 
 * ``sum = (2 c0 + 1) + (2 c1 + 1)``, -14 to 14,
 * the local direction is ``sum >= 0``,
-* the local direction is confident when ``|sum| >= 6``,
+* the local direction is confident when ``sum`` is not 0,
 * the slot uses it when ``cfg.local_hist`` is set, it is confident and the
   entry's ``choice`` is 0 or more. ``cfg.local_hist`` is read in the s2
   cycle.
@@ -1257,8 +1257,10 @@ Local training
 In the cycle that a packet is applied, for each slot k with ``br_valid[k]``
 and the meta's ``hit``, with outcome o = ``br_taken[k]``:
 
-#. ``LT0[index0]`` and ``LT1[index1]`` step toward o. When slot 1 names the
-   row that slot 0 wrote, it steps from slot 0's result.
+#. ``sum`` is formed as for the lookup from ``LT0[index0]`` and
+   ``LT1[index1]``. When its direction differs from o or ``|sum|`` is
+   below 4, both counters step toward o. When slot 1 names a row that slot 0
+   wrote, it reads slot 0's result.
 #. When ``confident`` is set and ``local_taken`` differs from
    ``tsc_taken``, ``choice`` of ``entry`` steps toward 7 when
    ``local_taken`` equals o and toward -8 otherwise, slot 1 after slot 0.
