@@ -14,7 +14,7 @@
 /* Reset values */
 #define LVF_ID_RESET      0x4C564645u
 #define LVF_VERSION_RESET 0x00010000u
-#define LVF_CTRL_RESET    0x000001FFu
+#define LVF_CTRL_RESET    0x000003FFu
 #define LVF_STATUS_RESET  0x00000000u
 #define LVF_PARITY_ERRORS_RESET 0x00000000u
 #define LVF_PERF_CTRL_RESET     0x00000000u
@@ -36,6 +36,7 @@
 #define LVF_CTRL_ITTAGE_BIT    6u
 #define LVF_CTRL_RAS_BIT       7u
 #define LVF_CTRL_FUSION_BIT    8u
+#define LVF_CTRL_LOCAL_BIT     9u
 
 /* CTRL masks */
 #define LVF_CTRL_UOP_CACHE (1u << LVF_CTRL_UOP_CACHE_BIT)
@@ -47,7 +48,8 @@
 #define LVF_CTRL_ITTAGE    (1u << LVF_CTRL_ITTAGE_BIT)
 #define LVF_CTRL_RAS       (1u << LVF_CTRL_RAS_BIT)
 #define LVF_CTRL_FUSION    (1u << LVF_CTRL_FUSION_BIT)
-#define LVF_CTRL_MASK      0x000001FFu
+#define LVF_CTRL_LOCAL     (1u << LVF_CTRL_LOCAL_BIT)
+#define LVF_CTRL_MASK      0x000003FFu
 
 /* STATUS bits */
 #define LVF_STATUS_INIT_DONE_BIT 0u

@@ -12,4 +12,6 @@ rtl/bpu/lvf_sc.sv
 rtl/bpu/lvf_tage_sc.sv
 rtl/bpu/lvf_ras.sv
 rtl/bpu/lvf_ittage.sv
+rtl/bpu/lvf_local_hist.sv
+rtl/bpu/lvf_local.sv
 rtl/bpu/lvf_bpu.sv

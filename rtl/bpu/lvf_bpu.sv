@@ -180,6 +180,14 @@ module lvf_bpu
   vaddr_t                                                s3_pc_q;
   logic                                                  train_far;
 
+  // Local history outputs and training inputs
+  logic                                                  local_full;
+  local_ptrs_t                                           local_s1_ptr;
+  logic                     [                       1:0] local_s3_taken;
+  local_meta_t                                           local_s3_meta;
+  local_ptrs_t                                           local_train_ptr_q;
+  local_meta_t                                           local_train_meta_q;
+
   // s0: pick the next block by priority
   always_comb begin
     if (ftq.restart.valid) s0_source = S0_RESTART;
@@ -285,7 +293,7 @@ module lvf_bpu
   assign wbuf_force = |ftb_wbuf_full;
 
   assign ftq.enq_valid = s1_valid_q && !ftq.kill && !s2_override && !s3_override && !wbuf_force &&
-      !ras_full;
+      !ras_full && !local_full;
   assign ftq.enq_pred = s1_pred;
   assign s1_enq_fire = ftq.enq_valid && ftq.enq_ready;
 
@@ -455,8 +463,8 @@ module lvf_bpu
 
   always_comb begin
     if (s3_ftb_entry_q.valid) begin
-      s3_dir_pred = entry_pred(s3_pc_q, s3_line_next_q, s3_ftb_entry_q, tage_s3_taken);
-      s3_shift    = entry_shift(s3_ftb_entry_q, tage_s3_taken);
+      s3_dir_pred = entry_pred(s3_pc_q, s3_line_next_q, s3_ftb_entry_q, local_s3_taken);
+      s3_shift    = entry_shift(s3_ftb_entry_q, local_s3_taken);
     end else begin
       s3_dir_pred = s3_prev_pred_q;
       s3_shift    = s3_prev_shift_q;
@@ -495,6 +503,7 @@ module lvf_bpu
     s3_meta.tage_meta = tage_s3_meta;
     s3_meta.sc_meta = sc_s3_meta;
     s3_meta.ittage_meta = ittage_meta;
+    s3_meta.local_meta = local_s3_meta;
   end
 
   // Compare each target from registers beside the direction, as at s2
@@ -620,7 +629,10 @@ module lvf_bpu
       .commit_action (ras_commit_action)
   );
 
-  assign ftq.enq_snapshot = ras_to_snapshot(hist_snapshot, ras_s1_state);
+  always_comb begin
+    ftq.enq_snapshot = ras_to_snapshot(hist_snapshot, ras_s1_state);
+    ftq.enq_snapshot.local_ptr = local_s1_ptr;
+  end
 
   // ITTAGE
   logic ittage_train;
@@ -721,6 +733,47 @@ module lvf_bpu
       .train_br_taken (train_q.br_taken),
       .train_tage_meta(tage_train_meta_q),
       .train_sc_meta  (sc_train_meta_q)
+  );
+
+  // Local history: looked up at s2, directions at s3, trained with every packet
+  always_ff @(posedge clk) begin
+    if (train_accept) begin
+      local_train_ptr_q  <= update.snapshot.local_ptr;
+      local_train_meta_q <= update.meta.local_meta;
+    end
+  end
+
+  lvf_local u_local (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_local          (cfg.local_hist),
+      .s2_block           (s2_valid_q),
+      .s2_pc              (s2_pc_q),
+      .s2_entry           (s2_ftb_entry),
+      .s2_dir             ({s2_bim_ctr_q[1][1], s2_bim_ctr_q[0][1]}),
+      .s1_ptr             (local_s1_ptr),
+      .full               (local_full),
+      .s3_tsc_taken       (tage_s3_taken),
+      .s3_override        (s3_override),
+      .s3_taken           (local_s3_taken),
+      .s3_meta            (local_s3_meta),
+      .restart_valid      (ftq.restart.valid),
+      .restart_ptr        (ftq.restart.snapshot.local_ptr),
+      .restart_start_pc   (ftq.restart.pred.start_pc),
+      .restart_slot_valid (ftq.restart.pred.slot_valid),
+      .restart_slot_offset(ftq.restart.pred.slot_offset),
+      .restart_cfi_valid  (ftq.restart.cfi_valid),
+      .restart_cfi_taken  (ftq.restart.cfi_taken),
+      .restart_cfi_kind   (ftq.restart.cfi_kind),
+      .restart_cfi_offset (ftq.restart.cfi_offset),
+      .restart_cfi_pc     (ftq.restart.cfi_pc),
+      .train_valid        (train_done),
+      .train_pc           (train_q.start_pc),
+      .train_offset       ({train_q.entry.slot[1].offset, train_q.entry.slot[0].offset}),
+      .train_br_valid     (train_q.br_valid),
+      .train_br_taken     (train_q.br_taken),
+      .train_ptr          (local_train_ptr_q),
+      .train_meta         (local_train_meta_q)
   );
 
   // The FTQ keeps the meta at the widths of the predictor package

@@ -63,6 +63,37 @@ package lvf_bpu_pkg;
   localparam int unsigned INIT_ROWS = FTB_BANK_SETS;
   localparam int unsigned INIT_ROW_W = FTB_INDEX_W;
 
+  // Local history table and pattern tables
+  localparam int unsigned LOCAL_ENTRIES = 32;
+  localparam int unsigned LOCAL_ENTRY_W = 5;
+  localparam int unsigned LOCAL_TAG_W = 14;
+  localparam int unsigned LOCAL_BUF_W = 64;
+  localparam int unsigned LOCAL_PTR_W = 6;
+  localparam int unsigned LOCAL_LEN = 16;
+  localparam int unsigned LOCAL_STALL = 40;
+  localparam int unsigned LOCAL_ROWS = 1024;
+  localparam int unsigned LOCAL_INDEX_W = 10;
+  localparam int unsigned LOCAL_CTR_W = 3;
+  localparam int unsigned LOCAL_CHOICE_W = 4;
+  localparam int unsigned LOCAL_SUM_W = 5;
+  localparam int unsigned LOCAL_CONFIDENT = 2;
+  localparam int unsigned LOCAL_TRAIN = 4;
+
+  typedef logic [LOCAL_ENTRIES-1:0][LOCAL_PTR_W-1:0] local_ptrs_t;
+
+  // Local lookup of one slot, kept for training
+  typedef struct packed {
+    logic                     hit;
+    logic [LOCAL_ENTRY_W-1:0] entry;
+    logic [LOCAL_INDEX_W-1:0] index0;
+    logic [LOCAL_INDEX_W-1:0] index1;
+    logic                     local_taken;
+    logic                     confident;
+    logic                     tsc_taken;
+  } local_slot_meta_t;
+
+  typedef local_slot_meta_t [1:0] local_meta_t;
+
   // Meta of the predictors of s3, TAGE and SC as lvf_tage_pkg packs them
   localparam int unsigned TAGE_META_W = 16;
   localparam int unsigned SC_META_W = 48;
@@ -196,6 +227,7 @@ package lvf_bpu_pkg;
     logic                   ras_tosr_wrap;
     logic                   ras_tosw_wrap;
     logic                   ras_tosr_valid;
+    local_ptrs_t            local_ptr;
   } bpu_snapshot_t;
 
   // Per-block predictor state kept for training
@@ -209,6 +241,7 @@ package lvf_bpu_pkg;
     logic [TAGE_META_W-1:0]   tage_meta;
     logic [SC_META_W-1:0]     sc_meta;
     logic [ITTAGE_META_W-1:0] ittage_meta;
+    local_meta_t              local_meta;
   } bpu_meta_t;
 
   // Restart sent by the FTQ in the cycle after a back-end or IFU redirect

@@ -220,6 +220,7 @@ package lvf_pkg;
     logic ittage;
     logic ras;
     logic fusion;
+    logic local_hist;
   } cfg_enable_t;
 
   // Events counted by the registers, one field per event in this cycle

@@ -40,8 +40,8 @@ module lvf_regs
   localparam logic [DATA_W-1:0] VERSION_VALUE = 32'h0001_0000;
 
   // CTRL fields
-  localparam int unsigned CTRL_W = 9;
-  localparam logic [CTRL_W-1:0] CTRL_RESET = 9'h1FF;
+  localparam int unsigned CTRL_W = 10;
+  localparam logic [CTRL_W-1:0] CTRL_RESET = 10'h3FF;
   localparam int unsigned CTRL_UOP_CACHE = 0;
   localparam int unsigned CTRL_PREFETCH = 1;
   localparam int unsigned CTRL_NLP = 2;
@@ -51,6 +51,7 @@ module lvf_regs
   localparam int unsigned CTRL_ITTAGE = 6;
   localparam int unsigned CTRL_RAS = 7;
   localparam int unsigned CTRL_FUSION = 8;
+  localparam int unsigned CTRL_LOCAL = 9;
 
   // STATUS and PERF_CTRL fields
   localparam int unsigned STATUS_INIT_DONE = 0;
@@ -221,17 +222,18 @@ module lvf_regs
     endcase
   end
 
-  assign apb_prdata    = read ? read_value : '0;
+  assign apb_prdata     = read ? read_value : '0;
 
   // Drive the enables
-  assign cfg.uop_cache = ctrl_q[CTRL_UOP_CACHE];
-  assign cfg.prefetch  = ctrl_q[CTRL_PREFETCH];
-  assign cfg.nlp       = ctrl_q[CTRL_NLP];
-  assign cfg.ubtb      = ctrl_q[CTRL_UBTB];
-  assign cfg.tage      = ctrl_q[CTRL_TAGE];
-  assign cfg.sc        = ctrl_q[CTRL_SC];
-  assign cfg.ittage    = ctrl_q[CTRL_ITTAGE];
-  assign cfg.ras       = ctrl_q[CTRL_RAS];
-  assign cfg.fusion    = ctrl_q[CTRL_FUSION];
+  assign cfg.uop_cache  = ctrl_q[CTRL_UOP_CACHE];
+  assign cfg.prefetch   = ctrl_q[CTRL_PREFETCH];
+  assign cfg.nlp        = ctrl_q[CTRL_NLP];
+  assign cfg.ubtb       = ctrl_q[CTRL_UBTB];
+  assign cfg.tage       = ctrl_q[CTRL_TAGE];
+  assign cfg.sc         = ctrl_q[CTRL_SC];
+  assign cfg.ittage     = ctrl_q[CTRL_ITTAGE];
+  assign cfg.ras        = ctrl_q[CTRL_RAS];
+  assign cfg.fusion     = ctrl_q[CTRL_FUSION];
+  assign cfg.local_hist = ctrl_q[CTRL_LOCAL];
 
 endmodule

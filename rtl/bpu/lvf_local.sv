@@ -1,0 +1,306 @@
+// Local history direction predictor
+
+module lvf_local
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+(
+    input  logic              clk,
+    input  logic              rst_n,
+    input  logic              cfg_local,
+    input  logic              s2_block,
+    input  vaddr_t            s2_pc,
+    input  ftb_entry_t        s2_entry,
+    input  logic        [1:0] s2_dir,
+    output local_ptrs_t       s1_ptr,
+    output logic              full,
+    input  logic        [1:0] s3_tsc_taken,
+    input  logic              s3_override,
+    output logic        [1:0] s3_taken,
+    output local_meta_t       s3_meta,
+    input  logic              restart_valid,
+    input  local_ptrs_t       restart_ptr,
+    input  vaddr_t            restart_start_pc,
+    input  logic        [1:0] restart_slot_valid,
+    input  offset_t     [1:0] restart_slot_offset,
+    input  logic              restart_cfi_valid,
+    input  logic              restart_cfi_taken,
+    input  cfi_kind_e         restart_cfi_kind,
+    input  offset_t           restart_cfi_offset,
+    input  vaddr_t            restart_cfi_pc,
+    input  logic              train_valid,
+    input  vaddr_t            train_pc,
+    input  offset_t     [1:0] train_offset,
+    input  logic        [1:0] train_br_valid,
+    input  logic        [1:0] train_br_taken,
+    input  local_ptrs_t       train_ptr,
+    input  local_meta_t       train_meta
+);
+
+  typedef logic signed [LOCAL_CTR_W-1:0] local_ctr_t;
+  typedef logic signed [LOCAL_CHOICE_W-1:0] local_choice_t;
+  typedef logic signed [LOCAL_SUM_W-1:0] local_sum_t;
+
+  // Pattern tables and choosers, in flops
+  local_ctr_t       [   LOCAL_ROWS-1:0]                    table0_q;
+  local_ctr_t       [   LOCAL_ROWS-1:0]                    table1_q;
+  local_choice_t    [LOCAL_ENTRIES-1:0]                    choice_q;
+
+  // s2
+  vaddr_t           [              1:0]                    s2_addr;
+  logic             [              1:0]                    s2_branch;
+  logic             [              1:0]                    s2_append;
+  logic             [              1:0]                    s2_bit;
+  logic             [              1:0]                    s2_hit;
+  logic             [              1:0][LOCAL_ENTRY_W-1:0] s2_entry_id;
+  logic             [              1:0][    LOCAL_LEN-1:0] s2_history;
+  local_slot_meta_t [              1:0]                    s2_meta;
+  logic             [              1:0]                    s2_use;
+
+  // s3
+  local_slot_meta_t [              1:0]                    s3_meta_q;
+  logic             [              1:0]                    s3_use_q;
+  logic             [              1:0]                    s3_branch_q;
+  logic             [              1:0]                    s3_jump_q;
+  logic             [              1:0]                    s3_always_q;
+  logic             [              1:0]                    s3_append;
+  logic             [              1:0]                    s3_bit;
+
+  // Restart and training
+  vaddr_t           [              1:0]                    restart_addr;
+  logic             [              1:0]                    restart_append;
+  logic             [              1:0]                    restart_bit;
+  vaddr_t           [              1:0]                    train_addr;
+  logic             [              1:0]                    train_want;
+  logic             [              1:0]                    alloc_valid;
+  logic             [              1:0][LOCAL_ENTRY_W-1:0] alloc_entry;
+
+  function automatic logic [9:0] reverse(logic [9:0] value);
+    logic [9:0] result;
+    for (int unsigned i = 0; i < 10; i++) result[i] = value[9-i];
+    return result;
+  endfunction
+
+  function automatic logic [LOCAL_ENTRY_W-1:0] reverse_entry(logic [LOCAL_ENTRY_W-1:0] value);
+    logic [LOCAL_ENTRY_W-1:0] result;
+    for (int unsigned i = 0; i < LOCAL_ENTRY_W; i++) result[i] = value[LOCAL_ENTRY_W-1-i];
+    return result;
+  endfunction
+
+  // Each counter c counts as 2c + 1
+  function automatic local_sum_t local_sum(local_ctr_t counter0, local_ctr_t counter1);
+    return (local_sum_t'(counter0) <<< 1) + (local_sum_t'(counter1) <<< 1) + local_sum_t'(2);
+  endfunction
+
+  function automatic local_sum_t local_magnitude(local_sum_t sum);
+    return sum[LOCAL_SUM_W-1] ? -sum : sum;
+  endfunction
+
+  function automatic local_ctr_t ctr_step(local_ctr_t ctr, logic taken);
+    if (taken) return (ctr == 3'sd3) ? ctr : ctr + 3'sd1;
+    return (ctr == -3'sd4) ? ctr : ctr - 3'sd1;
+  endfunction
+
+  function automatic local_choice_t choice_step(local_choice_t choice, logic up);
+    if (up) return (choice == 4'sd7) ? choice : choice + 4'sd1;
+    return (choice == -4'sd8) ? choice : choice - 4'sd1;
+  endfunction
+
+  // s2: branch slots, their addresses and the bits they append
+  always_comb begin
+    logic [1:0] taken;
+    taken = slot_taken(s2_entry, s2_dir);
+    for (int unsigned k = 0; k < 2; k++) begin
+      s2_addr[k]   = s2_pc + VADDR_W'({s2_entry.slot[k].offset, 1'b0});
+      s2_branch[k] = s2_entry.slot[k].valid && s2_entry.slot[k].kind == CFI_BRANCH;
+    end
+    s2_append[0] = s2_branch[0];
+    s2_bit[0]    = taken[0];
+    s2_append[1] = s2_branch[1] && !taken[0];
+    s2_bit[1]    = taken[1];
+  end
+
+  lvf_local_hist u_hist (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .s2_block      (s2_block),
+      .s2_addr       (s2_addr),
+      .s2_branch     (s2_branch),
+      .s2_append     (s2_append),
+      .s2_bit        (s2_bit),
+      .s2_hit        (s2_hit),
+      .s2_entry      (s2_entry_id),
+      .s2_history    (s2_history),
+      .s1_ptr        (s1_ptr),
+      .full          (full),
+      .s3_override   (s3_override),
+      .s3_append     (s3_append),
+      .s3_bit        (s3_bit),
+      .restart_valid (restart_valid),
+      .restart_ptr   (restart_ptr),
+      .restart_addr  (restart_addr),
+      .restart_append(restart_append),
+      .restart_bit   (restart_bit),
+      .train_valid   (train_valid),
+      .train_addr    (train_addr),
+      .train_want    (train_want),
+      .train_ptr     (train_ptr),
+      .alloc_valid   (alloc_valid),
+      .alloc_entry   (alloc_entry)
+  );
+
+  // s2: hash each slot's history and entry into both tables and sum the counters
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic [LOCAL_LEN-1:0] history;
+      logic [LOCAL_ENTRY_W-1:0] entry;
+      local_sum_t sum;
+      history = s2_history[k];
+      entry = s2_entry_id[k];
+      s2_meta[k] = '0;
+      s2_meta[k].index0 = history[9:0] ^ {4'b0, history[15:10]} ^ {entry, entry};
+      s2_meta[k].index1 = reverse(history[15:6]) ^ {history[5:0], 4'b0} ^
+          {reverse_entry(entry), entry};
+      sum = local_sum(table0_q[s2_meta[k].index0], table1_q[s2_meta[k].index1]);
+      s2_meta[k].hit = s2_hit[k];
+      s2_meta[k].entry = entry;
+      s2_meta[k].local_taken = !sum[LOCAL_SUM_W-1];
+      s2_meta[k].confident = local_magnitude(sum) >= local_sum_t'(LOCAL_CONFIDENT);
+      s2_use[k] = cfg_local && s2_hit[k] && s2_meta[k].confident &&
+          !choice_q[entry][LOCAL_CHOICE_W-1];
+      if (!s2_hit[k]) s2_meta[k] = '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    s3_meta_q <= s2_meta;
+    s3_use_q  <= s2_use;
+    for (int unsigned k = 0; k < 2; k++) begin
+      s3_branch_q[k] <= s2_branch[k];
+      s3_jump_q[k]   <= s2_entry.slot[k].valid && s2_entry.slot[k].kind != CFI_BRANCH;
+      s3_always_q[k] <= s2_entry.slot[k].always_taken;
+    end
+  end
+
+  // s3: final directions and the bits the block appends with them
+  always_comb begin
+    logic [1:0] taken;
+    for (int unsigned k = 0; k < 2; k++) begin
+      s3_taken[k] = s3_use_q[k] ? s3_meta_q[k].local_taken : s3_tsc_taken[k];
+      taken[k] = s3_jump_q[k] || (s3_branch_q[k] && (s3_always_q[k] || s3_taken[k]));
+      s3_meta[k] = s3_meta_q[k];
+      s3_meta[k].tsc_taken = s3_meta_q[k].hit && s3_tsc_taken[k];
+    end
+    s3_append[0] = s3_branch_q[0];
+    s3_bit[0]    = taken[0];
+    s3_append[1] = s3_branch_q[1] && !taken[0];
+    s3_bit[1]    = taken[1];
+  end
+
+  // Restart: the redirected block's bits, as the global history rebuilds them
+  always_comb begin
+    logic [1:0] earlier;
+    logic own;
+    vaddr_t [1:0] slot_addr;
+    for (int unsigned k = 0; k < 2; k++) begin
+      earlier[k]   = restart_slot_valid[k] && restart_slot_offset[k] < restart_cfi_offset;
+      slot_addr[k] = restart_start_pc + VADDR_W'({restart_slot_offset[k], 1'b0});
+    end
+    own = restart_cfi_valid && restart_cfi_kind == CFI_BRANCH;
+    restart_addr   = '0;
+    restart_append = '0;
+    restart_bit    = '0;
+    if (earlier[0]) begin
+      restart_addr[0]   = slot_addr[0];
+      restart_append[0] = 1'b1;
+      if (earlier[1]) begin
+        restart_addr[1]   = slot_addr[1];
+        restart_append[1] = 1'b1;
+      end else begin
+        restart_addr[1]   = restart_cfi_pc;
+        restart_append[1] = own;
+        restart_bit[1]    = restart_cfi_taken;
+      end
+    end else if (earlier[1]) begin
+      restart_addr[0]   = slot_addr[1];
+      restart_append[0] = 1'b1;
+      restart_addr[1]   = restart_cfi_pc;
+      restart_append[1] = own;
+      restart_bit[1]    = restart_cfi_taken;
+    end else begin
+      restart_addr[0]   = restart_cfi_pc;
+      restart_append[0] = own;
+      restart_bit[0]    = restart_cfi_taken;
+    end
+  end
+
+  // Training: counters and choosers step from their current values, slot 1
+  // after slot 0
+  logic          [1:0] train_slot;
+  logic          [1:0] table_train;
+  local_ctr_t    [1:0] table0_new;
+  local_ctr_t    [1:0] table1_new;
+  logic          [1:0] choice_train;
+  local_choice_t [1:0] choice_new;
+
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      train_addr[k] = train_pc + VADDR_W'({train_offset[k], 1'b0});
+      train_want[k] = train_br_valid[k];
+      train_slot[k] = train_valid && train_br_valid[k] && train_meta[k].hit;
+      choice_train[k] = train_slot[k] && train_meta[k].confident &&
+          train_meta[k].local_taken != train_meta[k].tsc_taken;
+    end
+  end
+
+  for (genvar k = 0; k < 2; k++) begin : g_train
+    local_ctr_t    counter0;
+    local_ctr_t    counter1;
+    local_choice_t choice;
+    local_sum_t    sum;
+
+    // Slot 1 reads what slot 0 writes in the same packet
+    if (k == 0) begin : g_first
+      assign counter0 = table0_q[train_meta[0].index0];
+      assign counter1 = table1_q[train_meta[0].index1];
+      assign choice   = choice_q[train_meta[0].entry];
+    end else begin : g_second
+      assign counter0 = (table_train[0] && train_meta[1].index0 == train_meta[0].index0) ?
+          table0_new[0] : table0_q[train_meta[1].index0];
+      assign counter1 = (table_train[0] && train_meta[1].index1 == train_meta[0].index1) ?
+          table1_new[0] : table1_q[train_meta[1].index1];
+      assign choice = (choice_train[0] && train_meta[1].entry == train_meta[0].entry) ?
+          choice_new[0] : choice_q[train_meta[1].entry];
+    end
+
+    assign sum = local_sum(counter0, counter1);
+    assign table_train[k] = train_slot[k] && (sum[LOCAL_SUM_W-1] == train_br_taken[k] ||
+        local_magnitude(
+        sum
+    ) < local_sum_t'(LOCAL_TRAIN));
+    assign table0_new[k] = ctr_step(counter0, train_br_taken[k]);
+    assign table1_new[k] = ctr_step(counter1, train_br_taken[k]);
+    assign choice_new[k] = choice_step(choice, train_meta[k].local_taken == train_br_taken[k]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      table0_q <= '0;
+      table1_q <= '0;
+      choice_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (table_train[k]) begin
+          table0_q[train_meta[k].index0] <= table0_new[k];
+          table1_q[train_meta[k].index1] <= table1_new[k];
+        end
+        if (choice_train[k]) choice_q[train_meta[k].entry] <= choice_new[k];
+      end
+
+      // A new branch starts with a neutral chooser
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (alloc_valid[k]) choice_q[alloc_entry[k]] <= '0;
+      end
+    end
+  end
+
+endmodule

@@ -1,0 +1,246 @@
+// Local history table
+
+module lvf_local_hist
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+(
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+    input  logic                                 s2_block,
+    input  vaddr_t      [1:0]                    s2_addr,
+    input  logic        [1:0]                    s2_branch,
+    input  logic        [1:0]                    s2_append,
+    input  logic        [1:0]                    s2_bit,
+    output logic        [1:0]                    s2_hit,
+    output logic        [1:0][LOCAL_ENTRY_W-1:0] s2_entry,
+    output logic        [1:0][    LOCAL_LEN-1:0] s2_history,
+    output local_ptrs_t                          s1_ptr,
+    output logic                                 full,
+    input  logic                                 s3_override,
+    input  logic        [1:0]                    s3_append,
+    input  logic        [1:0]                    s3_bit,
+    input  logic                                 restart_valid,
+    input  local_ptrs_t                          restart_ptr,
+    input  vaddr_t      [1:0]                    restart_addr,
+    input  logic        [1:0]                    restart_append,
+    input  logic        [1:0]                    restart_bit,
+    input  logic                                 train_valid,
+    input  vaddr_t      [1:0]                    train_addr,
+    input  logic        [1:0]                    train_want,
+    input  local_ptrs_t                          train_ptr,
+    output logic        [1:0]                    alloc_valid,
+    output logic        [1:0][LOCAL_ENTRY_W-1:0] alloc_entry
+);
+
+  typedef logic [LOCAL_TAG_W-1:0] local_tag_t;
+  typedef logic [LOCAL_PTR_W-1:0] local_ptr_t;
+  typedef logic [LOCAL_ENTRY_W-1:0] local_entry_t;
+  typedef logic [LOCAL_ENTRIES-1:0] entry_mask_t;
+
+  // Entries
+  logic         [LOCAL_ENTRIES-1:0]                  valid_q;
+  local_tag_t   [LOCAL_ENTRIES-1:0]                  tag_q;
+  logic         [LOCAL_ENTRIES-1:0][LOCAL_BUF_W-1:0] buf_q;
+  local_ptrs_t                                       spec_q;
+  local_ptrs_t                                       commit_q;
+  local_entry_t                                      victim_q;
+
+  // s3 copy of what the s2 block appended
+  logic         [              1:0]                  s3_hit_q;
+  logic         [              1:0]                  s3_appended_q;
+  local_entry_t [              1:0]                  s3_entry_q;
+
+  entry_mask_t  [              1:0]                  s2_match;
+  entry_mask_t  [              1:0]                  restart_match;
+  entry_mask_t  [              1:0]                  train_match;
+  logic         [              1:0]                  restart_hit;
+  local_entry_t [              1:0]                  restart_entry;
+  logic         [              1:0]                  train_hit;
+
+  // Update of this cycle
+  local_ptrs_t                                       base;
+  logic         [              1:0]                  write_app;
+  logic         [              1:0]                  write_bit;
+  local_entry_t [              1:0]                  write_entry;
+  local_ptrs_t                                       spec_next;
+
+  // The tag folds the address bits that a program's branches differ in
+  // verilator lint_off UNUSEDSIGNAL
+  function automatic local_tag_t local_tag(vaddr_t addr);
+    return addr[14:1] ^ addr[28:15];
+  endfunction
+  // verilator lint_on UNUSEDSIGNAL
+
+  function automatic local_entry_t encode(entry_mask_t mask);
+    local_entry_t entry;
+    entry = '0;
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      if (mask[e]) entry = entry | LOCAL_ENTRY_W'(e);
+    end
+    return entry;
+  endfunction
+
+  // Match every looked-up address against the tags
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+        s2_match[k][e]      = valid_q[e] && tag_q[e] == local_tag(s2_addr[k]);
+        restart_match[k][e] = valid_q[e] && tag_q[e] == local_tag(restart_addr[k]);
+        train_match[k][e]   = valid_q[e] && tag_q[e] == local_tag(train_addr[k]);
+      end
+      s2_hit[k]        = s2_branch[k] && |s2_match[k];
+      s2_entry[k]      = encode(s2_match[k]);
+      restart_hit[k]   = |restart_match[k];
+      restart_entry[k] = encode(restart_match[k]);
+      train_hit[k]     = |train_match[k];
+    end
+  end
+
+  // Read the 16 youngest outcomes of each slot's entry
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      logic [LOCAL_BUF_W-1:0] entry_buf;
+      local_ptr_t entry_ptr;
+      entry_buf = '0;
+      entry_ptr = '0;
+      for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+        if (s2_match[k][e]) begin
+          entry_buf = entry_buf | buf_q[e];
+          entry_ptr = entry_ptr | spec_q[e];
+        end
+      end
+      for (int unsigned i = 0; i < LOCAL_LEN; i++) begin
+        s2_history[k][i] = s2_hit[k] && entry_buf[local_ptr_t'(entry_ptr-local_ptr_t'(i+1))];
+      end
+    end
+  end
+
+  // Snapshot for the s1 block: the pointers after the s2 block's appends
+  always_comb begin
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      local_ptr_t count;
+      count = '0;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (s2_block && s2_append[k] && s2_hit[k] && s2_entry[k] == LOCAL_ENTRY_W'(e)) begin
+          count = count + local_ptr_t'(1);
+        end
+      end
+      s1_ptr[e] = spec_q[e] + count;
+    end
+  end
+
+  // Hold s1 while an entry has too many outcomes in flight
+  always_comb begin
+    full = 1'b0;
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      if (local_ptr_t'(spec_q[e] - commit_q[e]) >= local_ptr_t'(LOCAL_STALL)) full = 1'b1;
+    end
+  end
+
+  // Pick the update: restart, else the s3 block again, else the s2 block
+  always_comb begin
+    base        = spec_q;
+    write_app   = '0;
+    write_bit   = '0;
+    write_entry = '0;
+    if (restart_valid) begin
+      base = restart_ptr;
+      for (int unsigned k = 0; k < 2; k++) begin
+        write_app[k]   = restart_append[k] && restart_hit[k];
+        write_bit[k]   = restart_bit[k];
+        write_entry[k] = restart_entry[k];
+      end
+    end else if (s3_override) begin
+      for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+        for (int unsigned k = 0; k < 2; k++) begin
+          if (s3_appended_q[k] && s3_entry_q[k] == LOCAL_ENTRY_W'(e)) begin
+            base[e] = base[e] - local_ptr_t'(1);
+          end
+        end
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        write_app[k]   = s3_append[k] && s3_hit_q[k];
+        write_bit[k]   = s3_bit[k];
+        write_entry[k] = s3_entry_q[k];
+      end
+    end else if (s2_block) begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        write_app[k]   = s2_append[k] && s2_hit[k];
+        write_bit[k]   = s2_bit[k];
+        write_entry[k] = s2_entry[k];
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      local_ptr_t count;
+      count = '0;
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (write_app[k] && write_entry[k] == LOCAL_ENTRY_W'(e)) count = count + local_ptr_t'(1);
+      end
+      spec_next[e] = base[e] + count;
+    end
+  end
+
+  // Append the bits and move the pointers
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      buf_q    <= '0;
+      spec_q   <= '0;
+      commit_q <= '0;
+    end else begin
+      for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+        logic first;
+        first = write_app[0] && write_entry[0] == LOCAL_ENTRY_W'(e);
+        if (first) buf_q[e][base[e]] <= write_bit[0];
+        if (write_app[1] && write_entry[1] == LOCAL_ENTRY_W'(e)) begin
+          buf_q[e][local_ptr_t'(base[e]+local_ptr_t'(first))] <= write_bit[1];
+        end
+      end
+      spec_q <= spec_next;
+      if (train_valid) commit_q <= train_ptr;
+    end
+  end
+
+  // Keep the s2 block's entries for a correction at s3
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_hit_q      <= '0;
+      s3_appended_q <= '0;
+      s3_entry_q    <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        s3_hit_q[k] <= s2_hit[k];
+        s3_appended_q[k] <= s2_block && !s3_override && !restart_valid && s2_append[k] && s2_hit[k];
+        s3_entry_q[k] <= s2_entry[k];
+      end
+    end
+  end
+
+  // Allocate committed branches that no entry holds
+  always_comb begin
+    alloc_valid[0] = train_valid && train_want[0] && !train_hit[0];
+    alloc_valid[1] = train_valid && train_want[1] && !train_hit[1] &&
+        !(alloc_valid[0] && local_tag(train_addr[1]) == local_tag(train_addr[0]));
+    alloc_entry[0] = victim_q;
+    alloc_entry[1] = victim_q + LOCAL_ENTRY_W'(alloc_valid[0]);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      valid_q  <= '0;
+      tag_q    <= '0;
+      victim_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (alloc_valid[k]) begin
+          valid_q[alloc_entry[k]] <= 1'b1;
+          tag_q[alloc_entry[k]]   <= local_tag(train_addr[k]);
+        end
+      end
+      victim_q <= victim_q + LOCAL_ENTRY_W'(alloc_valid[0]) + LOCAL_ENTRY_W'(alloc_valid[1]);
+    end
+  end
+
+endmodule

@@ -1,0 +1,2 @@
+rtl/chk/lvf_local_checker.sv
+rtl/chk/lvf_local_bind.sv

@@ -1,0 +1,14 @@
+// Local history checker binding
+
+bind lvf_local_hist lvf_local_checker u_local_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .s2_block     (s2_block),
+    .s3_override  (s3_override),
+    .restart_valid(restart_valid),
+    .valid        (valid_q),
+    .tags         (tag_q),
+    .s2_match     (s2_match),
+    .spec_ptr     (spec_q),
+    .commit_ptr   (commit_q)
+);

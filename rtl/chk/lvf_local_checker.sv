@@ -1,0 +1,49 @@
+// Local history checker
+
+module lvf_local_checker
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+(
+    input logic                                               clk,
+    input logic                                               rst_n,
+    input logic                                               s2_block,
+    input logic                                               s3_override,
+    input logic                                               restart_valid,
+    input logic        [LOCAL_ENTRIES-1:0]                    valid,
+    input logic        [LOCAL_ENTRIES-1:0][  LOCAL_TAG_W-1:0] tags,
+    input logic        [              1:0][LOCAL_ENTRIES-1:0] s2_match,
+    input local_ptrs_t                                        spec_ptr,
+    input local_ptrs_t                                        commit_ptr
+);
+
+  // Outcomes a block can leave in flight beyond the stall threshold
+  localparam int unsigned IN_FLIGHT_MAX = LOCAL_STALL + 3;
+
+  // Check that a restart meets no block in s2 or s3
+  a_restart_alone :
+  assert property (@(posedge clk) rst_n && restart_valid |-> !s2_block && !s3_override)
+  else $error("lvf_local: restart beside a block in s2 or an s3 override");
+
+  // Check that no two entries hold one tag
+  for (genvar e = 0; e < LOCAL_ENTRIES; e++) begin : g_entry
+    for (genvar f = e + 1; f < LOCAL_ENTRIES; f++) begin : g_other
+      a_tag_unique :
+      assert property (@(posedge clk) rst_n |-> !(valid[e] && valid[f] && tags[e] == tags[f]))
+      else $error("lvf_local: entries %0d and %0d hold the same tag", e, f);
+    end
+
+    // Check that a restore can never reach a bit a younger block wrote
+    a_in_flight :
+    assert property (@(posedge clk) rst_n |->
+        LOCAL_PTR_W'(spec_ptr[e] - commit_ptr[e]) <= LOCAL_PTR_W'(IN_FLIGHT_MAX))
+    else $error("lvf_local: entry %0d has more than %0d outcomes in flight", e, IN_FLIGHT_MAX);
+  end
+
+  // Check that each slot matches at most one entry
+  for (genvar k = 0; k < 2; k++) begin : g_slot
+    a_match_one :
+    assert property (@(posedge clk) rst_n |-> $onehot0(s2_match[k]))
+    else $error("lvf_local: slot %0d matches several entries", k);
+  end
+
+endmodule
