@@ -236,7 +236,7 @@ module lvf_tb_counters
         end
         if (apb_paddr == REG_CTRL) begin
           for (int b = 0; b < 4; b++) if (apb_pstrb[b]) ctrl[8*b+:8] = apb_pwdata[8*b+:8];
-          ctrl &= 32'h1FF;
+          ctrl &= 32'h3FF;
         end
       end
     end

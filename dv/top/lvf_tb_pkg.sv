@@ -81,7 +81,7 @@ package lvf_tb_pkg;
   localparam logic [11:0] REG_PARITY_ERRORS = 12'h010;
   localparam logic [31:0] ID_VALUE = 32'h4C564645;
   localparam logic [31:0] VERSION_VALUE = 32'h0001_0000;
-  localparam logic [31:0] CTRL_RESET = 32'h0000_01FF;
+  localparam logic [31:0] CTRL_RESET = 32'h0000_03FF;
   localparam int CTRL_UOP_CACHE = 0;
   localparam int CTRL_FUSION = 8;
 

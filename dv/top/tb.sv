@@ -328,7 +328,7 @@ module tb;
       tb_error($sformatf("tb: CTRL reads %h after a byte 0 write of 55", data));
     apb.write(REG_CTRL, 32'hFFFF_FFFF, 4'hF, slverr);
     apb.read(REG_CTRL, data, slverr);
-    if (data != 32'h1FF) tb_error($sformatf("tb: CTRL reads %h after writing all ones, expected 1ff", data));
+    if (data != 32'h3FF) tb_error($sformatf("tb: CTRL reads %h after writing all ones, expected 3ff", data));
     apb.write(REG_ID, 32'h0, 4'hF, slverr);
     if (!slverr) tb_error("tb: write to ID without PSLVERR");
     apb.read(REG_ID, data, slverr);
@@ -550,7 +550,7 @@ module tb;
     forever begin
       @(posedge clk);
       if (ctrl_toggle_permille != 0 && ($urandom % 1000) < ctrl_toggle_permille && rst_n) begin
-        automatic int unsigned value = $urandom & 32'h1FF;
+        automatic int unsigned value = $urandom & 32'h3FF;
         if (!ctrl_toggle_fusion) value[CTRL_FUSION] = ctrl_value[CTRL_FUSION];
         write_ctrl(value);
       end

@@ -54,9 +54,9 @@ $(call lvf_top_test,top_random_3,random_3,4,+resolve_max=40 +commit_width=2 +axi
 $(call lvf_top_test,top_random_far,random_far,5,+stall_pct=10 +resolve_max=20)
 
 # The random programs again with the micro-op cache disabled
-$(call lvf_top_test,top_random_1_cache_path,random_1,6,+ctrl=1FE +stall_pct=25 +commit_stall_pct=25 +replay_permille=10 +axi_arready_pct=50 +axi_latency_max=60 $(TOP_RANDOM_INIT))
-$(call lvf_top_test,top_random_2_cache_path,random_2,7,+ctrl=1FE +replay_permille=20 +axi_error_permille=30)
-$(call lvf_top_test,top_random_3_cache_path,random_3,8,+ctrl=1FE +resolve_max=40 +commit_width=2 +axi_latency_min=1 +axi_latency_max=4)
+$(call lvf_top_test,top_random_1_cache_path,random_1,6,+ctrl=3FE +stall_pct=25 +commit_stall_pct=25 +replay_permille=10 +axi_arready_pct=50 +axi_latency_max=60 $(TOP_RANDOM_INIT))
+$(call lvf_top_test,top_random_2_cache_path,random_2,7,+ctrl=3FE +replay_permille=20 +axi_error_permille=30)
+$(call lvf_top_test,top_random_3_cache_path,random_3,8,+ctrl=3FE +resolve_max=40 +commit_width=2 +axi_latency_min=1 +axi_latency_max=4)
 
 # Traps, privilege changes, self-modifying code and fence.i with fills in flight
 $(call lvf_top_test,top_traps,traps,1 2,+stall_pct=15 +commit_stall_pct=15)
@@ -66,7 +66,7 @@ $(call lvf_top_test,top_smc,smc,1 2,+axi_latency_min=20 +axi_latency_max=120)
 $(call lvf_top_test,top_paging,paging,1 2,+ptw_latency_max=60 +ptw_ready_pct=50 +ptw_spurious_permille=20)
 $(call lvf_top_test,top_sv48,sv48,1,+ptw_latency_max=30)
 $(call lvf_top_test,top_pmp,pmp,1,)
-$(call lvf_top_test,top_pmp_cache_path,pmp,1,+ctrl=1FE)
+$(call lvf_top_test,top_pmp_cache_path,pmp,1,+ctrl=3FE)
 $(call lvf_top_test,top_access,access,1,+axi_arready_pct=40)
 $(call lvf_top_test,top_asid,asid,1 2,+ptw_latency_min=20 +ptw_latency_max=200)
 $(call lvf_top_test,top_walk_faults,paging,3,+ptw_fault_permille=100 +replay_permille=5)
@@ -82,7 +82,7 @@ $(call lvf_top_test,top_collide,random_3,1 2,+resolve_min=0 +resolve_max=2 +repl
 
 # Directed cases from the second design review, each printing what it reached
 $(call lvf_top_test,top_review_s1,stale_fall_through,1,+reach=stale_fall_through)
-$(call lvf_top_test,top_review_s2,spill_override,1,+reach=spill_override +ctrl=1F7)
+$(call lvf_top_test,top_review_s2,spill_override,1,+reach=spill_override +ctrl=3F7)
 $(call lvf_top_test,top_review_s3,walk_asid_switch,1,+reach=asid_walk +ptw_ready_pct=10 +ptw_latency_min=100 +ptw_latency_max=200)
 $(call lvf_top_test,top_review_s4,full_queue_redirect,1,+reach=full_second +full_queue_at=straight_run)
 $(call lvf_top_test,top_review_s4_ifu,full_queue_redirect,1,+reach=full_ifu +full_queue_at=jump_units +full_queue_quiet=30 +full_queue_mid=1 +full_queue_second=0)
@@ -95,12 +95,12 @@ $(call lvf_top_test,top_full_stall,full_queue_redirect,1,+reach=full_stall +full
 $(call lvf_top_test,top_sfence_miss,sfence_miss,1,+reach=sfence_walk +ptw_ready_pct=100 +ptw_latency_min=150 +ptw_latency_max=300 +resolve_min=20 +resolve_max=40)
 
 # Measurements against the requirements' targets
-$(call lvf_top_test,top_perf_cache_aligned,bench_aligned,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
-$(call lvf_top_test,top_perf_cache_cross8k,bench_cross8k,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
-$(call lvf_top_test,top_perf_cache_shifted,bench_shifted,1,+ctrl=1FE +commit_full=1 +measure=bench +bench_min=5.0)
+$(call lvf_top_test,top_perf_cache_aligned,bench_aligned,1,+ctrl=3FE +commit_full=1 +measure=bench +bench_min=5.0)
+$(call lvf_top_test,top_perf_cache_cross8k,bench_cross8k,1,+ctrl=3FE +commit_full=1 +measure=bench +bench_min=5.0)
+$(call lvf_top_test,top_perf_cache_shifted,bench_shifted,1,+ctrl=3FE +commit_full=1 +measure=bench +bench_min=5.0)
 $(call lvf_top_test,top_perf_uop_aligned,bench_aligned,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
 $(call lvf_top_test,top_perf_uop_cross8k,bench_cross8k,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
-$(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
+$(call lvf_top_test,top_latency_cache,latency,1,+ctrl=3FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
 $(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 
@@ -112,16 +112,16 @@ TOP_PERF_ARGS := +perf_check=1 $(if $(filter perf,$(TOP_ABSENT)),+perf_absent=1)
                  $(if $(filter pf,$(TOP_ABSENT)),+perf_mem_absent=1) $(if $(filter uop,$(TOP_ABSENT)),+perf_uop_absent=1)
 
 # Performance counters against the counts the testbench makes at the ports
-$(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=1FE +stall_pct=20 +replay_permille=10 +perf_interval=200)
+$(call lvf_top_test,top_perf_counters,random_2,1 2,$(TOP_PERF_ARGS) +ctrl=3FE +stall_pct=20 +replay_permille=10 +perf_interval=200)
 $(call lvf_top_test,top_perf_counters_paging,paging,1,$(TOP_PERF_ARGS) +ptw_latency_max=60 +ptw_ready_pct=50 +perf_interval=150)
 $(call lvf_top_test,top_perf_counters_reset,random_1,1,$(TOP_PERF_ARGS) +perf_resets=2 +axi_stale_after_reset=1 +axi_latency_max=80 +perf_interval=200)
-$(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +ctrl=1FD +perf_interval=100)
+$(call lvf_top_test,top_perf_counters_prefetch_off,straight,1,$(TOP_PERF_ARGS) +ctrl=3FD +perf_interval=100)
 
 # Prefetcher: cold code measured off and on, races, the MSHR reserve, walks
 # cut by sfence.vma or faulting, enable toggles and resets
 TOP_PF_ARGS := $(if $(filter pf,$(TOP_ABSENT)),+pf_absent=1)
 TOP_PF_SLOW_L2 := +axi_latency_min=120 +axi_latency_max=200 +axi_arready_pct=100
-$(call lvf_top_test,top_pf_cold,pf_cold,1,$(TOP_PF_ARGS) +pf_measure=1 +ctrl=1FC +pf_passes_on=10100 +commit_full=1 +axi_latency_min=40 +axi_latency_max=40 +axi_arready_pct=100)
+$(call lvf_top_test,top_pf_cold,pf_cold,1,$(TOP_PF_ARGS) +pf_measure=1 +ctrl=3FC +pf_passes_on=10100 +commit_full=1 +axi_latency_min=40 +axi_latency_max=40 +axi_arready_pct=100)
 $(call lvf_top_test,top_pf_race,pf_cold,1 2,$(TOP_PF_ARGS) +pf_reach=race $(TOP_PF_SLOW_L2))
 $(call lvf_top_test,top_pf_reserve,pf_cold,3,$(TOP_PF_ARGS) +pf_reach=reserve +pf_hold_every=3000 +pf_hold_cycles=300 $(TOP_PF_SLOW_L2) +commit_full=1)
 $(call lvf_top_test,top_pf_reset,pf_cold,4,$(TOP_PF_ARGS) +pf_reach=reset +resets=4 +reset_after_ops=1500 +axi_stale_after_reset=1 $(TOP_PF_SLOW_L2))
@@ -143,10 +143,10 @@ LVF_TEST_RESULTS += $(BUILD)/top/model/result
 $(call lvf_top_test,top_stale_target,stale_target,1 2,+stall_pct=10 +resolve_max=20)
 
 # Parity errors flipped into the instruction cache arrays, and a run without flips
-$(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=1FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
-$(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=1FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
-$(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=1FE +parity_inject=data_parity +parity_count=14)
-$(call lvf_top_test,top_parity_clean,parity,1,+ctrl=1FE +parity_inject=none)
+$(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=3FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
+$(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=3FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
+$(call lvf_top_test,top_parity_data_parity,parity,1,+ctrl=3FE +parity_inject=data_parity +parity_count=14)
+$(call lvf_top_test,top_parity_clean,parity,1,+ctrl=3FE +parity_inject=none)
 
 # Directed micro-op cache tests
 include dv/top/tests_uop.mk
@@ -155,14 +155,14 @@ include dv/top/tests_uop.mk
 # past saved frames, a full speculative stack with commit held (R9), and the
 # enable written in mid-run. The committed stack is checked in every test.
 $(call lvf_top_test,top_ras_calls,ras_calls,1 2,+measure=returns +warmup_items=8000 +reach=ras_paths +resolve_max=20 +replay_permille=3)
-$(call lvf_top_test,top_ras_fused,ras_calls,4,+ctrl=1BF +measure=returns +warmup_items=8000 +reach=ras_fused +resolve_max=20)
+$(call lvf_top_test,top_ras_fused,ras_calls,4,+ctrl=3BF +measure=returns +warmup_items=8000 +reach=ras_fused +resolve_max=20)
 $(call lvf_top_test,top_ras_deep,ras_deep,1,+measure=ras_chain +warmup_items=1500 +reach=ras_return +replay_permille=5 +resolve_max=20)
 $(call lvf_top_test,top_ras_r9,ras_deep,1,+measure=ras_chain +warmup_items=1500 +reach=ras_full +full_queue_at=chain_start)
 $(call lvf_top_test,top_ras_ctrl,ras_calls,3,+ctrl_toggle_permille=6 +resolve_max=20 +stall_pct=10)
 
 # Indirect targets more than 8 MiB apart, with ITTAGE on and off
 $(call lvf_top_test,top_ittage,indirect_far,1,+measure=indirect +warmup_items=3000 +indirect_max=10)
-$(call lvf_top_test,top_ittage_off,indirect_far,1,+ctrl=1BF +measure=indirect +warmup_items=3000 +indirect_min=50)
+$(call lvf_top_test,top_ittage_off,indirect_far,1,+ctrl=3BF +measure=indirect +warmup_items=3000 +indirect_min=50)
 
 # Redirects racing the front end's own with TAGE-SC overriding at s3
 $(call lvf_top_test,top_collide_tage,direction,1,+resolve_min=0 +resolve_max=2 +replay_permille=10 +max_cycles=900000)
