@@ -746,7 +746,7 @@ module lvf_bpu
   lvf_local u_local (
       .clk                (clk),
       .rst_n              (rst_n),
-      .cfg_local          (cfg.local_hist),
+      .cfg_local          (cfg.tage && cfg.local_hist),
       .s2_block           (s2_valid_q),
       .s2_pc              (s2_pc_q),
       .s2_entry           (s2_ftb_entry),
