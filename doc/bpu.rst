@@ -1212,9 +1212,9 @@ each (-4 to 3), in flops. With ``c0 = LT0[index0]`` and ``c1 = LT1[index1]``:
 * ``sum = (2 c0 + 1) + (2 c1 + 1)``, -14 to 14,
 * the local direction is ``sum >= 0``,
 * the local direction is confident when ``sum`` is not 0,
-* the slot uses it when ``cfg.local_hist`` is set, it is confident and the
-  entry's ``choice`` is 0 or more. ``cfg.local_hist`` is read in the s2
-  cycle.
+* the slot uses it when ``cfg.tage`` and ``cfg.local_hist`` are both set,
+  it is confident and the entry's ``choice`` is 0 or more. The enables are
+  read in the s2 cycle.
 
 A slot that is no valid branch or matches no entry does not use it. At s3
 the direction of slot k is the local direction when the slot uses it, and
@@ -1285,7 +1285,8 @@ Reset and enable
 
 Reset clears every field of every entry, both pattern tables and the victim
 count. ``cfg.local_hist`` (``CTRL.LOCAL``) acts only on the use of the
-local direction. With it clear, the s3 direction is exactly TAGE-SC's, and
+local direction. With it or ``cfg.tage`` clear, the s3 direction is exactly
+that of `Final direction`_, and
 the histories, the stall, the training and the allocations go on as with it
 set.
 
@@ -1309,7 +1310,7 @@ timed against ``clk``.
    * - ``cfg_local``
      - in
      - 1
-     - ``cfg.local_hist``.
+     - ``cfg.tage`` and ``cfg.local_hist`` both set.
    * - ``s2_block``
      - in
      - 1
@@ -1756,9 +1757,9 @@ are seen (see `Final direction`_). With ``cfg.tage`` off, s3 takes the
 bimodal directions, which are s2's, so s3 never overrides for a direction.
 ``cfg.ras`` acts on the s2 and s3 return targets and ``cfg.ittage`` on the s3
 indirect target of the cycle in which they are seen, and both tables keep
-working while disabled. ``cfg.local_hist`` acts on the block in s2, and the
-local histories and tables keep working while it is off (see `Reset and
-enable`_).
+working while disabled. ``cfg.local_hist`` acts on the block in s2 and only
+while ``cfg.tage`` is also set, and the local histories and tables keep
+working while it is off (see `Reset and enable`_).
 
 Timing
 ------
@@ -1804,6 +1805,15 @@ design:
    * - TAGE-SC s2
      - Provider and alternate select, both SC sums, the pick by the TAGE
        direction, threshold compare, final select, s3 registers.
+   * - local lookup
+     - s2 entry and start, slot address add (28 bits), 32 tag compares of
+       14 bits, one-hot select of the buffer and pointer, a 64 to 1 select
+       for each of the 16 history bits, index XOR, two 1,024 to 1 counter
+       reads, 5-bit sum, s3 registers. The s3 direction adds one 2 to 1
+       select of registers in front of the s3 prediction.
+   * - local snapshot
+     - The same tag compares, a 6-bit increment per entry, FTQ snapshot
+       write. The s3 override only selects the pointers last.
    * - training
      - Held packet, target region subtract and compare for the stored
        entry, and in parallel the recent-write compares (16 x 48 bits) and
@@ -1923,6 +1933,11 @@ asserts:
 ``lvf_ittage_checker`` is bound to ``lvf_ittage`` and asserts that no table
 is written twice in a cycle and that the s3 override uses a valid provider.
 
+``lvf_local_checker`` is bound to ``lvf_local_hist`` and asserts that no two
+entries hold one tag, that a slot matches at most one entry, that no entry
+has more than 43 outcomes in flight, and that a restart never meets a block
+in s2 or an s3 override.
+
 Observation for verification
 ----------------------------
 
@@ -1989,3 +2004,12 @@ Limitations
   pushes of one address.
 * A block whose FTB entry has a not-taken branch costs an s2 override unless
   the NLP or uBTB holds it, because the history must shift its bit.
+* The local history tracks 32 branches. A loop body with more branches
+  than that replaces entries in turn, so its branches get no local
+  prediction. Two branches whose addresses give one ``ltag`` share an entry
+  and its history.
+* A branch's outcomes enter its local history only once its first commit
+  has allocated an entry, and a branch that the FTB does not hold appends
+  only when it redirects.
+* The local lookup path at s2 has not been through synthesis yet, so its
+  slack at 333 MHz is not known.
