@@ -167,8 +167,12 @@
     if (s3_valid && s3_expect != null) check_s3(s3_expect, s3_override);
     override_entry = apply_results(kill_now, s2_valid, s2_override, s3_valid, s3_override);
 
-    // Write buffers: a stall or a low update.ready needs a full buffer
-    if (stall) begin
+    // Write buffers: a stall or a low update.ready needs a full buffer. A
+    // stall for a local history entry with too many outcomes in flight is
+    // checked by the local history checker instead.
+    if (stall && dut.u_local.full) begin
+      cover_local_stall++;
+    end else if (stall) begin
       cover_stall++;
       event_stall.push_back(cycle);
       for (int bank = 0; bank < 2; bank++) if (model.fifo_fill(bank) >= FTB_WBUF_DEPTH) cover_bank_full[bank]++;
@@ -177,7 +181,7 @@
                        model.fifo_fill(0), model.fifo_fill(1)));
       if (last_stall) fail("s1 held its block for a full write buffer two cycles in a row");
     end
-    last_stall = stall;
+    last_stall = stall && !dut.u_local.full;
     if (init_done === 1'b1 && update.ready !== 1'b1) begin
       cover_ready_low++;
       event_ready_low.push_back(cycle);

@@ -87,6 +87,7 @@ module lvf_bpu_tb;
   int unsigned cover_s2_override;
   int unsigned cover_s3_override;
   int unsigned cover_stall;
+  int unsigned cover_local_stall;
   int unsigned cover_ready_low;
   int unsigned cover_be_mispredict;
   int unsigned cover_be_flush;

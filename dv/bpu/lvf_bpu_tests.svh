@@ -721,9 +721,9 @@
       "bpu_random_init":     test_random(8000, 1'b1);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 and %0d s3 overrides, %0d stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
-             test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_s3_override, cover_stall, cover_packets,
-             cover_ftb_writes, cover_ubtb_hit, cover_nlp_hit);
+    $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 and %0d s3 overrides, %0d stalls, %0d local history stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
+             test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_s3_override, cover_stall, cover_local_stall,
+             cover_packets, cover_ftb_writes, cover_ubtb_hit, cover_nlp_hit);
     if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
     else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
     $finish;
