@@ -1941,8 +1941,9 @@ in s2 or an s3 override.
 Observation for verification
 ----------------------------
 
-A testbench reads the committed return stack through these names inside
-the ``lvf_bpu`` instance (``u_bpu`` in ``lvf_top``). Every one is a register
+A testbench reads the committed return stack and the local history state
+through these names inside the ``lvf_bpu`` instance (``u_bpu`` in
+``lvf_top``). Every one is a register
 or is decoded from registers, and none of them changes while ``rst_n`` is
 low.
 
@@ -1974,6 +1975,17 @@ low.
    * - ``u_ras.full``
      - 1
      - s1 is held because the speculative stack has no free slot.
+   * - ``u_local.full``
+     - 1
+     - s1 is held because a local history entry has 40 or more outcomes in
+       flight.
+   * - ``u_local.u_hist.valid_q``, ``u_local.u_hist.tag_q``
+     - 32, 32 x 14
+     - The local history entries' ``valid`` and ``tag``, entry e at index e.
+   * - ``u_local.u_hist.buf_q``, ``u_local.u_hist.spec_q``,
+       ``u_local.u_hist.commit_q``
+     - 32 x 64, 32 x 6, 32 x 6
+     - Their ``buf``, ``spec_ptr`` and ``commit_ptr``, entry e at index e.
 
 Each committed block whose end is a taken call or return gives exactly one
 cycle with ``commit_push`` or ``commit_pop`` or both, in commit order, some
