@@ -252,22 +252,49 @@ module lvf_local
     end
   end
 
+  // Counter writes, made in the cycle after the packet
+  typedef struct packed {
+    logic                     valid;
+    logic [LOCAL_INDEX_W-1:0] index0;
+    logic [LOCAL_INDEX_W-1:0] index1;
+    local_ctr_t               counter0;
+    local_ctr_t               counter1;
+  } table_write_t;
+
+  table_write_t [1:0] write_q;
+
   for (genvar k = 0; k < 2; k++) begin : g_train
+    local_ctr_t    stored0;
+    local_ctr_t    stored1;
     local_ctr_t    counter0;
     local_ctr_t    counter1;
     local_choice_t choice;
     local_sum_t    sum;
 
+    // Read through the writes still waiting, the later slot last
+    always_comb begin
+      stored0 = table0_q[train_meta[k].index0];
+      stored1 = table1_q[train_meta[k].index1];
+      for (int unsigned slot = 0; slot < 2; slot++) begin
+        if (write_q[slot].valid && write_q[slot].index0 == train_meta[k].index0) begin
+          stored0 = write_q[slot].counter0;
+        end
+        if (write_q[slot].valid && write_q[slot].index1 == train_meta[k].index1) begin
+          stored1 = write_q[slot].counter1;
+        end
+      end
+    end
+
     // Slot 1 reads what slot 0 writes in the same packet
     if (k == 0) begin : g_first
-      assign counter0 = table0_q[train_meta[0].index0];
-      assign counter1 = table1_q[train_meta[0].index1];
+      assign counter0 = stored0;
+      assign counter1 = stored1;
       assign choice   = choice_q[train_meta[0].entry];
     end else begin : g_second
       assign counter0 = (table_train[0] && train_meta[1].index0 == train_meta[0].index0) ?
-          table0_new[0] : table0_q[train_meta[1].index0];
+          table0_new[0] : stored0;
       assign counter1 = (table_train[0] && train_meta[1].index1 == train_meta[0].index1) ?
-          table1_new[0] : table1_q[train_meta[1].index1];
+          table1_new[0] : stored1;
       assign choice = (choice_train[0] && train_meta[1].entry == train_meta[0].entry) ?
           choice_new[0] : choice_q[train_meta[1].entry];
     end
@@ -284,14 +311,28 @@ module lvf_local
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      write_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        write_q[k].valid    <= table_train[k];
+        write_q[k].index0   <= train_meta[k].index0;
+        write_q[k].index1   <= train_meta[k].index1;
+        write_q[k].counter0 <= table0_new[k];
+        write_q[k].counter1 <= table1_new[k];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       table0_q <= '0;
       table1_q <= '0;
       choice_q <= '0;
     end else begin
       for (int unsigned k = 0; k < 2; k++) begin
-        if (table_train[k]) begin
-          table0_q[train_meta[k].index0] <= table0_new[k];
-          table1_q[train_meta[k].index1] <= table1_new[k];
+        if (write_q[k].valid) begin
+          table0_q[write_q[k].index0] <= write_q[k].counter0;
+          table1_q[write_q[k].index1] <= write_q[k].counter1;
         end
         if (choice_train[k]) choice_q[train_meta[k].entry] <= choice_new[k];
       end

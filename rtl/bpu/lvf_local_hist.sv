@@ -57,6 +57,12 @@ module lvf_local_hist
   local_entry_t [              1:0]                  restart_entry;
   logic         [              1:0]                  train_hit;
 
+  // Bits of the last restart, appended in the next cycle
+  logic         [              1:0]                  pending_app_q;
+  logic         [              1:0]                  pending_bit_q;
+  local_entry_t [              1:0]                  pending_entry_q;
+  logic                                              pending;
+
   // Update of this cycle
   local_ptrs_t                                       base;
   logic         [              1:0]                  write_app;
@@ -115,13 +121,17 @@ module lvf_local_hist
     end
   end
 
-  // Snapshot for the s1 block: the pointers after the s2 block's appends
+  assign pending = |pending_app_q;
+
+  // Snapshot for the s1 block: the pointers after the appends of the s2
+  // block or of the last restart
   always_comb begin
     for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
       local_ptr_t count;
       count = '0;
       for (int unsigned k = 0; k < 2; k++) begin
-        if (s2_block && s2_append[k] && s2_hit[k] && s2_entry[k] == LOCAL_ENTRY_W'(e)) begin
+        if (pending ? pending_app_q[k] && pending_entry_q[k] == LOCAL_ENTRY_W'(e) :
+            s2_block && s2_append[k] && s2_hit[k] && s2_entry[k] == LOCAL_ENTRY_W'(e)) begin
           count = count + local_ptr_t'(1);
         end
       end
@@ -137,7 +147,10 @@ module lvf_local_hist
     end
   end
 
-  // Pick the update: restart, else the s3 block again, else the s2 block
+  // Pick the update: a restart's pointers, else the s3 block again, else the
+  // restart's bits a cycle late, else the s2 block. The restart's bits wait a
+  // cycle to keep the address add and tag compare of the restart off the
+  // buffer writes, and that cycle has no block in s2 or s3.
   always_comb begin
     base        = spec_q;
     write_app   = '0;
@@ -145,11 +158,6 @@ module lvf_local_hist
     write_entry = '0;
     if (restart_valid) begin
       base = restart_ptr;
-      for (int unsigned k = 0; k < 2; k++) begin
-        write_app[k]   = restart_append[k] && restart_hit[k];
-        write_bit[k]   = restart_bit[k];
-        write_entry[k] = restart_entry[k];
-      end
     end else if (s3_override) begin
       for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
         for (int unsigned k = 0; k < 2; k++) begin
@@ -163,6 +171,10 @@ module lvf_local_hist
         write_bit[k]   = s3_bit[k];
         write_entry[k] = s3_entry_q[k];
       end
+    end else if (pending) begin
+      write_app   = pending_app_q;
+      write_bit   = pending_bit_q;
+      write_entry = pending_entry_q;
     end else if (s2_block) begin
       for (int unsigned k = 0; k < 2; k++) begin
         write_app[k]   = s2_append[k] && s2_hit[k];
@@ -203,6 +215,20 @@ module lvf_local_hist
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_app_q   <= '0;
+      pending_bit_q   <= '0;
+      pending_entry_q <= '0;
+    end else begin
+      for (int unsigned k = 0; k < 2; k++) begin
+        pending_app_q[k]   <= restart_valid && restart_append[k] && restart_hit[k];
+        pending_bit_q[k]   <= restart_bit[k];
+        pending_entry_q[k] <= restart_entry[k];
+      end
+    end
+  end
+
   // Keep the s2 block's entries for a correction at s3
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -212,7 +238,8 @@ module lvf_local_hist
     end else begin
       for (int unsigned k = 0; k < 2; k++) begin
         s3_hit_q[k] <= s2_hit[k];
-        s3_appended_q[k] <= s2_block && !s3_override && !restart_valid && s2_append[k] && s2_hit[k];
+        s3_appended_q[k] <= s2_block && !s3_override && !restart_valid && !pending &&
+            s2_append[k] && s2_hit[k];
         s3_entry_q[k] <= s2_entry[k];
       end
     end

@@ -6,6 +6,7 @@ bind lvf_local_hist lvf_local_checker u_local_checker (
     .s2_block     (s2_block),
     .s3_override  (s3_override),
     .restart_valid(restart_valid),
+    .pending      (pending),
     .valid        (valid_q),
     .tags         (tag_q),
     .s2_match     (s2_match),

@@ -9,6 +9,7 @@ module lvf_local_checker
     input logic                                               s2_block,
     input logic                                               s3_override,
     input logic                                               restart_valid,
+    input logic                                               pending,
     input logic        [LOCAL_ENTRIES-1:0]                    valid,
     input logic        [LOCAL_ENTRIES-1:0][  LOCAL_TAG_W-1:0] tags,
     input logic        [              1:0][LOCAL_ENTRIES-1:0] s2_match,
@@ -23,6 +24,11 @@ module lvf_local_checker
   a_restart_alone :
   assert property (@(posedge clk) rst_n && restart_valid |-> !s2_block && !s3_override)
   else $error("lvf_local: restart beside a block in s2 or an s3 override");
+
+  // Check that a restart's late bits meet no block in s2 or s3 either
+  a_pending_alone :
+  assert property (@(posedge clk) rst_n && pending |-> !s2_block && !s3_override)
+  else $error("lvf_local: restart bits beside a block in s2 or an s3 override");
 
   // Check that no two entries hold one tag
   for (genvar e = 0; e < LOCAL_ENTRIES; e++) begin : g_entry
