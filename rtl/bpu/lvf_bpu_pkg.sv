@@ -70,7 +70,7 @@ package lvf_bpu_pkg;
   localparam int unsigned LOCAL_BUF_W = 64;
   localparam int unsigned LOCAL_PTR_W = 6;
   localparam int unsigned LOCAL_LEN = 16;
-  localparam int unsigned LOCAL_STALL = 40;
+  localparam int unsigned LOCAL_STALL = 45;
   localparam int unsigned LOCAL_ROWS = 1024;
   localparam int unsigned LOCAL_INDEX_W = 10;
   localparam int unsigned LOCAL_CTR_W = 3;
@@ -83,6 +83,8 @@ package lvf_bpu_pkg;
 
   // Local lookup of one slot, kept for training
   typedef struct packed {
+    logic                     branch;
+    offset_t                  offset;
     logic                     hit;
     logic [LOCAL_ENTRY_W-1:0] entry;
     logic [LOCAL_INDEX_W-1:0] index0;

@@ -9,6 +9,7 @@ module lvf_local
     input  logic              cfg_local,
     input  logic              s2_block,
     input  vaddr_t            s2_pc,
+    input  logic              s2_ftb_hit,
     input  ftb_entry_t        s2_entry,
     input  logic        [1:0] s2_dir,
     output local_ptrs_t       s1_ptr,
@@ -73,6 +74,9 @@ module lvf_local
   logic             [              1:0]                    train_want;
   logic             [              1:0]                    alloc_valid;
   logic             [              1:0][LOCAL_ENTRY_W-1:0] alloc_entry;
+  logic             [              1:0]                    train_same;
+  logic             [              1:0]                    useful_set;
+  logic             [              1:0][LOCAL_ENTRY_W-1:0] useful_entry;
 
   function automatic logic [9:0] reverse(logic [9:0] value);
     logic [9:0] result;
@@ -111,7 +115,7 @@ module lvf_local
     taken = slot_taken(s2_entry, s2_dir);
     for (int unsigned k = 0; k < 2; k++) begin
       s2_addr[k]   = s2_pc + VADDR_W'({s2_entry.slot[k].offset, 1'b0});
-      s2_branch[k] = s2_entry.slot[k].valid && s2_entry.slot[k].kind == CFI_BRANCH;
+      s2_branch[k] = s2_ftb_hit && s2_entry.slot[k].valid && s2_entry.slot[k].kind == CFI_BRANCH;
     end
     s2_append[0] = s2_branch[0];
     s2_bit[0]    = taken[0];
@@ -144,6 +148,8 @@ module lvf_local
       .train_addr    (train_addr),
       .train_want    (train_want),
       .train_ptr     (train_ptr),
+      .useful_set    (useful_set),
+      .useful_entry  (useful_entry),
       .alloc_valid   (alloc_valid),
       .alloc_entry   (alloc_entry)
   );
@@ -168,6 +174,8 @@ module lvf_local
       s2_use[k] = cfg_local && s2_hit[k] && s2_meta[k].confident &&
           !choice_q[entry][LOCAL_CHOICE_W-1];
       if (!s2_hit[k]) s2_meta[k] = '0;
+      s2_meta[k].branch = s2_branch[k];
+      s2_meta[k].offset = s2_branch[k] ? s2_entry.slot[k].offset : '0;
     end
   end
 
@@ -176,8 +184,8 @@ module lvf_local
     s3_use_q  <= s2_use;
     for (int unsigned k = 0; k < 2; k++) begin
       s3_branch_q[k] <= s2_branch[k];
-      s3_jump_q[k]   <= s2_entry.slot[k].valid && s2_entry.slot[k].kind != CFI_BRANCH;
-      s3_always_q[k] <= s2_entry.slot[k].always_taken;
+      s3_jump_q[k]   <= s2_ftb_hit && s2_entry.slot[k].valid && s2_entry.slot[k].kind != CFI_BRANCH;
+      s3_always_q[k] <= s2_ftb_hit && s2_entry.slot[k].always_taken;
     end
   end
 
@@ -188,7 +196,7 @@ module lvf_local
       s3_taken[k] = s3_use_q[k] ? s3_meta_q[k].local_taken : s3_tsc_taken[k];
       taken[k] = s3_jump_q[k] || (s3_branch_q[k] && (s3_always_q[k] || s3_taken[k]));
       s3_meta[k] = s3_meta_q[k];
-      s3_meta[k].tsc_taken = s3_meta_q[k].hit && s3_tsc_taken[k];
+      s3_meta[k].tsc_taken = s3_tsc_taken[k];
     end
     s3_append[0] = s3_branch_q[0];
     s3_bit[0]    = taken[0];
@@ -242,11 +250,18 @@ module lvf_local
   logic          [1:0] choice_train;
   local_choice_t [1:0] choice_new;
 
+  // A slot trains only the branch it looked up, and a branch asks for an
+  // entry when it is new to the slot or TAGE-SC got it wrong
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
       train_addr[k] = train_pc + VADDR_W'({train_offset[k], 1'b0});
-      train_want[k] = train_br_valid[k];
-      train_slot[k] = train_valid && train_br_valid[k] && train_meta[k].hit;
+      train_same[k] = train_meta[k].branch && train_meta[k].offset == train_offset[k];
+      train_want[k] = train_br_valid[k] &&
+          (!train_same[k] || train_meta[k].tsc_taken != train_br_taken[k]);
+      train_slot[k] = train_valid && train_br_valid[k] && train_same[k] && train_meta[k].hit;
+      useful_set[k] = train_slot[k] && train_meta[k].confident &&
+          train_meta[k].local_taken == train_br_taken[k];
+      useful_entry[k] = train_meta[k].entry;
       choice_train[k] = train_slot[k] && train_meta[k].confident &&
           train_meta[k].local_taken != train_meta[k].tsc_taken;
     end

@@ -28,6 +28,8 @@ module lvf_local_hist
     input  vaddr_t      [1:0]                    train_addr,
     input  logic        [1:0]                    train_want,
     input  local_ptrs_t                          train_ptr,
+    input  logic        [1:0]                    useful_set,
+    input  logic        [1:0][LOCAL_ENTRY_W-1:0] useful_entry,
     output logic        [1:0]                    alloc_valid,
     output logic        [1:0][LOCAL_ENTRY_W-1:0] alloc_entry
 );
@@ -39,6 +41,7 @@ module lvf_local_hist
 
   // Entries
   logic         [LOCAL_ENTRIES-1:0]                  valid_q;
+  logic         [LOCAL_ENTRIES-1:0]                  useful_q;
   local_tag_t   [LOCAL_ENTRIES-1:0]                  tag_q;
   logic         [LOCAL_ENTRIES-1:0][LOCAL_BUF_W-1:0] buf_q;
   local_ptrs_t                                       spec_q;
@@ -245,28 +248,45 @@ module lvf_local_hist
     end
   end
 
-  // Allocate committed branches that no entry holds
+  // Allocate committed branches that no entry holds. Each attempt examines
+  // the next entry in turn and takes it only when it is not useful, else it
+  // clears its useful bit, so a branch that keeps its entry useful keeps it.
+  logic         [1:0] attempt;
+  local_entry_t [1:0] examined;
+
   always_comb begin
-    alloc_valid[0] = train_valid && train_want[0] && !train_hit[0];
-    alloc_valid[1] = train_valid && train_want[1] && !train_hit[1] &&
-        !(alloc_valid[0] && local_tag(train_addr[1]) == local_tag(train_addr[0]));
-    alloc_entry[0] = victim_q;
-    alloc_entry[1] = victim_q + LOCAL_ENTRY_W'(alloc_valid[0]);
+    attempt[0] = train_valid && train_want[0] && !train_hit[0];
+    attempt[1] = train_valid && train_want[1] && !train_hit[1] &&
+        !(attempt[0] && local_tag(train_addr[1]) == local_tag(train_addr[0]));
+    examined[0] = victim_q;
+    examined[1] = victim_q + LOCAL_ENTRY_W'(attempt[0]);
+    for (int unsigned k = 0; k < 2; k++) begin
+      alloc_valid[k] = attempt[k] && !useful_q[examined[k]];
+      alloc_entry[k] = examined[k];
+    end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       valid_q  <= '0;
       tag_q    <= '0;
+      useful_q <= '0;
       victim_q <= '0;
     end else begin
       for (int unsigned k = 0; k < 2; k++) begin
+        if (attempt[k]) useful_q[examined[k]] <= 1'b0;
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (useful_set[k]) useful_q[useful_entry[k]] <= 1'b1;
+      end
+      for (int unsigned k = 0; k < 2; k++) begin
         if (alloc_valid[k]) begin
-          valid_q[alloc_entry[k]] <= 1'b1;
-          tag_q[alloc_entry[k]]   <= local_tag(train_addr[k]);
+          valid_q[alloc_entry[k]]  <= 1'b1;
+          tag_q[alloc_entry[k]]    <= local_tag(train_addr[k]);
+          useful_q[alloc_entry[k]] <= 1'b0;
         end
       end
-      victim_q <= victim_q + LOCAL_ENTRY_W'(alloc_valid[0]) + LOCAL_ENTRY_W'(alloc_valid[1]);
+      victim_q <= victim_q + LOCAL_ENTRY_W'(attempt[0]) + LOCAL_ENTRY_W'(attempt[1]);
     end
   end
 

@@ -20,6 +20,11 @@ module lvf_local_checker
   // Outcomes a block can leave in flight beyond the stall threshold
   localparam int unsigned IN_FLIGHT_MAX = LOCAL_STALL + 3;
 
+  // A restore reads 16 bits back, so 48 of the 64 can be in flight
+  if (IN_FLIGHT_MAX > LOCAL_BUF_W - LOCAL_LEN) begin : g_budget
+    $error("lvf_local_checker: the stall threshold leaves too few buffer bits");
+  end
+
   // Check that a restart meets no block in s2 or s3
   a_restart_alone :
   assert property (@(posedge clk) rst_n && restart_valid |-> !s2_block && !s3_override)
