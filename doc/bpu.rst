@@ -98,7 +98,7 @@ and s3 never stall.
 ``enq_valid`` is low in a cycle with ``kill``, with an s2 or s3 override, in
 a cycle in which an FTB write buffer is full (see `Write buffers`_),
 while the speculative return stack has no free slot (see `Full speculative
-stack`_), and while a local history entry has 40 or more outcomes in flight
+stack`_), and while a local history entry has 45 or more outcomes in flight
 (see `Snapshot and stall`_). While
 s1 waits, its start PC and snapshot stay fixed, but its prediction can change
 when a training write lands on the NLP or uBTB entry it reads.
@@ -119,8 +119,8 @@ cycle. An s2 override drops the s1 block, and s0 restarts at the s2
 ``next_pc`` with the history after the s2 block. s3 applies the same rule to
 s2's result and drops both younger blocks, so the FTQ rewrites the entry and
 s0 restarts with the history of the s3 block, corrected in the same cycle.
-s3 differs from s2 only where a TAGE-SC direction differs from the bimodal
-one for a branch slot of the FTB entry. An s3 override drops the s2 result
+s3 differs from s2 only where a TAGE-SC or local direction differs from the
+bimodal one for a branch slot of the FTB entry. An s3 override drops the s2 result
 of the same cycle (``s2_valid`` low).
 
 ``s2_valid`` and ``s3_valid`` are not gated by ``kill``. In a redirect cycle
@@ -142,7 +142,7 @@ own section specifies.
      - 1
    * - full speculative return stack
      - until a commit frees a slot
-   * - local history entry with 40 outcomes in flight
+   * - local history entry with 45 outcomes in flight
      - until a commit lowers the count
 
 Predictions
@@ -1111,6 +1111,10 @@ holds:
      - 4
      - Signed chooser, -8 to 7. The local direction is used only while it
        is 0 or more.
+   * - ``useful``
+     - 1
+     - The entry gave a confident and right local direction since it was
+       last examined for replacement.
    * - ``buf``
      - 64
      - Outcomes, a circular buffer, 1 for taken.
@@ -1158,12 +1162,10 @@ Exactly one of these applies in a cycle, the first that holds:
    * - Event
      - Update
    * - ``ftq.restart``
-     - Every ``spec_ptr`` takes the snapshot's ``local_ptr``. Then the
-       bits of the global history restore (see `Restore`_) are appended, at
-       most two: a 0 for each slot in ``restart.pred`` with ``slot_valid``
-       set and ``slot_offset`` below ``cfi_offset``, at address
-       ``pred.start_pc + 2 * slot_offset``, then ``cfi_taken`` at
-       ``cfi_pc`` when ``cfi_valid`` is set and ``cfi_kind`` is a branch.
+     - Every ``spec_ptr`` takes the snapshot's ``local_ptr``, and the
+       restart's bits (below) are kept for the next cycle.
+   * - the cycle after a restart, when that restart has bits
+     - The restart's bits are appended.
    * - s3 override
      - The bits that the s3 block appended at s2 are removed (each entry's
        ``spec_ptr`` goes back by its count), and the block appends again
@@ -1173,23 +1175,37 @@ Exactly one of these applies in a cycle, the first that holds:
      - The block appends with the s2 directions, the bimodal ones, to the
        entries it matches in this cycle.
 
+The restart's bits are those of the global history restore (see
+`Restore`_), at most two, in order: a 0 for each slot of ``restart.pred``
+with ``slot_valid`` set and ``slot_offset`` below ``restart.cfi_offset``,
+at address ``pred.start_pc + 2 * slot_offset``, then ``cfi_taken`` at
+``restart.cfi_pc`` when ``cfi_valid`` is set and ``cfi_kind`` is a branch.
+``cfi_pc`` is the address of the redirecting instruction as the FTQ sends
+it. As in the global history, a jump slot before the offset also counts as a
+0, because the restart carries no slot kinds, and with ``cfi_valid`` clear
+only the slot rule applies, with ``cfi_offset`` as sent. Each bit goes to
+the entry its address matches at the start of the restart cycle, and a bit
+without a match is dropped. A second restart in the next cycle drops them.
+
 A block that s2 overrides keeps its append, and the s1 block it drops has
-appended nothing. A restart cycle has no block in s2 or s3, because
-``kill`` cleared them. The block in s2 in a ``kill`` cycle still appends,
-and the restart of the next cycle puts the pointers back.
+appended nothing. A restart cycle and the cycle after it have no block in
+s2 or s3, because ``kill`` cleared them and the restarted block is then in
+s1. The block in s2 in a ``kill`` cycle still appends, and the restart of
+the next cycle puts the pointers back.
 
 Snapshot and stall
 ~~~~~~~~~~~~~~~~~~
 
 The snapshot that s1 enqueues holds ``local_ptr``, 32 pointers of 6 bits,
 entry e in bits ``6 e + 5`` to ``6 e``. It is each entry's ``spec_ptr``
-plus the bits the s2 block appends to it in the same cycle, so it is the
-state before the s1 block whenever that block is enqueued. Every training
-packet sets every ``commit_ptr`` to its snapshot's ``local_ptr``.
+plus the bits the s2 block or a restart's kept bits append to it in the
+same cycle, so it is the state before the s1 block whenever that block is
+enqueued. Every training packet sets every ``commit_ptr`` to its snapshot's
+``local_ptr``.
 
-s1 does not enqueue while ``(spec_ptr - commit_ptr) mod 64`` is 40 or more
-for any entry. A block appends at most two bits, so the difference never
-exceeds 43. A restore reads back at most 16 bits before a pointer that is not
+s1 does not enqueue while ``(spec_ptr - commit_ptr) mod 64`` is 45 or more
+for any entry, also while ``cfg.local_hist`` is clear. A block appends at
+most two bits, so the difference never exceeds 48. A restore reads back at most 16 bits before a pointer that is not
 older than ``commit_ptr``, and a bit is overwritten only 64 appends after it
 was written, so a restore never reads a bit that a younger block wrote.
 Restores move pointers only and never depend on the buffer contents being
@@ -1225,8 +1241,8 @@ directions.
 Local meta
 ~~~~~~~~~~
 
-``s3_meta.local_meta`` is 58 bits, slot 0 in bits 28:0 and slot 1 in bits
-57:29. Within a slot:
+``s3_meta.local_meta`` is 68 bits, slot 0 in bits 33:0 and slot 1 in bits
+67:34. Within a slot:
 
 .. list-table::
    :header-rows: 1
@@ -1234,10 +1250,14 @@ Local meta
    * - Field
      - Bits
      - Value
+   * - ``branch``, ``offset``
+     - 33, 32:29
+     - The slot is a valid branch of the s2 block, and its offset (0 when
+       it is not).
    * - ``hit``
      - 28
-     - The slot is a valid branch and matched an entry at s2. The other
-       fields are 0 when it is clear.
+     - The slot is a valid branch and matched an entry at s2. The fields
+       from ``entry`` to ``confident`` are 0 when it is clear.
    * - ``entry``
      - 27:23
      - The entry matched.
@@ -1249,13 +1269,16 @@ Local meta
      - The local direction and its confidence, whether or not it was used.
    * - ``tsc_taken``
      - 0
-     - The TAGE-SC direction of the slot.
+     - The TAGE-SC direction of the slot, for every slot.
 
 Local training
 ~~~~~~~~~~~~~~
 
-In the cycle that a packet is applied, for each slot k with ``br_valid[k]``
-and the meta's ``hit``, with outcome o = ``br_taken[k]``:
+A packet's slot k names the branch the lookup saw when the meta's
+``branch`` is set and its ``offset`` equals the offset of slot k of the
+block's FTB entry (``new_entry`` with ``ftb_write``, else ``old_entry``). In
+the cycle that a packet is applied, for each slot k with ``br_valid[k]``,
+that match and the meta's ``hit``, with outcome o = ``br_taken[k]``:
 
 #. ``sum`` is formed as for the lookup from ``LT0[index0]`` and
    ``LT1[index1]``. When its direction differs from o or ``|sum|`` is
@@ -1264,21 +1287,31 @@ and the meta's ``hit``, with outcome o = ``br_taken[k]``:
 #. When ``confident`` is set and ``local_taken`` differs from
    ``tsc_taken``, ``choice`` of ``entry`` steps toward 7 when
    ``local_taken`` equals o and toward -8 otherwise, slot 1 after slot 0.
+#. When ``confident`` is set and ``local_taken`` equals o, ``useful`` of
+   ``entry`` is set.
 
 Then, for slot 0 and then slot 1, each with ``br_valid[k]``, at address
-``start_pc + 2 * offset`` where the offset is that of slot k of the block's
-FTB entry (``new_entry`` with ``ftb_write``, else ``old_entry``): when no
-entry matches it and slot 0 did not allocate the same ``ltag`` in this
-packet, the entry named by a 5-bit victim count gets ``valid`` 1, the new
-tag and ``choice`` 0, and the count increments. An allocation overrides a
-``choice`` step of the same entry in the packet. The allocation leaves
-``buf`` and the pointers as they are, so the branch inherits the old
-history until its own outcomes replace it, and the stall count stays exact.
-Last, every ``commit_ptr`` takes the packet's ``local_ptr``.
+``start_pc + 2 * offset`` of slot k of the FTB entry: when no entry matches
+it, the slot did not name the branch the lookup saw or ``tsc_taken``
+differs from o, and slot 0 did not try the same ``ltag`` in this packet, the
+slot tries to allocate. A try examines the entry named by a 5-bit victim
+count and increments the count. When that entry's ``useful`` is clear, it
+gets ``valid`` 1, the new tag, ``choice`` 0 and ``useful`` 0. Otherwise its
+``useful`` is cleared and nothing is allocated. Slot 1 examines the entry
+after slot 0's. An allocation overrides a ``choice`` step or ``useful`` set
+of the same entry in the packet, and a ``useful`` set overrides the clear
+of an examined entry. The allocation leaves ``buf`` and the pointers as they
+are, so the branch inherits the old history until its own outcomes replace
+it, and the stall count stays exact. Last, every ``commit_ptr`` takes the
+packet's ``local_ptr``.
 
-Counters and ``choice`` are read from the tables at training, not from the
-meta, so back-to-back packets for one counter both count. A lookup in the
-cycle of a training write sees the old value.
+Counters, ``choice`` and ``useful`` are read from the tables at training,
+not from the meta. ``choice``, ``useful``, the tags and ``commit_ptr``
+change at the end of the packet's cycle. The counter writes are registered
+and land at the end of the next cycle, and the next packet reads the
+counters through them, so back-to-back packets for one counter both count.
+A lookup in cycle c sees the counter writes of the packets of cycle c - 2
+or earlier.
 
 Reset and enable
 ~~~~~~~~~~~~~~~~
@@ -1315,10 +1348,11 @@ timed against ``clk``.
      - in
      - 1
      - A block is in s2 (the BPU's ``s2_valid_q``).
-   * - ``s2_pc``, ``s2_entry``, ``s2_dir``
+   * - ``s2_pc``, ``s2_ftb_hit``, ``s2_entry``, ``s2_dir``
      - in
-     - 50, ``ftb_entry_t``, 2
-     - Its start, FTB entry (zero on a miss) and bimodal directions.
+     - 50, 1, ``ftb_entry_t``, 2
+     - Its start, whether the FTB hit, the FTB entry read (meaningful only
+       on a hit) and the bimodal directions.
    * - ``s1_ptr``, ``full``
      - out
      - 192, 1
@@ -1333,14 +1367,15 @@ timed against ``clk``.
      - The BPU's s3 override.
    * - ``s3_taken``, ``s3_meta``
      - out
-     - 2, 58
+     - 2, 68
      - Final direction of each slot and the local meta.
    * - ``restart_*``
      - in
      - 
      - ``valid``, the snapshot's ``local_ptr`` and the ``pred``
-       (``start_pc``, ``slot_valid``, ``slot_offset``) and ``cfi_*`` fields
-       of ``ftq.restart``.
+       (``start_pc``, ``slot_valid``, ``slot_offset``) and ``cfi_valid``,
+       ``cfi_taken``, ``cfi_kind``, ``cfi_offset`` and ``cfi_pc`` fields of
+       ``ftq.restart``.
    * - ``train_valid``
      - in
      - 1
@@ -1352,7 +1387,7 @@ timed against ``clk``.
      - Block start, slot offsets of its FTB entry, and the slots trained.
    * - ``train_ptr``, ``train_meta``
      - in
-     - 192, 58
+     - 192, 68
      - The packet's ``local_ptr`` and ``local_meta``.
 
 ``s3_taken`` and ``s3_meta`` describe the block that was in s2 in the
@@ -1754,7 +1789,8 @@ are seen. A disabled table still trains and keeps its entries. With both off,
 s1 predicts every block not taken and s2 overrides every taken block.
 ``cfg.tage`` and ``cfg.sc`` act on the block in s2 in the cycle in which they
 are seen (see `Final direction`_). With ``cfg.tage`` off, s3 takes the
-bimodal directions, which are s2's, so s3 never overrides for a direction.
+bimodal directions, which are s2's, so s3 never overrides for a direction,
+because the local direction is used only while ``cfg.tage`` is set.
 ``cfg.ras`` acts on the s2 and s3 return targets and ``cfg.ittage`` on the s3
 indirect target of the cycle in which they are seen, and both tables keep
 working while disabled. ``cfg.local_hist`` acts on the block in s2 and only
@@ -1935,8 +1971,8 @@ is written twice in a cycle and that the s3 override uses a valid provider.
 
 ``lvf_local_checker`` is bound to ``lvf_local_hist`` and asserts that no two
 entries hold one tag, that a slot matches at most one entry, that no entry
-has more than 43 outcomes in flight, and that a restart never meets a block
-in s2 or an s3 override.
+has more than 48 outcomes in flight, and that a restart never meets a block
+in s2 or an s3 override, in its own cycle or the next.
 
 Observation for verification
 ----------------------------
@@ -1977,11 +2013,13 @@ low.
      - s1 is held because the speculative stack has no free slot.
    * - ``u_local.full``
      - 1
-     - s1 is held because a local history entry has 40 or more outcomes in
+     - s1 is held because a local history entry has 45 or more outcomes in
        flight.
-   * - ``u_local.u_hist.valid_q``, ``u_local.u_hist.tag_q``
-     - 32, 32 x 14
-     - The local history entries' ``valid`` and ``tag``, entry e at index e.
+   * - ``u_local.u_hist.valid_q``, ``u_local.u_hist.useful_q``,
+       ``u_local.u_hist.tag_q``
+     - 32, 32, 32 x 14
+     - The local history entries' ``valid``, ``useful`` and ``tag``, entry
+       e at index e.
    * - ``u_local.u_hist.buf_q``, ``u_local.u_hist.spec_q``,
        ``u_local.u_hist.commit_q``
      - 32 x 64, 32 x 6, 32 x 6
@@ -2016,8 +2054,9 @@ Limitations
   pushes of one address.
 * A block whose FTB entry has a not-taken branch costs an s2 override unless
   the NLP or uBTB holds it, because the history must shift its bit.
-* The local history tracks 32 branches. A loop body with more branches
-  than that replaces entries in turn, so its branches get no local
+* The local history tracks 32 branches, and only those that TAGE-SC
+  mispredicts ask for an entry. With more such branches than entries, the
+  entries that stay useful keep their branches and the others get no local
   prediction. Two branches whose addresses give one ``ltag`` share an entry
   and its history.
 * A branch's outcomes enter its local history only once its first commit

@@ -45,7 +45,7 @@ commits real programs, with every port of its final interface.
 
 | Unit | Content |
 |---|---|
-| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, TAGE-SC at s3 (four tagged tables of 1,024 two-slot rows with histories of 8 to 144 bits, a four-table statistical corrector with an adaptive threshold), ITTAGE with three tagged tables of full targets, 32-entry return stack with a committed part and a speculative linked-list part, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
+| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, TAGE-SC at s3 (four tagged tables of 1,024 two-slot rows with histories of 8 to 144 bits, a four-table statistical corrector with an adaptive threshold), a local history predictor beside it (32 branches with 16-outcome histories, repaired in one cycle from the FTQ snapshot), ITTAGE with three tagged tables of full targets, 32-entry return stack with a committed part and a speculative linked-list part, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block for every predictor and the committed return stack |
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master, fetch-directed prefetcher |
@@ -65,7 +65,7 @@ named beside it, on the RTL of this commit.
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
 | Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 189 redirects whose target hit | `make test-top_latency_uop` |
 | Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.51 | `make test-top_latency_cache` |
-| Direction mispredictions after warm-up | under 2% | not met: 10.56% with TAGE-SC | `make test-top_direction` |
+| Direction mispredictions after warm-up | under 2% | 0.24% with TAGE-SC and the local history; not met with the local history off (`CTRL.LOCAL` clear): 10.56% | `make test-top_direction`, `test-top_direction_local_off` |
 | Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 16.6% fewer empty cycles, 15.3% fewer cycles | `make test-top_pf_cold` |
@@ -144,15 +144,17 @@ Misses and weaknesses:
   s0 select now picks its data without the enqueue, which left the s1 loop
   at 75 ps. Synthesis slack moves by tens of picoseconds between runs that
   differ only in unrelated RTL.
-- `top_direction` fails with 10.56% direction mispredictions against under
-  2%. Its loop holds one branch for every period from 1 to 16 and three
-  correlated branches, so the global history before a branch repeats only
-  when every period is back in the same phase. The tagged tables learn the
-  short periods and the correlated branches, but not most exits of the
-  longer periods. Meeting the figure needs per-branch state, such as a loop
-  predictor or local histories, which TAGE-SC does not have. Two attempts
-  were measured (18.39%, then 11.08% with the FTB set spread, on the earlier
-  seven-period program).
+- `top_direction_local_off` fails with 10.56% direction mispredictions
+  against under 2%. It runs the `top_direction` program with `CTRL.LOCAL`
+  clear, where the global history before a branch repeats only when every
+  period is back in the same phase, so TAGE-SC alone misses most exits of
+  the longer periods.
+- The local history holds s1 while one of its entries has 45 outcomes in
+  flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
+  about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
+  thousands of cycles while its back end stalls). Its 32 entries track the branches of one loop body at most, and
+  its s2 lookup path has not met synthesis at 333 MHz on its own
+  (`doc/bpu.rst`, Limitations).
 - `top_uop_paths` seed 1 fails its own reach bound with every unit in: two
   of its 38 measured loop windows show fewer than 5 micro-op hits (4 of 13
   lookups, and 0 of 3 in the last window).
