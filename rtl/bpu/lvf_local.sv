@@ -99,6 +99,11 @@ module lvf_local
     return sum[LOCAL_SUM_W-1] ? -sum : sum;
   endfunction
 
+  // Train when the sum's direction is wrong or its magnitude is low
+  function automatic logic local_trains(local_sum_t sum, logic taken);
+    return sum[LOCAL_SUM_W-1] == taken || local_magnitude(sum) < local_sum_t'(LOCAL_TRAIN);
+  endfunction
+
   function automatic local_ctr_t ctr_step(local_ctr_t ctr, logic taken);
     if (taken) return (ctr == 3'sd3) ? ctr : ctr + 3'sd1;
     return (ctr == -3'sd4) ? ctr : ctr - 3'sd1;
@@ -281,10 +286,7 @@ module lvf_local
   for (genvar k = 0; k < 2; k++) begin : g_train
     local_ctr_t    stored0;
     local_ctr_t    stored1;
-    local_ctr_t    counter0;
-    local_ctr_t    counter1;
     local_choice_t choice;
-    local_sum_t    sum;
 
     // Read through the writes still waiting, the later slot last
     always_comb begin
@@ -300,27 +302,45 @@ module lvf_local
       end
     end
 
-    // Slot 1 reads what slot 0 writes in the same packet
+    // Slot 1 reads what slot 0 writes in the same packet. It decides for
+    // each pair of counters it may read before slot 0's decision picks one,
+    // so the two decisions are not in series.
     if (k == 0) begin : g_first
-      assign counter0 = stored0;
-      assign counter1 = stored1;
-      assign choice   = choice_q[train_meta[0].entry];
+      local_sum_t sum;
+      assign sum = local_sum(stored0, stored1);
+      assign table_train[0] = train_slot[0] && local_trains(sum, train_br_taken[0]);
+      assign table0_new[0] = ctr_step(stored0, train_br_taken[0]);
+      assign table1_new[0] = ctr_step(stored1, train_br_taken[0]);
+      assign choice = choice_q[train_meta[0].entry];
     end else begin : g_second
-      assign counter0 = (table_train[0] && train_meta[1].index0 == train_meta[0].index0) ?
-          table0_new[0] : stored0;
-      assign counter1 = (table_train[0] && train_meta[1].index1 == train_meta[0].index1) ?
-          table1_new[0] : stored1;
+      logic             use0;
+      logic             use1;
+      logic       [3:0] trains;
+      local_ctr_t       step0;
+      local_ctr_t       step1;
+
+      always_comb begin
+        for (int unsigned pick = 0; pick < 4; pick++) begin
+          trains[pick] = local_trains(
+            local_sum(
+              pick[0] ? table0_new[0] : stored0, pick[1] ? table1_new[0] : stored1
+            ),
+            train_br_taken[1]
+          );
+        end
+      end
+
+      assign use0 = table_train[0] && train_meta[1].index0 == train_meta[0].index0;
+      assign use1 = table_train[0] && train_meta[1].index1 == train_meta[0].index1;
+      assign step0 = ctr_step(table0_new[0], train_br_taken[1]);
+      assign step1 = ctr_step(table1_new[0], train_br_taken[1]);
+      assign table_train[1] = train_slot[1] && trains[{use1, use0}];
+      assign table0_new[1] = use0 ? step0 : ctr_step(stored0, train_br_taken[1]);
+      assign table1_new[1] = use1 ? step1 : ctr_step(stored1, train_br_taken[1]);
       assign choice = (choice_train[0] && train_meta[1].entry == train_meta[0].entry) ?
           choice_new[0] : choice_q[train_meta[1].entry];
     end
 
-    assign sum = local_sum(counter0, counter1);
-    assign table_train[k] = train_slot[k] && (sum[LOCAL_SUM_W-1] == train_br_taken[k] ||
-        local_magnitude(
-        sum
-    ) < local_sum_t'(LOCAL_TRAIN));
-    assign table0_new[k] = ctr_step(counter0, train_br_taken[k]);
-    assign table1_new[k] = ctr_step(counter1, train_br_taken[k]);
     assign choice_new[k] = choice_step(choice, train_meta[k].local_taken == train_br_taken[k]);
   end
 
