@@ -1088,8 +1088,9 @@ per-branch histories are exact after every redirect, restored in one cycle
 from the FTQ snapshot.
 
 In this section ``spec_ptr``, ``commit_ptr``, the buffers, tags and counters
-are read as they are at the start of the cycle, and every change lands at
-its end. "Steps toward o" and the counter ranges are as in `TAGE-SC`_.
+are read as they are at the start of the cycle, and a change lands at its
+end unless `Local training`_ says otherwise. "Steps toward o" and the
+counter ranges are as in `TAGE-SC`_.
 
 History table
 ~~~~~~~~~~~~~
@@ -1205,9 +1206,10 @@ enqueued. Every training packet sets every ``commit_ptr`` to its snapshot's
 
 s1 does not enqueue while ``(spec_ptr - commit_ptr) mod 64`` is 45 or more
 for any entry, also while ``cfg.local_hist`` is clear. A block appends at
-most two bits, so the difference never exceeds 48. A restore reads back at most 16 bits before a pointer that is not
-older than ``commit_ptr``, and a bit is overwritten only 64 appends after it
-was written, so a restore never reads a bit that a younger block wrote.
+most two bits, so the difference never exceeds 48. A restore reads back at
+most 16 bits before a pointer that is not older than ``commit_ptr``, and a
+bit is overwritten only 64 appends after it was written, so a restore never
+reads a bit that a younger block wrote.
 Restores move pointers only and never depend on the buffer contents being
 cleared.
 
@@ -1850,6 +1852,11 @@ design:
    * - local snapshot
      - The same tag compares, a 6-bit increment per entry, FTQ snapshot
        write. The s3 override only selects the pointers last.
+   * - local training
+     - Held packet, 1,024 to 1 reads of both tables through the two
+       waiting writes, sum and compare, write register. The table write
+       itself starts from that register, and a restart's bits wait in their
+       own register, so no address add or tag compare reaches the arrays.
    * - training
      - Held packet, target region subtract and compare for the stored
        entry, and in parallel the recent-write compares (16 x 48 bits) and

@@ -5,7 +5,8 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it and worked from the requirements and the plan alone. They worked
 concrete cases through the plan and kept only faults they could show. A second
 review of the plan, done the same way, added five cases, and a review of the
-micro-op cache's plan, by a reviewer who had no part in it, added six. The table gives each
+micro-op cache's plan, by a reviewer who had no part in it, added six, and a
+review of the local history's specification added seven. The table gives each
 failing case, its severity, the fix now in the design, and the test or run
 that covers it. A case marked "not yet run" has no test that reaches it yet,
 and its rule is already in the specification.
@@ -269,3 +270,92 @@ accepted, U4 in part.
        two cycles.
      - ``a_early_completes``, ``top_review_s4``, ``top_full_queue``, run
        with the micro-op cache on, and ``top_uop_full_stall``
+
+Local history review
+--------------------
+
+The reviewer worked from the local history section of the branch prediction
+unit's document and the sections it depends on, without the RTL. Cases L1
+to L7 were all accepted. L2 was found on the first version of the section,
+whose tables were indexed by the branch address and always trained, and the
+fix was in the section before the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 32 20
+
+   * - Case
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - Every branch that missed at commit allocated, and the victim was a
+       plain FIFO count, so 33 recurring branches thrashed 32 entries and no
+       branch kept its own history.
+     - critical
+     - Only a branch that TAGE-SC mispredicted, or that is new to its slot,
+       asks for an entry. An entry whose local direction was confident and
+       right sets a ``useful`` bit, and an allocation examines one entry in
+       turn, taking it only when that bit is clear and clearing it
+       otherwise.
+     - ``top_direction`` (20 branches); not yet run (more hard branches
+       than entries)
+   * - L2
+     - Pattern table conflicts left a period-12 branch unconfident in one
+       phase at any address, and 32 interleaved branches of periods 2 to 16
+       abstained on 8.8% of predictions.
+     - critical
+     - The tables are indexed by the entry number instead of the address,
+       train only when the sum is wrong or below 4, and are confident when
+       the sum is not 0, so a conflict in one table is outvoted by the
+       other.
+     - ``top_direction`` (0.24%); not yet run (32 branches of random
+       periods)
+   * - L3
+     - The s2 lookup added up to about 3.3 ns in series, past the 3.0 ns
+       cycle.
+     - critical
+     - The lookup starts from the s2 registers (the FTB hit gates the slots
+       after the address add and tag compares), and the training and
+       restart paths were given a register each. The carry-select address
+       and the per-entry youngest-outcome register were not added, because
+       synthesis puts the lookup within a few picoseconds of the clock
+       without them.
+     - ``make synth-lvf_bpu``
+   * - L4
+     - Training paired the meta of slot k with packet slot k, so a branch
+       that moved to the other slot was trained with another branch's
+       outcome.
+     - major
+     - The meta keeps each slot's branch flag and offset, and a slot trains
+       the counters, ``choice`` and ``useful`` only when the packet's slot
+       has the same offset.
+     - not yet run (a block whose branch changes slots while it is in
+       flight)
+   * - L5
+     - With ``cfg.tage`` clear and ``cfg.local_hist`` set, s3 could
+       override for a local direction, against the rule that s3 never
+       overrides for a direction with TAGE off.
+     - minor
+     - The local direction is used only while ``cfg.tage`` is also set, and
+       the Overrides and Configuration sections name it.
+     - ``bpu_history``, ``bpu_random``, ``bpu_reset`` (s3 equals s2 with
+       TAGE off and LOCAL set)
+   * - L6
+     - The restart's ``cfi_pc``, the treatment of jump slots before the
+       offset and the case of ``cfi_valid`` clear were not defined.
+     - minor
+     - The section defines ``cfi_pc``, counts a jump slot as a 0 like the
+       global history, states the ``cfi_valid`` clear case and lists the
+       restart fields among the ports.
+     - not yet run (a reference model of the local history)
+   * - L7
+     - The stall at 40 outcomes capped a one-block loop's run-ahead below
+       what the FTQ allows, and it was not said that it applies with
+       ``CTRL.LOCAL`` clear.
+     - minor
+     - The threshold is 45, the most a 64-bit buffer allows (48 outcomes in
+       flight at most), and the section says the stall applies while the
+       local direction is disabled.
+     - ``a_in_flight``, ``bpu_random`` seed 2 (s1 held by the stall)

@@ -63,8 +63,8 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 189 redirects whose target hit | `make test-top_latency_uop` |
-| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.51 | `make test-top_latency_cache` |
+| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 209 redirects whose target hit | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.70 | `make test-top_latency_cache` |
 | Direction mispredictions after warm-up | under 2% | 0.24% with TAGE-SC and the local history; not met with the local history off (`CTRL.LOCAL` clear): 10.56% | `make test-top_direction`, `test-top_direction_local_off` |
 | Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
