@@ -2069,5 +2069,6 @@ Limitations
 * A branch's outcomes enter its local history only once its first commit
   has allocated an entry, and a branch that the FTB does not hold appends
   only when it redirects.
-* The local lookup path at s2 has not been through synthesis yet, so its
-  slack at 333 MHz is not known.
+* The local lookup meets the clock by 43 ps in ``make synth-lvf_bpu``, and
+  the whole block (``make synth``) has not been run with it. The local
+  history adds 192 bits to every FTQ snapshot, 12,288 flops in all.

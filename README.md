@@ -152,9 +152,11 @@ Misses and weaknesses:
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
-  thousands of cycles while its back end stalls). Its 32 entries track the branches of one loop body at most, and
-  its s2 lookup path has not met synthesis at 333 MHz on its own
-  (`doc/bpu.rst`, Limitations).
+  thousands of cycles while its back end stalls). It tracks 32 branches
+  (`doc/bpu.rst`, Limitations). With it, `make synth-lvf_bpu` meets
+  333 MHz by 32 ps and the local lookup by 43 ps, the BPU holds 62,845
+  flops (53,213 before), and each FTQ snapshot grows by 192 bits (12,288
+  flops). `make synth` has not been run with it.
 - `top_uop_paths` seed 1 fails its own reach bound with every unit in: two
   of its 38 measured loop windows show fewer than 5 micro-op hits (4 of 13
   lookups, and 0 of 3 in the last window).
