@@ -73,7 +73,7 @@ module lvf_local_hist
   local_entry_t [              1:0]                  write_entry;
   local_ptrs_t                                       spec_next;
 
-  // The tag folds the address bits that a program's branches differ in
+  // Fold the low address bits into the tag
   // verilator lint_off UNUSEDSIGNAL
   function automatic local_tag_t local_tag(vaddr_t addr);
     return addr[14:1] ^ addr[28:15];
