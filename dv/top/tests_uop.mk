@@ -55,7 +55,7 @@ $(call lvf_top_test,top_uop_loops,uop_loops,1 2 3,+uop_window_min=20 +uop_window
 # The hot loop's instruction cache lines evicted on every other pass while
 # the micro-op cache holds them, with the prefetcher off so that every read
 # is a miss. Each pass must hit at least 140 times in its 160 blocks.
-$(call lvf_top_test,top_uop_evict,uop_evict,1 2,+ctrl=1FD +commit_full=1 +measure=evict +evict_measure=1 +uop_window_min=140 +uop_window_warmup=2 +uop_windows_min=8 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_evict,uop_evict,1 2,+ctrl=3FD +commit_full=1 +measure=evict +evict_measure=1 +uop_window_min=140 +uop_window_warmup=2 +uop_windows_min=8 $(LVF_UOP_ARGS))
 
 # fence.i flushes held 0 to 3 cycles, so that some meet a fill of a two-line
 # block fetched after them between its line writes, seen in the valid flops.
@@ -74,4 +74,4 @@ $(eval $(call lvf_uop_fill_test,top_uop_fence_fill_late,uop_fence_fill_late,1 2,
 # cycle 3 being the one in which U3 decides the target, with fast
 # resolution, and with the NLP and micro-BTB off so that every taken block
 # is an FTB override in s2
-$(call lvf_top_test,top_uop_collide,latency_cases,1 2,+ctrl=1F3 +redirect_again_permille=300 +resolve_min=0 +resolve_max=2 +commit_stall_pct=30 +uop_hits_min=1000 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_uop_collide,latency_cases,1 2,+ctrl=3F3 +redirect_again_permille=300 +resolve_min=0 +resolve_max=2 +commit_stall_pct=30 +uop_hits_min=1000 $(LVF_UOP_ARGS))
