@@ -222,6 +222,8 @@ module tb;
   real         bench_min = 0.0;
   int unsigned latency_limit = 0;
   real         mispredict_limit = 0.0;
+  real         mispredict_min = 0.0;
+  string       direction_labels = "";
   real         return_limit = 0.0;
   real         indirect_max = 100.0;
   real         indirect_min = 0.0;
@@ -365,8 +367,27 @@ module tb;
              100.0 * real'(mispredicts) / real'(count), count);
   endtask
 
+  // Print the branches labelled PREFIX_1, PREFIX_2 and on for each prefix of a colon-separated list
+  task automatic report_labels(string prefixes);
+    string prefix = "";
+    for (int position = 0; position <= prefixes.len(); position++) begin
+      if (position < prefixes.len() && prefixes[position] != ":") begin
+        prefix = {prefix, string'(prefixes[position])};
+        continue;
+      end
+      if (lvf_symbol({prefix, "_1"}) == 0) tb_error($sformatf("measure: the program has no symbol %s_1", prefix));
+      for (int index = 1; lvf_symbol($sformatf("%s_%0d", prefix, index)) != 0; index++)
+        report_branch($sformatf("%s %0d", prefix, index), $sformatf("%s_%0d", prefix, index));
+      prefix = "";
+    end
+  endtask
+
   // Print the rate of each pattern class of the direction program
   task automatic report_direction_classes();
+    if (direction_labels != "") begin
+      report_labels(direction_labels);
+      return;
+    end
     for (int period = 1; period <= 16; period++)
       report_branch($sformatf("period %0d", period), $sformatf("direction_period_%0d", period));
     for (int pattern = 1; pattern <= 3; pattern++)
@@ -440,9 +461,15 @@ module tb;
       if (lvf_branches() == 0) begin
         tb_error("measure: no conditional branch after warm-up");
       end else begin
-        $display("measure: direction mispredictions %.2f%% of %0d conditional branches after warm-up, target under %.1f%%",
-                 percent, lvf_branches(), mispredict_limit);
-        if (percent >= mispredict_limit) tb_error("measure: at or above target");
+        if (mispredict_min > 0.0) begin
+          $display("measure: direction mispredictions %.2f%% of %0d conditional branches after warm-up, expected at least %.1f%%",
+                   percent, lvf_branches(), mispredict_min);
+          if (percent < mispredict_min) tb_error("measure: below the expected rate");
+        end else begin
+          $display("measure: direction mispredictions %.2f%% of %0d conditional branches after warm-up, target under %.1f%%",
+                   percent, lvf_branches(), mispredict_limit);
+          if (percent >= mispredict_limit) tb_error("measure: at or above target");
+        end
       end
     end
     if (measure == "returns") begin
@@ -575,6 +602,8 @@ module tb;
     void'($value$plusargs("bench_min=%f", bench_min));
     void'($value$plusargs("latency_limit=%d", latency_limit));
     void'($value$plusargs("mispredict_limit=%f", mispredict_limit));
+    void'($value$plusargs("mispredict_min=%f", mispredict_min));
+    void'($value$plusargs("direction_labels=%s", direction_labels));
     void'($value$plusargs("return_limit=%f", return_limit));
     void'($value$plusargs("indirect_max=%f", indirect_max));
     void'($value$plusargs("indirect_min=%f", indirect_min));
