@@ -299,7 +299,9 @@ module tb;
     init_zero_cycle = cycle;
     apb.read(REG_ID, data, slverr);
     if (data != ID_VALUE || slverr) tb_error($sformatf("tb: ID reads %h, expected %h", data, ID_VALUE));
-    if (ctrl_value != CTRL_RESET) write_ctrl(ctrl_value);
+    // Write CTRL whenever the test names it, because the block's reset value
+    // can hold enables that CTRL_RESET does not know
+    if (ctrl_value != CTRL_RESET || $test$plusargs("ctrl=")) write_ctrl(ctrl_value);
 
     // Wait for initialization, which has a bound
     forever begin
