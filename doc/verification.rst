@@ -208,6 +208,13 @@ Knobs
      - Resets in mid-traffic, after the given number of commits.
    * - ``measure``, ``bench_min``, ``latency_limit``, ``mispredict_limit``, ``warmup_items``, ``latency_after_items``
      - Measurements and their targets.
+   * - ``mispredict_min``
+     - Fail a direction measurement below this rate instead of at or above
+       ``mispredict_limit``.
+   * - ``direction_labels``
+     - Colon-separated label prefixes. The direction measurement prints
+       every branch labelled ``PREFIX_1``, ``PREFIX_2`` and on instead of
+       those of the direction program.
    * - ``return_limit``, ``indirect_max``, ``indirect_min``
      - Limits of the return and indirect-jump measurements, in percent.
    * - ``reach``
@@ -645,6 +652,20 @@ Tests
      - one periodic branch for each period from 1 to 16 and three globally
        correlated ones, each labelled
      - direction accuracy, overall and per pattern class
+   * - ``top_direction_patterns``
+     - sixteen periodic branches of periods 2 to 16 (two of period 16)
+       whose patterns are not loop exits, such as TTNTN, three globally
+       correlated branches and an inner loop of 2 to 4 passes with a branch
+       on its count, each labelled
+     - direction accuracy on periodic patterns other than loop exits
+   * - ``top_direction_delays``
+     - the direction program with resolution 1 to 40 cycles after delivery
+       and replays
+     - direction accuracy with many instances of each branch in flight and
+       repair after every replay
+   * - ``top_direction_local_off``
+     - the direction program with ``CTRL.LOCAL`` clear
+     - the rate without the local history, which must be 2% or more
    * - ``top_collide_tage``, ``top_collide_calls``
      - the direction program and a random program with calls, resolution
        within two cycles, replays, TAGE-SC on
@@ -702,7 +723,12 @@ committed instructions of a hot loop. Direction accuracy counts mispredicted
 conditional branches after 20,000 committed instructions, and
 ``top_direction`` also prints the rate of each labelled branch of the
 program (periods 1 to 16 and the three correlated branches). Its verdict is on
-the overall figure.
+the overall figure. ``top_direction_patterns`` and ``top_direction_delays``
+have the same bound, and ``top_direction_patterns`` prints its branches
+``pattern_1`` to ``pattern_16``, ``correlated_1`` to ``correlated_3`` and
+``nested_1`` (the inner loop's branch back) and ``nested_2``.
+``top_direction_local_off`` fails below 2%, which shows that the local
+history is what meets the figure.
 
 ``top_ras_calls`` and ``top_ras_fused`` fail when any return after 8,000
 committed instructions is mispredicted. ``top_ras_deep`` and ``top_ras_r9`` fail when a return of

@@ -103,6 +103,9 @@ $(call lvf_top_test,top_perf_uop_cross8k,bench_cross8k,1,+commit_full=1 +measure
 $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=1FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
 $(call lvf_top_test,top_latency_uop,latency,1,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
+$(call lvf_top_test,top_direction_patterns,patterns,1,+measure=direction +direction_labels=pattern:correlated:nested +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
+$(call lvf_top_test,top_direction_delays,direction,1 2,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +resolve_min=1 +resolve_max=40 +replay_permille=10 +max_cycles=900000)
+$(call lvf_top_test,top_direction_local_off,direction,1,+ctrl=1FF +measure=direction +mispredict_min=2.0 +warmup_items=20000 +max_cycles=600000)
 
 # Units that are not built yet, for example TOP_ABSENT="perf pf uop". Their
 # tests then skip the checks of that unit, and they fail without it. The
