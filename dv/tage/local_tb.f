@@ -1,0 +1,2 @@
++incdir+dv/tage
+dv/tage/lvf_local_tb.sv

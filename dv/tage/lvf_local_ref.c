@@ -1,0 +1,506 @@
+/* Local history reference model */
+
+#include <stdint.h>
+#include <stdio.h>
+#include <string.h>
+#include "svdpi.h"
+
+#define ENTRIES 32
+#define BUF_BITS 64
+#define PTR_MASK 63
+#define LT_ROWS 1024
+#define STALL_AT 40
+#define CONFIDENT_AT 6
+#define CHOICE_MIN -8
+#define CHOICE_MAX 7
+#define CFI_BRANCH 0
+#define META_SLOT_BITS 29
+
+/* Coverage events, numbered as in the testbench */
+enum {
+    LEV_LOOKUP_HIT,
+    LEV_USED,
+    LEV_NOT_USED_CHOICE,
+    LEV_SAME_ENTRY_BOTH_SLOTS,
+    LEV_APPEND_TWO_ONE_ENTRY,
+    LEV_RESTART,
+    LEV_RESTART_TWO_BITS,
+    LEV_RESTART_CFI_BIT,
+    LEV_OVERRIDE,
+    LEV_OVERRIDE_CHANGED_BITS,
+    LEV_FULL,
+    LEV_WRAP,
+    LEV_ALLOC,
+    LEV_ALLOC_TWO,
+    LEV_ALLOC_SAME_TAG,
+    LEV_ALLOC_OVER_CHOICE,
+    LEV_CHOICE_UP,
+    LEV_CHOICE_DOWN,
+    LEV_LT_SAME_ROW,
+    LEV_TRAIN_SAME_CYCLE_LOOKUP,
+    LEV_COUNT
+};
+
+typedef struct {
+    int valid;
+    unsigned tag;
+    int choice;
+    uint64_t buf;
+    unsigned spec_ptr;
+    unsigned commit_ptr;
+} entry_t;
+
+/* One slot of an FTB entry as the unit sees it */
+typedef struct {
+    int valid;
+    int offset;
+    int kind;
+    int always_taken;
+} slot_t;
+
+/* The s2 lookup, registered for s3 */
+typedef struct {
+    int valid;
+    uint64_t pc;
+    slot_t slot[2];
+    int matched[2];
+    int appended[ENTRIES];
+    int hit[2];
+    int index0[2];
+    int index1[2];
+    int local_taken[2];
+    int confident[2];
+    int use[2];
+    int dir;
+} lookup_t;
+
+static entry_t entry[ENTRIES];
+static int lt0[LT_ROWS];
+static int lt1[LT_ROWS];
+static unsigned victim;
+static lookup_t s3;
+static int cycle;
+static int known;
+static int model_errors;
+static char message[512];
+static long coverage[LEV_COUNT];
+
+static unsigned bits(uint64_t value, int high, int low)
+{
+    return (unsigned)((value >> low) & ((1ull << (high - low + 1)) - 1));
+}
+
+static unsigned vec_bits(const svBitVecVal *vec, int low, int width)
+{
+    unsigned value = 0;
+    for (int i = 0; i < width; i++) {
+        int bit = low + i;
+        value |= ((vec[bit / 32] >> (bit % 32)) & 1u) << i;
+    }
+    return value;
+}
+
+static void vec_put(svBitVecVal *vec, int low, int width, unsigned value)
+{
+    for (int i = 0; i < width; i++) {
+        int bit = low + i;
+        vec[bit / 32] = (vec[bit / 32] & ~(1u << (bit % 32))) | (((value >> i) & 1u) << (bit % 32));
+    }
+}
+
+static int step(int value, int up, int low, int high)
+{
+    if (up)
+        return value < high ? value + 1 : value;
+    return value > low ? value - 1 : value;
+}
+
+static unsigned ltag(uint64_t address)
+{
+    return bits(address, 14, 1) ^ bits(address, 28, 15);
+}
+
+static int match(uint64_t address)
+{
+    unsigned tag = ltag(address);
+    int found = -1;
+    for (int e = 0; e < ENTRIES; e++) {
+        if (entry[e].valid && entry[e].tag == tag) {
+            if (found >= 0) {
+                model_errors++;
+                snprintf(message, sizeof message, "cycle %d: entries %d and %d both hold tag %04x",
+                         cycle, found, e, tag);
+            }
+            found = e;
+        }
+    }
+    return found;
+}
+
+/* The 16 youngest bits before pointer, w[0] the youngest */
+static unsigned history(const entry_t *e, unsigned pointer)
+{
+    unsigned w = 0;
+    for (int i = 0; i < 16; i++)
+        w |= (unsigned)((e->buf >> ((pointer - 1 - i) & PTR_MASK)) & 1) << i;
+    return w;
+}
+
+static unsigned reverse10(unsigned x)
+{
+    unsigned r = 0;
+    for (int i = 0; i < 10; i++)
+        r |= ((x >> (9 - i)) & 1u) << i;
+    return r;
+}
+
+static int index0_of(unsigned w, uint64_t a)
+{
+    return (int)(((w & 0x3ff) ^ ((w >> 10) & 0x3f) ^ bits(a, 10, 1) ^ bits(a, 20, 11)) & 0x3ff);
+}
+
+static int index1_of(unsigned w, uint64_t a)
+{
+    return (int)((reverse10((w >> 6) & 0x3ff) ^ ((w & 0x3f) << 4) ^ bits(a, 10, 1) ^
+                  reverse10(bits(a, 20, 11))) & 0x3ff);
+}
+
+static int is_branch(const slot_t *s)
+{
+    return s->valid && s->kind == CFI_BRANCH;
+}
+
+/* Directions of the slots as the prediction takes them */
+static int slot_taken(const slot_t *s, int direction)
+{
+    return s->valid && (s->kind != CFI_BRANCH || s->always_taken || direction);
+}
+
+static void append(int e, int bit, unsigned *pointer, uint64_t *buf)
+{
+    if (bit)
+        buf[e] |= 1ull << pointer[e];
+    else
+        buf[e] &= ~(1ull << pointer[e]);
+    if (pointer[e] == PTR_MASK)
+        coverage[LEV_WRAP]++;
+    pointer[e] = (pointer[e] + 1) & PTR_MASK;
+}
+
+/* The bits of one block: slot 0, then slot 1 while slot 0 is not taken */
+static void block_bits(const slot_t *slot, const int *matched, int directions, int *count,
+                       unsigned *pointer, uint64_t *buf)
+{
+    int taken0 = slot_taken(&slot[0], directions & 1);
+    int taken1 = slot_taken(&slot[1], (directions >> 1) & 1);
+    int any = 0;
+    if (is_branch(&slot[0]) && matched[0] >= 0) {
+        append(matched[0], taken0, pointer, buf);
+        count[matched[0]]++;
+        any++;
+    }
+    if (is_branch(&slot[1]) && !taken0 && matched[1] >= 0) {
+        append(matched[1], taken1, pointer, buf);
+        count[matched[1]]++;
+        if (any && matched[0] == matched[1])
+            coverage[LEV_APPEND_TWO_ONE_ENTRY]++;
+    }
+}
+
+static void unpack_slots(const svBitVecVal *packed, slot_t *slot)
+{
+    /* valid, offset[3:0], kind[1:0], always_taken per slot, 8 bits each */
+    for (int k = 0; k < 2; k++) {
+        unsigned v = vec_bits(packed, 8 * k, 8);
+        slot[k].valid = v & 1;
+        slot[k].offset = (v >> 1) & 0xf;
+        slot[k].kind = (v >> 5) & 3;
+        slot[k].always_taken = (v >> 7) & 1;
+    }
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+void lvf_local_ref_power_up(void)
+{
+    memset(coverage, 0, sizeof coverage);
+    memset(&s3, 0, sizeof s3);
+    known = 0;
+    cycle = 0;
+    model_errors = 0;
+    message[0] = 0;
+}
+
+/*
+ * One clock cycle. The inputs are those of the cycle that ends at this edge.
+ * The outputs are the unit's outputs in that cycle, from the state at its
+ * start, and the state then moves to the next cycle.
+ *
+ * s2_slots and restart_slots hold per slot {always_taken, kind[1:0],
+ * offset[3:0], valid}, slot k in bits 8k+7:8k. train_offsets holds the slot
+ * offsets, slot k in bits 4k+3:4k.
+ */
+void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc,
+                         const svBitVecVal *s2_slots, int s2_dir, int s3_tsc_taken, int s3_override,
+                         int restart_valid, const svBitVecVal *restart_ptr,
+                         long long restart_start_pc, const svBitVecVal *restart_slots,
+                         int restart_cfi_valid, int restart_cfi_offset, int restart_cfi_taken,
+                         int restart_cfi_kind, long long restart_cfi_pc, int train_valid,
+                         long long train_pc, int train_offsets, int train_br_valid,
+                         int train_br_taken, const svBitVecVal *train_ptr,
+                         long long train_meta, svBitVecVal *out_s1_ptr, int *out_full,
+                         int *out_s3_valid, int *out_s3_taken, long long *out_s3_meta)
+{
+    unsigned pointer[ENTRIES];
+    uint64_t buf[ENTRIES];
+    int count[ENTRIES];
+    lookup_t next;
+
+    memset(&next, 0, sizeof next);
+    for (int w = 0; w < 6; w++)
+        out_s1_ptr[w] = 0;
+    *out_full = 0;
+    *out_s3_valid = 0;
+    *out_s3_taken = 0;
+    *out_s3_meta = 0;
+
+    if (!rst_n) {
+        memset(entry, 0, sizeof entry);
+        memset(lt0, 0, sizeof lt0);
+        memset(lt1, 0, sizeof lt1);
+        victim = 0;
+        memset(&s3, 0, sizeof s3);
+        known = 1;
+        cycle++;
+        return;
+    }
+    if (!known) {
+        model_errors++;
+        snprintf(message, sizeof message, "cycle %d: traffic before the first reset", cycle);
+    }
+
+    /* Stall from the pointers at the start of the cycle */
+    for (int e = 0; e < ENTRIES; e++)
+        if (((entry[e].spec_ptr - entry[e].commit_ptr) & PTR_MASK) >= STALL_AT)
+            *out_full = 1;
+    if (*out_full)
+        coverage[LEV_FULL]++;
+
+    /* s3 result of the block that was in s2 */
+    if (s3.valid) {
+        long long meta = 0;
+        *out_s3_valid = 1;
+        for (int k = 0; k < 2; k++) {
+            int tsc = (s3_tsc_taken >> k) & 1;
+            int final = s3.use[k] ? s3.local_taken[k] : tsc;
+            *out_s3_taken |= final << k;
+            if (s3.hit[k]) {
+                long long slot_meta = (1ll << 28) | ((long long)s3.matched[k] << 23) |
+                                      ((long long)s3.index0[k] << 13) |
+                                      ((long long)s3.index1[k] << 3) |
+                                      ((long long)s3.local_taken[k] << 2) |
+                                      ((long long)s3.confident[k] << 1) | tsc;
+                meta |= slot_meta << (META_SLOT_BITS * k);
+            }
+        }
+        *out_s3_meta = meta;
+    }
+
+    /* s2 lookup, from the state at the start of the cycle */
+    if (s2_block) {
+        next.valid = 1;
+        next.dir = s2_dir & 3;
+        next.pc = (uint64_t)s2_pc;
+        unpack_slots(s2_slots, next.slot);
+        for (int k = 0; k < 2; k++) {
+            uint64_t a = next.pc + 2 * (uint64_t)next.slot[k].offset;
+            next.matched[k] = is_branch(&next.slot[k]) ? match(a) : -1;
+            if (next.matched[k] < 0)
+                continue;
+            const entry_t *e = &entry[next.matched[k]];
+            unsigned w = history(e, e->spec_ptr);
+            int c0, c1, sum;
+            next.hit[k] = 1;
+            next.index0[k] = index0_of(w, a);
+            next.index1[k] = index1_of(w, a);
+            c0 = lt0[next.index0[k]];
+            c1 = lt1[next.index1[k]];
+            sum = (2 * c0 + 1) + (2 * c1 + 1);
+            next.local_taken[k] = sum >= 0;
+            next.confident[k] = (sum < 0 ? -sum : sum) >= CONFIDENT_AT;
+            next.use[k] = cfg_local && next.confident[k] && e->choice >= 0;
+            coverage[LEV_LOOKUP_HIT]++;
+            if (next.use[k])
+                coverage[LEV_USED]++;
+            else if (cfg_local && next.confident[k])
+                coverage[LEV_NOT_USED_CHOICE]++;
+        }
+        if (next.hit[0] && next.hit[1] && next.matched[0] == next.matched[1])
+            coverage[LEV_SAME_ENTRY_BOTH_SLOTS]++;
+        if (train_valid)
+            coverage[LEV_TRAIN_SAME_CYCLE_LOOKUP]++;
+    }
+
+    /* Speculative pointers and buffers */
+    for (int e = 0; e < ENTRIES; e++) {
+        pointer[e] = entry[e].spec_ptr;
+        buf[e] = entry[e].buf;
+    }
+    memset(count, 0, sizeof count);
+    if (restart_valid) {
+        slot_t slot[2];
+        uint64_t address[2];
+        int value[2];
+        int n = 0;
+        if (s2_block || s3_override) {
+            model_errors++;
+            snprintf(message, sizeof message, "cycle %d: a block in s2 or an s3 override in a restart cycle",
+                     cycle);
+        }
+        unpack_slots(restart_slots, slot);
+        for (int e = 0; e < ENTRIES; e++)
+            pointer[e] = vec_bits(restart_ptr, 6 * e, 6);
+        for (int k = 0; k < 2 && n < 2; k++) {
+            if (slot[k].valid && slot[k].offset < restart_cfi_offset) {
+                address[n] = (uint64_t)restart_start_pc + 2 * (uint64_t)slot[k].offset;
+                value[n++] = 0;
+            }
+        }
+        if (n < 2 && restart_cfi_valid && restart_cfi_kind == CFI_BRANCH) {
+            address[n] = (uint64_t)restart_cfi_pc;
+            value[n++] = restart_cfi_taken & 1;
+            coverage[LEV_RESTART_CFI_BIT]++;
+        }
+        for (int i = 0; i < n; i++) {
+            int e = match(address[i]);
+            if (e >= 0)
+                append(e, value[i], pointer, buf);
+        }
+        coverage[LEV_RESTART]++;
+        if (n == 2)
+            coverage[LEV_RESTART_TWO_BITS]++;
+    } else if (s3_override) {
+        if (!s3.valid) {
+            model_errors++;
+            snprintf(message, sizeof message, "cycle %d: s3 override without a block in s3", cycle);
+        }
+        for (int e = 0; e < ENTRIES; e++)
+            pointer[e] = (pointer[e] - (unsigned)s3.appended[e]) & PTR_MASK;
+        block_bits(s3.slot, s3.matched, *out_s3_taken, count, pointer, buf);
+        if (*out_s3_taken != s3.dir)
+            coverage[LEV_OVERRIDE_CHANGED_BITS]++;
+        coverage[LEV_OVERRIDE]++;
+    } else {
+        if (s2_block)
+            block_bits(next.slot, next.matched, s2_dir, next.appended, pointer, buf);
+        for (int e = 0; e < ENTRIES; e++)
+            vec_put(out_s1_ptr, 6 * e, 6, pointer[e]);
+    }
+
+    /* Training, from the tables at the start of the cycle */
+    int next_choice[ENTRIES];
+    int next_valid[ENTRIES];
+    unsigned next_tag[ENTRIES];
+    for (int e = 0; e < ENTRIES; e++) {
+        next_choice[e] = entry[e].choice;
+        next_valid[e] = entry[e].valid;
+        next_tag[e] = entry[e].tag;
+    }
+    if (train_valid) {
+        int written0[2] = { -1, -1 };
+        int value0[2] = { 0, 0 };
+        int choice_stepped[ENTRIES];
+        int allocated_tag = -1;
+        memset(choice_stepped, 0, sizeof choice_stepped);
+        for (int k = 0; k < 2; k++) {
+            uint64_t m = (uint64_t)train_meta >> (META_SLOT_BITS * k);
+            int hit = bits(m, 28, 28);
+            int e = (int)bits(m, 27, 23);
+            int i0 = (int)bits(m, 22, 13);
+            int i1 = (int)bits(m, 12, 3);
+            int local_taken = bits(m, 2, 2);
+            int confident = bits(m, 1, 1);
+            int tsc = bits(m, 0, 0);
+            int o = (train_br_taken >> k) & 1;
+            if (!((train_br_valid >> k) & 1) || !hit)
+                continue;
+            {
+                int from0 = (k == 1 && written0[0] == i0) ? value0[0] : lt0[i0];
+                int from1 = (k == 1 && written0[1] == i1) ? value0[1] : lt1[i1];
+                if (k == 1 && (written0[0] == i0 || written0[1] == i1))
+                    coverage[LEV_LT_SAME_ROW]++;
+                lt0[i0] = step(from0, o, -4, 3);
+                lt1[i1] = step(from1, o, -4, 3);
+                if (k == 0) {
+                    written0[0] = i0;
+                    written0[1] = i1;
+                    value0[0] = lt0[i0];
+                    value0[1] = lt1[i1];
+                }
+            }
+            if (confident && local_taken != tsc) {
+                next_choice[e] = step(next_choice[e], local_taken == o, CHOICE_MIN, CHOICE_MAX);
+                choice_stepped[e] = 1;
+                coverage[local_taken == o ? LEV_CHOICE_UP : LEV_CHOICE_DOWN]++;
+            }
+        }
+        for (int k = 0; k < 2; k++) {
+            uint64_t a = (uint64_t)train_pc + 2 * (uint64_t)((train_offsets >> (4 * k)) & 0xf);
+            unsigned tag = ltag(a);
+            if (!((train_br_valid >> k) & 1))
+                continue;
+            if (match(a) >= 0)
+                continue;
+            if (k == 1 && allocated_tag == (int)tag) {
+                coverage[LEV_ALLOC_SAME_TAG]++;
+                continue;
+            }
+            next_valid[victim] = 1;
+            next_tag[victim] = tag;
+            if (choice_stepped[victim])
+                coverage[LEV_ALLOC_OVER_CHOICE]++;
+            next_choice[victim] = 0;
+            if (allocated_tag >= 0)
+                coverage[LEV_ALLOC_TWO]++;
+            allocated_tag = (int)tag;
+            victim = (victim + 1) % ENTRIES;
+            coverage[LEV_ALLOC]++;
+        }
+        for (int e = 0; e < ENTRIES; e++)
+            entry[e].commit_ptr = vec_bits(train_ptr, 6 * e, 6);
+    }
+
+    /* State at the end of the cycle */
+    for (int e = 0; e < ENTRIES; e++) {
+        entry[e].spec_ptr = pointer[e];
+        entry[e].buf = buf[e];
+        entry[e].choice = next_choice[e];
+        entry[e].valid = next_valid[e];
+        entry[e].tag = next_tag[e];
+    }
+    s3 = next;
+    cycle++;
+}
+
+int lvf_local_ref_errors(void)
+{
+    return model_errors;
+}
+
+const char *lvf_local_ref_message(void)
+{
+    return message;
+}
+
+long long lvf_local_ref_coverage(int event)
+{
+    if (event < 0 || event >= LEV_COUNT)
+        return -1;
+    return coverage[event];
+}
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,198 @@
+// Local history unit testbench
+
+module lvf_local_tb;
+
+  import lvf_pkg::*;
+  import lvf_bpu_pkg::*;
+
+  localparam int unsigned ENTRIES = 32;
+  localparam int unsigned PTR_BITS = 6 * ENTRIES;
+  localparam int unsigned META_BITS = 58;
+  localparam int unsigned META_SLOT_BITS = 29;
+  localparam int unsigned FTQ_DEPTH = 64;
+  localparam int unsigned ERROR_LIMIT = 20;
+  localparam int unsigned HISTORY_BITS = 16;
+  localparam int unsigned WINDOW_PARCELS = 16;
+  localparam longint unsigned BASE = 64'h8000_0000;
+  localparam longint unsigned TWIN_FLIP = 64'h8002;
+
+  // Reference model
+
+  import "DPI-C" function void lvf_local_ref_power_up();
+  import "DPI-C" function void lvf_local_ref_cycle(
+    input  int                    rst_n,
+    input  int                    cfg_local,
+    input  int                    s2_block,
+    input  longint                s2_pc,
+    input  bit     [        15:0] s2_slots,
+    input  int                    s2_dir,
+    input  int                    s3_tsc_taken,
+    input  int                    s3_override,
+    input  int                    restart_valid,
+    input  bit     [PTR_BITS-1:0] restart_ptr,
+    input  longint                restart_start_pc,
+    input  bit     [        15:0] restart_slots,
+    input  int                    restart_cfi_valid,
+    input  int                    restart_cfi_offset,
+    input  int                    restart_cfi_taken,
+    input  int                    restart_cfi_kind,
+    input  longint                restart_cfi_pc,
+    input  int                    train_valid,
+    input  longint                train_pc,
+    input  int                    train_offsets,
+    input  int                    train_br_valid,
+    input  int                    train_br_taken,
+    input  bit     [PTR_BITS-1:0] train_ptr,
+    input  longint                train_meta,
+    output bit     [PTR_BITS-1:0] out_s1_ptr,
+    output int                    out_full,
+    output int                    out_s3_valid,
+    output int                    out_s3_taken,
+    output longint                out_s3_meta
+  );
+  import "DPI-C" function int lvf_local_ref_errors();
+  import "DPI-C" function string lvf_local_ref_message();
+  import "DPI-C" function longint lvf_local_ref_coverage(input int event_id);
+
+  // Coverage events of the model
+  typedef enum int {
+    LEV_LOOKUP_HIT,
+    LEV_USED,
+    LEV_NOT_USED_CHOICE,
+    LEV_SAME_ENTRY_BOTH_SLOTS,
+    LEV_APPEND_TWO_ONE_ENTRY,
+    LEV_RESTART,
+    LEV_RESTART_TWO_BITS,
+    LEV_RESTART_CFI_BIT,
+    LEV_OVERRIDE,
+    LEV_OVERRIDE_CHANGED_BITS,
+    LEV_FULL,
+    LEV_WRAP,
+    LEV_ALLOC,
+    LEV_ALLOC_TWO,
+    LEV_ALLOC_SAME_TAG,
+    LEV_ALLOC_OVER_CHOICE,
+    LEV_CHOICE_UP,
+    LEV_CHOICE_DOWN,
+    LEV_LT_SAME_ROW,
+    LEV_TRAIN_SAME_CYCLE_LOOKUP,
+    LEV_COUNT
+  } event_e;
+
+  // Clock, reset and DUT
+
+  logic                      clk;
+  logic                      rst_n;
+  logic                      cfg_local;
+  logic                      s2_block;
+  vaddr_t                    s2_pc;
+  ftb_entry_t                s2_entry;
+  logic        [        1:0] s2_dir;
+  logic        [PTR_BITS-1:0] s1_ptr;
+  logic                      full;
+  logic        [        1:0] s3_tsc_taken;
+  logic                      s3_override;
+  logic        [        1:0] s3_taken;
+  logic       [META_BITS-1:0] s3_meta;
+  logic                      restart_valid;
+  logic        [PTR_BITS-1:0] restart_ptr;
+  vaddr_t                    restart_start_pc;
+  logic        [        1:0] restart_slot_valid;
+  logic        [  1:0] [3:0] restart_slot_offset;
+  logic                      restart_cfi_valid;
+  logic        [        3:0] restart_cfi_offset;
+  logic                      restart_cfi_taken;
+  cfi_kind_e                 restart_cfi_kind;
+  vaddr_t                    restart_cfi_pc;
+  logic                      train_valid;
+  vaddr_t                    train_pc;
+  logic        [  1:0] [3:0] train_offset;
+  logic        [        1:0] train_br_valid;
+  logic        [        1:0] train_br_taken;
+  logic        [PTR_BITS-1:0] train_ptr;
+  logic       [META_BITS-1:0] train_meta;
+
+  lvf_local dut (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .cfg_local          (cfg_local),
+      .s2_block           (s2_block),
+      .s2_pc              (s2_pc),
+      .s2_entry           (s2_entry),
+      .s2_dir             (s2_dir),
+      .s1_ptr             (s1_ptr),
+      .full               (full),
+      .s3_tsc_taken       (s3_tsc_taken),
+      .s3_override        (s3_override),
+      .s3_taken           (s3_taken),
+      .s3_meta            (s3_meta),
+      .restart_valid      (restart_valid),
+      .restart_ptr        (restart_ptr),
+      .restart_start_pc   (restart_start_pc),
+      .restart_slot_valid (restart_slot_valid),
+      .restart_slot_offset(restart_slot_offset),
+      .restart_cfi_valid  (restart_cfi_valid),
+      .restart_cfi_offset (restart_cfi_offset),
+      .restart_cfi_taken  (restart_cfi_taken),
+      .restart_cfi_kind   (restart_cfi_kind),
+      .restart_cfi_pc     (restart_cfi_pc),
+      .train_valid        (train_valid),
+      .train_pc           (train_pc),
+      .train_offset       (train_offset),
+      .train_br_valid     (train_br_valid),
+      .train_br_taken     (train_br_taken),
+      .train_ptr          (train_ptr),
+      .train_meta         (train_meta)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // Run state
+
+  string           test_name;
+  int unsigned     seed;
+  int unsigned     errors;
+  longint unsigned cycle;
+  longint unsigned rng_state;
+
+  function automatic void fail(string text);
+    errors++;
+    $error("[%0d] %s", cycle, text);
+    if (errors >= ERROR_LIMIT) begin
+      $display("FAIL %s seed %0d: stopping after %0d errors", test_name, seed, errors);
+      $fatal(1, "error limit");
+    end
+  endfunction
+
+  function automatic longint unsigned next_random();
+    rng_state ^= rng_state << 13;
+    rng_state ^= rng_state >> 7;
+    rng_state ^= rng_state << 17;
+    return rng_state;
+  endfunction
+
+  function automatic int unsigned below(int unsigned n);
+    if (n == 0) return 0;
+    return int'(next_random() % longint'(n));
+  endfunction
+
+  function automatic int unsigned range(int unsigned low, int unsigned high);
+    return low + below(high - low + 1);
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return below(100) < percent;
+  endfunction
+
+  function automatic bit permille(int unsigned value);
+    return below(1000) < value;
+  endfunction
+
+  `include "lvf_local_program.svh"
+  `include "lvf_local_harness.svh"
+  `include "lvf_local_tests.svh"
+
+endmodule

@@ -1,0 +1,200 @@
+// Local history testbench: tests
+
+  function automatic void require(string what, longint count, longint minimum);
+    $display("%s: cover %-44s %0d (at least %0d)", test_name, what, count, minimum);
+    if (count < minimum) fail($sformatf("cover: %s reached %0d times, at least %0d needed", what, count, minimum));
+  endfunction
+
+  function automatic void report_model_coverage();
+    string names[LEV_COUNT];
+    names[LEV_LOOKUP_HIT] = "lookup hits";
+    names[LEV_USED] = "local direction used";
+    names[LEV_NOT_USED_CHOICE] = "confident but chooser negative";
+    names[LEV_SAME_ENTRY_BOTH_SLOTS] = "both slots on one entry";
+    names[LEV_APPEND_TWO_ONE_ENTRY] = "two bits appended to one entry";
+    names[LEV_RESTART] = "restarts";
+    names[LEV_RESTART_TWO_BITS] = "restarts appending two bits";
+    names[LEV_RESTART_CFI_BIT] = "restarts appending the resolved branch";
+    names[LEV_OVERRIDE] = "s3 overrides";
+    names[LEV_OVERRIDE_CHANGED_BITS] = "s3 overrides with new directions";
+    names[LEV_FULL] = "cycles with the stall";
+    names[LEV_WRAP] = "pointer wraps";
+    names[LEV_ALLOC] = "allocations";
+    names[LEV_ALLOC_TWO] = "packets allocating twice";
+    names[LEV_ALLOC_SAME_TAG] = "slot 1 sharing slot 0's new tag";
+    names[LEV_ALLOC_OVER_CHOICE] = "allocations over a chooser step";
+    names[LEV_CHOICE_UP] = "chooser steps up";
+    names[LEV_CHOICE_DOWN] = "chooser steps down";
+    names[LEV_LT_SAME_ROW] = "slot 1 training slot 0's row";
+    names[LEV_TRAIN_SAME_CYCLE_LOOKUP] = "lookups in a packet's cycle";
+    for (int i = 0; i < LEV_COUNT; i++)
+      $display("%s: model %-44s %0d", test_name, names[i], lvf_local_ref_coverage(i));
+  endfunction
+
+  function automatic longint model_event(event_e which);
+    return lvf_local_ref_coverage(int'(which));
+  endfunction
+
+  task automatic progress(int unsigned count);
+    for (int unsigned done = 0; done < count; done += 5000) begin
+      run_cycles(count - done < 5000 ? count - done : 5000);
+      $display("%s: cycle %0d, %0d s3 results compared, %0d golden lookups, %0d restarts, %0d packets", test_name,
+               cycle, cover_compared, cover_golden, cover_restarts, cover_packets);
+    end
+  endtask
+
+  // Random traffic on a program of the given shape
+  task automatic test_traffic(int unsigned cycles, int unsigned parcels, int unsigned count, int unsigned twins);
+    build_program(parcels, count, 10, twins);
+    reset_unit(range(1, 4));
+    progress(cycles);
+    drain();
+  endtask
+
+  task automatic test_reset(int unsigned rounds);
+    build_program(512, 20, 10, 2);
+    reset_unit(2);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      progress(range(2000, 5000));
+      $display("%s: reset %0d in cycle %0d with %0d blocks in flight", test_name, round, cycle, ftq.size());
+      reset_unit(range(1, 5));
+    end
+    progress(3000);
+    drain();
+  endtask
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "local_random";
+    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    void'($value$plusargs("verbose=%d", verbose));
+    rng_state = longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h6A09_E667_F3BC_C909;
+    lvf_local_ref_power_up();
+    errors = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    cfg_local = 1'b1;
+    s2_pc = '0;
+    s2_entry = '0;
+    s2_dir = '0;
+    s3_tsc_taken = '0;
+    restart_ptr = '0;
+    restart_start_pc = '0;
+    restart_slot_valid = '0;
+    restart_slot_offset = '0;
+    restart_cfi_valid = 1'b0;
+    restart_cfi_offset = '0;
+    restart_cfi_taken = 1'b0;
+    restart_cfi_kind = CFI_NONE;
+    restart_cfi_pc = '0;
+    train_pc = '0;
+    train_offset = '0;
+    train_br_taken = '0;
+    train_ptr = '0;
+    train_meta = '0;
+    idle_inputs();
+    forget_traffic();
+    $display("%s: seed %0d", test_name, seed);
+    case (test_name)
+      "local_random": begin
+        random_outcome_percent = 5;
+        test_traffic(40000, 768, 24, 4);
+        require("golden lookups", cover_golden, 5000);
+        require("restarts", cover_restarts, 200);
+        require("replays", cover_restart_replay, 20);
+        require("s3 overrides", cover_override, 200);
+        require("allocations", model_event(LEV_ALLOC), 10);
+        require("local direction used", model_event(LEV_USED), 500);
+        require("chooser steps up", model_event(LEV_CHOICE_UP), 20);
+        require("chooser steps down", model_event(LEV_CHOICE_DOWN), 20);
+      end
+      "local_inflight": begin
+        // A loop of one block around one branch with slow commits, so the
+        // branch has up to 64 instances in flight and the stall is reached,
+        // then a block whose two branches share one entry
+        commit_min = 20;
+        commit_max = 80;
+        commit_hold_permille = 20;
+        resolve_max = 40;
+        replay_permille = 20;
+        build_program(16, 1, 0, 0);
+        reset_unit(2);
+        progress(20000);
+        drain();
+        sites[0].target = vaddr_t'(64'h0FFF_FFF8);
+        add_straddling_pair();
+        sites.sort(st) with (st.pc);
+        reset_unit(2);
+        progress(20000);
+        drain();
+        require("restarts with 3 or more instances of a branch in flight", cover_restart_crowded, 100);
+        require("cycles with the local stall", cover_full_stall, 100);
+        require("pointer wraps", model_event(LEV_WRAP), 100);
+        require("two bits appended to one entry", model_event(LEV_APPEND_TWO_ONE_ENTRY), 10);
+        require("both slots on one entry", model_event(LEV_SAME_ENTRY_BOTH_SLOTS), 10);
+        require("restarts appending two bits", model_event(LEV_RESTART_TWO_BITS), 10);
+      end
+      "local_full_queue": begin
+        // Commit held until the queue holds 63 or 64 blocks, then a replay at
+        // the oldest or the youngest
+        full_queue_every = 200;
+        commit_min = 2;
+        commit_max = 10;
+        test_traffic(60000, 1024, 40, 0);
+        require("cycles with 64 blocks in flight", cover_full_queue, 50);
+        require("restarts with 64 blocks in flight", cover_full_queue_restart, 5);
+      end
+      "local_overrides": begin
+        // TAGE-SC often differs from the bimodal direction
+        s2_right_percent = 50;
+        tsc_right_percent = 70;
+        target_override_permille = 60;
+        test_traffic(40000, 512, 20, 2);
+        require("s3 overrides", cover_override, 2000);
+        require("s3 overrides of correct-path blocks", cover_override_correct, 500);
+        require("s3 overrides with new directions", model_event(LEV_OVERRIDE_CHANGED_BITS), 500);
+        require("kills with a block in s2", cover_kill_s2, 50);
+      end
+      "local_slots": begin
+        // Dense branches: restarts inside a block move a branch from slot 1
+        // to slot 0, and blocks that start apart hold the same branch
+        test_traffic(40000, 256, 40, 0);
+        require("branches seen in both slots", cover_slot_move, 5);
+        require("branches held by two blocks", cover_two_blocks, 5);
+        require("slot 1 training slot 0's row", model_event(LEV_LT_SAME_ROW), 1);
+      end
+      "local_alias": begin
+        // More branches than entries, and pairs with one local tag
+        random_outcome_percent = 40;
+        test_traffic(40000, 2048, 64, 8);
+        require("allocations", model_event(LEV_ALLOC), 100);
+        require("packets allocating twice", model_event(LEV_ALLOC_TWO), 5);
+        require("lookups of a branch with a tag twin", cover_alias, 100);
+      end
+      "local_cfg": begin
+        cfg_toggle_permille = 20;
+        test_traffic(30000, 512, 20, 2);
+        require("enable toggles", cover_cfg_toggles, 100);
+        require("local direction used", model_event(LEV_USED), 200);
+      end
+      "local_reset": begin
+        test_reset(6);
+        require("golden lookups", cover_golden, 2000);
+      end
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
+    $display("%s: most blocks in flight %0d", test_name, most_in_flight);
+    report_model_coverage();
+    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
+    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    $finish;
+  end
+
+  // Cycle watchdog
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("cycles=%d", limit)) limit = 400000;
+    wait (cycle >= limit);
+    $error("watchdog: %0d cycles", limit);
+    $display("FAIL %s seed %0d: watchdog", test_name, seed);
+    $fatal(1, "watchdog");
+  end
