@@ -699,3 +699,134 @@ part of ``make test``.
      - ``tage_reset``
    * - Slot 1 reads slot 0's base direction
      - ``tage_random``
+
+Local history unit testbench
+----------------------------
+
+The local history testbench (``dv/tage``, top ``lvf_local_tb``) drives
+``lvf_local`` alone through the ports of the branch prediction unit's
+document (Local ports), the way the BPU, the FTQ and the commit unit drive
+it. A reference model in C (``dv/tage/lvf_local_ref.c``), written from the
+Local history section and never from the RTL, is called over DPI in every
+cycle and gives the expected ``s1_ptr``, ``full``, ``s3_taken`` and
+``s3_meta``. You run a test with ``make test-NAME``, for example
+``make test-local_random``. The plusargs ``+test=NAME``, ``+seed=N`` and
+``+cycles=N`` work as in the TAGE-SC testbench, and ``+verbose=1`` prints
+every cycle's inputs and the golden history's appends. The watchdog stops a
+run after 400,000 cycles.
+
+Stimulus
+~~~~~~~~
+
+The program is a set of 4-byte branches and jumps at random PCs, each branch
+with a periodic pattern of period 2 to 16, some with random outcomes. The
+real path is resolved one instance at a time, independently of block
+boundaries, so a block that starts after a redirect inside an older block
+holds the same branches in other slots. A block's FTB entry holds the first
+two sites of its 32-byte window, and some blocks miss the FTB.
+
+Blocks pass through s1, s2 and s3 as in the BPU. s1 enqueues when ``full``
+is low, the queue holds fewer than 64 blocks and no kill, restart or s3
+override happens in the cycle. The bimodal and TAGE-SC directions are drawn
+near the real outcome. s3 overrides when the final prediction (from
+``s3_taken``) differs from s2's, and sometimes for a target alone, and drops
+the s2 block. A real-path block whose final prediction is wrong gets a kill
+1 to 12 cycles later (40 in ``local_inflight``) and a restart in the next
+cycle with its snapshot, its slots and the resolved branch. Replays restart a
+correct block at an op between its start and its taken slot, with
+``restart_cfi_valid`` low. One packet per committed block, with the meta,
+snapshot and slots it committed, is sent 2 to 20 cycles after s3, with commit
+holds.
+
+Checks
+~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Check
+     - Rule
+   * - Model
+     - ``full`` in every cycle, ``s1_ptr`` in every cycle without a restart
+       or s3 override, and ``s3_taken`` and ``s3_meta`` for every block that
+       was in s2, equal the model's exactly.
+   * - Golden history
+     - For every real-path block, each slot's ``hit``, ``entry``,
+       ``index0`` and ``index1`` equal those computed from the history that
+       the real path alone gives. The testbench keeps, per entry, an
+       unbounded list of the bits that real-path blocks appended, cut back to
+       a block's start when it is overridden or restarted, and its own copy of
+       the entry tags from the allocation rule. This checks the exactness of
+       the repair without the circular buffers, pointers and stall.
+
+Tests
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Required
+   * - ``local_random``
+     - 24 sites and 4 tag twins, 5% random outcomes
+     - 5,000 golden lookups, restarts, replays, s3 overrides, allocations,
+       chooser steps both ways, local directions used
+   * - ``local_inflight``
+     - one branch looping in one block with slow commits, then a block at
+       0x0FFF_FFF8 whose two branches share a local tag
+     - restarts with 3 or more instances of the branch in flight, the stall,
+       pointer wraps, two bits appended to one entry, restarts appending two
+       bits
+   * - ``local_full_queue``
+     - commit held every 200 commits until 64 blocks are in flight, then a
+       replay at the oldest or youngest
+     - 64 blocks in flight, restarts with 64 in flight
+   * - ``local_overrides``
+     - bimodal right half the time, target-only overrides
+     - s3 overrides of real-path blocks with new directions, kills with a
+       block in s2
+   * - ``local_slots``
+     - 40 sites in 512 bytes
+     - branches seen in both slots and held by two blocks, slot 1 training
+       slot 0's row
+   * - ``local_alias``
+     - 64 sites and 8 tag twins, 40% random outcomes
+     - allocations, two in one packet, lookups of a branch with a tag twin
+   * - ``local_cfg``
+     - ``cfg_local`` toggled at random
+     - toggles, local directions used
+   * - ``local_reset``
+     - six resets in mid-traffic with junk inputs
+     - golden lookups after the resets
+
+Faults planted in the local model
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+These deliberate test bugs were applied to scratch copies of the reference
+model together with a behavioral stand-in of the unit that follows the same
+text, so that model and design agree and only the golden history can see
+them. The named test was run on seed 1, and the copies were then deleted.
+This was done by hand and is not part of ``make test``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Planted fault
+     - Test
+     - Caught by
+   * - The stall at 60 outcomes in flight instead of 40
+     - ``local_inflight``
+     - golden history, at the first restart after an overwritten bit
+   * - An s3 override keeps the bits its block appended at s2
+     - ``local_overrides``
+     - golden history
+
+Limits of the local testbench
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The testbench does not check the BPU's use of the unit: that ``s3_taken``
+forms the s3 prediction, that the FTQ keeps ``s1_ptr`` and ``s3_meta`` and
+returns them in restarts and packets, and that the commit unit's slot offsets
+are those of the block's FTB entry. The top-level direction tests cover them
+only through the misprediction rate.

@@ -186,12 +186,14 @@
     return w;
   endfunction
 
-  function automatic logic [9:0] expected_index0(logic [15:0] w, vaddr_t a);
-    return w[9:0] ^ {4'b0, w[15:10]} ^ a[10:1] ^ a[20:11];
+  function automatic logic [9:0] expected_index0(logic [15:0] w, logic [4:0] e);
+    return w[9:0] ^ {4'b0, w[15:10]} ^ {e, e};
   endfunction
 
-  function automatic logic [9:0] expected_index1(logic [15:0] w, vaddr_t a);
-    return reverse10(w[15:6]) ^ {w[5:0], 4'b0} ^ a[10:1] ^ reverse10(a[20:11]);
+  function automatic logic [9:0] expected_index1(logic [15:0] w, logic [4:0] e);
+    logic [4:0] e_reversed;
+    for (int i = 0; i < 5; i++) e_reversed[i] = e[4-i];
+    return reverse10(w[15:6]) ^ {w[5:0], 4'b0} ^ {e_reversed, e};
   endfunction
 
   function automatic void golden_reset();
@@ -446,11 +448,9 @@
 
     // Expected indexes now, before the block's own bits
     for (int k = 0; k < 2; k++) begin
-      vaddr_t a;
       if (b.matched[k] < 0) continue;
-      a = b.pc + vaddr_t'(2 * b.entry.slot[k].offset);
-      b.golden_index0[k] = expected_index0(golden_window(b.matched[k]), a);
-      b.golden_index1[k] = expected_index1(golden_window(b.matched[k]), a);
+      b.golden_index0[k] = expected_index0(golden_window(b.matched[k]), 5'(b.matched[k]));
+      b.golden_index1[k] = expected_index1(golden_window(b.matched[k]), 5'(b.matched[k]));
     end
     blocks[s2_id] = b;
     block_appends(b.entry, b.s2_dir, slot_list, bit_list);
@@ -641,7 +641,7 @@
     if (full_queue_episode && episode_age > 800) full_queue_episode = 1'b0;
     if (ftq.size() > 0 && permille(replay_permille)) begin
       block_t b;
-      b = blocks[ftq[below(ftq.size())]];
+      b = blocks[ftq[chance(30) ? 0 : below(ftq.size())]];
       if (b.s3_done && b.correct && !(mispredict_pending && mispredict_id == b.id) && replay_offset_ok(b))
         kill_for(b.id, 1'b1, replay_offset(b));
     end

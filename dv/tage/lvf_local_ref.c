@@ -10,7 +10,7 @@
 #define PTR_MASK 63
 #define LT_ROWS 1024
 #define STALL_AT 40
-#define CONFIDENT_AT 6
+#define TRAIN_BELOW 4
 #define CHOICE_MIN -8
 #define CHOICE_MAX 7
 #define CFI_BRANCH 0
@@ -38,6 +38,7 @@ enum {
     LEV_CHOICE_DOWN,
     LEV_LT_SAME_ROW,
     LEV_TRAIN_SAME_CYCLE_LOOKUP,
+    LEV_LT_STEP,
     LEV_COUNT
 };
 
@@ -154,15 +155,23 @@ static unsigned reverse10(unsigned x)
     return r;
 }
 
-static int index0_of(unsigned w, uint64_t a)
+static unsigned reverse5(unsigned x)
 {
-    return (int)(((w & 0x3ff) ^ ((w >> 10) & 0x3f) ^ bits(a, 10, 1) ^ bits(a, 20, 11)) & 0x3ff);
+    unsigned r = 0;
+    for (int i = 0; i < 5; i++)
+        r |= ((x >> (4 - i)) & 1u) << i;
+    return r;
 }
 
-static int index1_of(unsigned w, uint64_t a)
+static int index0_of(unsigned w, int e)
 {
-    return (int)((reverse10((w >> 6) & 0x3ff) ^ ((w & 0x3f) << 4) ^ bits(a, 10, 1) ^
-                  reverse10(bits(a, 20, 11))) & 0x3ff);
+    return (int)(((w & 0x3ff) ^ ((w >> 10) & 0x3f) ^ ((unsigned)e << 5) ^ (unsigned)e) & 0x3ff);
+}
+
+static int index1_of(unsigned w, int e)
+{
+    return (int)((reverse10((w >> 6) & 0x3ff) ^ ((w & 0x3f) << 4) ^ (reverse5((unsigned)e) << 5) ^
+                  (unsigned)e) & 0x3ff);
 }
 
 static int is_branch(const slot_t *s)
@@ -323,13 +332,13 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
             unsigned w = history(e, e->spec_ptr);
             int c0, c1, sum;
             next.hit[k] = 1;
-            next.index0[k] = index0_of(w, a);
-            next.index1[k] = index1_of(w, a);
+            next.index0[k] = index0_of(w, next.matched[k]);
+            next.index1[k] = index1_of(w, next.matched[k]);
             c0 = lt0[next.index0[k]];
             c1 = lt1[next.index1[k]];
             sum = (2 * c0 + 1) + (2 * c1 + 1);
             next.local_taken[k] = sum >= 0;
-            next.confident[k] = (sum < 0 ? -sum : sum) >= CONFIDENT_AT;
+            next.confident[k] = sum != 0;
             next.use[k] = cfg_local && next.confident[k] && e->choice >= 0;
             coverage[LEV_LOOKUP_HIT]++;
             if (next.use[k])
@@ -427,17 +436,21 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
             if (!((train_br_valid >> k) & 1) || !hit)
                 continue;
             {
-                int from0 = (k == 1 && written0[0] == i0) ? value0[0] : lt0[i0];
-                int from1 = (k == 1 && written0[1] == i1) ? value0[1] : lt1[i1];
+                int c0 = (k == 1 && written0[0] == i0) ? value0[0] : lt0[i0];
+                int c1 = (k == 1 && written0[1] == i1) ? value0[1] : lt1[i1];
+                int sum = (2 * c0 + 1) + (2 * c1 + 1);
                 if (k == 1 && (written0[0] == i0 || written0[1] == i1))
                     coverage[LEV_LT_SAME_ROW]++;
-                lt0[i0] = step(from0, o, -4, 3);
-                lt1[i1] = step(from1, o, -4, 3);
-                if (k == 0) {
-                    written0[0] = i0;
-                    written0[1] = i1;
-                    value0[0] = lt0[i0];
-                    value0[1] = lt1[i1];
+                if ((sum >= 0) != o || (sum < 0 ? -sum : sum) < TRAIN_BELOW) {
+                    lt0[i0] = step(c0, o, -4, 3);
+                    lt1[i1] = step(c1, o, -4, 3);
+                    if (k == 0) {
+                        written0[0] = i0;
+                        written0[1] = i1;
+                        value0[0] = lt0[i0];
+                        value0[1] = lt1[i1];
+                    }
+                    coverage[LEV_LT_STEP]++;
                 }
             }
             if (confident && local_taken != tsc) {

@@ -76,6 +76,7 @@ module lvf_local_tb;
     LEV_CHOICE_DOWN,
     LEV_LT_SAME_ROW,
     LEV_TRAIN_SAME_CYCLE_LOOKUP,
+    LEV_LT_STEP,
     LEV_COUNT
   } event_e;
 

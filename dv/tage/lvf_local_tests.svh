@@ -27,6 +27,7 @@
     names[LEV_CHOICE_DOWN] = "chooser steps down";
     names[LEV_LT_SAME_ROW] = "slot 1 training slot 0's row";
     names[LEV_TRAIN_SAME_CYCLE_LOOKUP] = "lookups in a packet's cycle";
+    names[LEV_LT_STEP] = "pattern counters stepped";
     for (int i = 0; i < LEV_COUNT; i++)
       $display("%s: model %-44s %0d", test_name, names[i], lvf_local_ref_coverage(i));
   endfunction
@@ -116,7 +117,14 @@
         commit_hold_permille = 20;
         resolve_max = 40;
         replay_permille = 20;
+        s2_right_percent = 95;
+        tsc_right_percent = 95;
         build_program(16, 1, 0, 0);
+
+        // A period that does not divide 64, so a bit overwritten 64
+        // outcomes later differs
+        sites[0].period = 7;
+        sites[0].pattern = 16'b0100_1101;
         reset_unit(2);
         progress(20000);
         drain();
