@@ -130,6 +130,7 @@
         drain();
         sites[0].target = vaddr_t'(64'h0FFF_FFF8);
         add_straddling_pair();
+        random_outcome_percent = 30;
         sites.sort(st) with (st.pc);
         reset_unit(2);
         progress(20000);
