@@ -170,3 +170,21 @@ $(call lvf_top_test,top_ittage_off,indirect_far,1,+ctrl=1BF +measure=indirect +w
 # Redirects racing the front end's own with TAGE-SC overriding at s3
 $(call lvf_top_test,top_collide_tage,direction,1,+resolve_min=0 +resolve_max=2 +replay_permille=10 +max_cycles=900000)
 $(call lvf_top_test,top_collide_calls,random_2,5 6,+resolve_min=0 +resolve_max=2 +replay_permille=10)
+
+# The local history unit checked in place against its reference model, with
+# every restart and packet matched to a lookup of its block. These need a
+# design with lvf_local.
+define lvf_top_local_test_rules
+$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/local_monitor.f,tb,$(TOP_MODEL) dv/tage/lvf_local_ref.c,$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+LVF_TOP_TESTS += $1
+LVF_TOP_CASE_$1 := $2
+LVF_TOP_SEEDS_$1 := $3
+LVF_TOP_ARGS_$1 := $4
+endef
+lvf_top_local_test = $(eval $(call lvf_top_local_test_rules,$(strip $1),$(strip $2),$(strip $3),$(strip $4)))
+
+$(call lvf_top_local_test,top_local_direction,direction,1,+resolve_min=0 +resolve_max=30 +replay_permille=10 +max_cycles=900000)
+$(call lvf_top_local_test,top_local_patterns,patterns,1,+resolve_max=20 +replay_permille=5 +stall_pct=10)
+$(call lvf_top_local_test,top_local_random,random_1,1 2,+stall_pct=20 +commit_stall_pct=20 +replay_permille=10 +ctrl_toggle_permille=4)
+$(call lvf_top_local_test,top_local_full_queue,loops,1,+full_queue_every=1500 +resolve_max=20)
