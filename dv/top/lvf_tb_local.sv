@@ -1,5 +1,9 @@
 // Local history unit in the top level, against its reference model
 
+package lvf_tb_local_pkg;
+  int monitors = 0;
+endpackage
+
 module lvf_tb_local
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
@@ -112,7 +116,10 @@ module lvf_tb_local
     return $sformatf("%h_%h", pc, ptr);
   endfunction
 
-  initial lvf_local_ref_power_up();
+  initial begin
+    lvf_local_ref_power_up();
+    lvf_tb_local_pkg::monitors++;
+  end
 
   always @(posedge clk) begin
     bit     [191:0] exp_s1_ptr;
@@ -188,4 +195,10 @@ module lvf_tb_local
 
 endmodule
 
+// Fail when the bind found no lvf_local, so that the checks never ran
+module lvf_tb_local_present;
+  final if (lvf_tb_local_pkg::monitors != 1) $error("local: %0d local history monitors bound, expected 1", lvf_tb_local_pkg::monitors);
+endmodule
+
 bind lvf_local lvf_tb_local u_tb_local (.*);
+bind tb lvf_tb_local_present u_tb_local_present ();
