@@ -336,6 +336,22 @@ does. That block's entry
 can hold ops after the program's end, which never commit, so it never
 completes.
 
+Local history
+~~~~~~~~~~~~~
+
+The ``top_local_*`` tests add ``lvf_tb_local``, bound to ``lvf_local``. In
+every cycle it gives the unit's inputs to the local history model of the
+unit testbench (``dv/tage/lvf_local_ref.c``) and compares ``full``,
+``s1_ptr`` (outside restart and s3-override cycles), ``s3_taken`` and
+``s3_meta`` with it. The model also fails a restart in a cycle with a block in
+s2 or an s3 override. Each block in s2 is keyed by its start and the
+``s1_ptr`` of the cycle before, which is its snapshot. Every restart must
+carry the start and snapshot of a block that was looked up, and every packet
+the start, snapshot and ``s3_meta`` of one lookup of its block, so a snapshot
+or meta that the FTQ or the commit unit corrupts is caught. It does not check
+which lookup a restart names, nor that the BPU forms its s3 prediction from
+``s3_taken``. These tests need a design with ``lvf_local``.
+
 You build the top-level testbench for a design without the return stack
 with ``make TOP_NO_RAS=1 ...``, which defines ``LVF_TB_NO_RAS``, and for one
 without TAGE-SC with ``TOP_NO_TAGE=1`` (``LVF_TB_NO_TAGE``). The monitors
@@ -666,6 +682,15 @@ Tests
    * - ``top_direction_local_off``
      - the direction program with ``CTRL.LOCAL`` clear
      - the rate without the local history, which must be 2% or more
+   * - ``top_local_direction``, ``top_local_patterns``
+     - the two direction programs with resolution delays and replays, and
+       the local history monitor
+     - the local history unit in place, restarts and packets against its
+       lookups
+   * - ``top_local_random``, ``top_local_full_queue``
+     - a random program with stalls, replays and random ``CTRL`` writes, and
+       held commit until the queue is full, with the monitor
+     - the same under enable changes and with 64 entries live
    * - ``top_collide_tage``, ``top_collide_calls``
      - the direction program and a random program with calls, resolution
        within two cycles, replays, TAGE-SC on
