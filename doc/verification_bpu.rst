@@ -780,7 +780,7 @@ Tests
        bits
    * - ``local_full_queue``
      - commit held every 200 commits until 64 blocks are in flight, then a
-       replay at the oldest or youngest
+       replay at the oldest or youngest block that can be replayed
      - 64 blocks in flight, restarts with 64 in flight
    * - ``local_overrides``
      - bimodal right half the time, target-only overrides
@@ -825,8 +825,12 @@ This was done by hand and is not part of ``make test``.
 Limits of the local testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The testbench does not check the BPU's use of the unit: that ``s3_taken``
+An s2 override only drops the s1 block, which the unit never sees, so it
+appears here as a cycle without an enqueue. The testbench does not check the
+BPU's use of the unit: that ``s3_taken``
 forms the s3 prediction, that the FTQ keeps ``s1_ptr`` and ``s3_meta`` and
 returns them in restarts and packets, and that the commit unit's slot offsets
-are those of the block's FTB entry. The top-level direction tests cover them
-only through the misprediction rate.
+are those of the block's FTB entry. The ``top_local_*`` tests check the
+snapshots and meta that come back (see the verification document, Local
+history), and the direction tests cover the rest only through the
+misprediction rate.
