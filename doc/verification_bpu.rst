@@ -723,7 +723,9 @@ with a periodic pattern of period 2 to 16, some with random outcomes. The
 real path is resolved one instance at a time, independently of block
 boundaries, so a block that starts after a redirect inside an older block
 holds the same branches in other slots. A block's FTB entry holds the first
-two sites of its 32-byte window, and some blocks miss the FTB.
+two sites of its 32-byte window. Some blocks miss the FTB, and some are
+looked up with a stale entry that lacks their first branch, which then
+appends only when it redirects.
 
 Blocks pass through s1, s2 and s3 as in the BPU. s1 enqueues when ``full``
 is low, the queue holds fewer than 64 blocks and no kill, restart or s3
@@ -777,7 +779,7 @@ Tests
        0x0FFF_FFF8 whose two branches share a local tag
      - restarts with 3 or more instances of the branch in flight, the stall,
        pointer wraps, two bits appended to one entry, restarts appending two
-       bits
+       bits, slot 1 training slot 0's row
    * - ``local_full_queue``
      - commit held every 200 commits until 64 blocks are in flight, then a
        replay at the oldest or youngest block that can be replayed
@@ -787,9 +789,10 @@ Tests
      - s3 overrides of real-path blocks with new directions, kills with a
        block in s2
    * - ``local_slots``
-     - 40 sites in 512 bytes
-     - branches seen in both slots and held by two blocks, slot 1 training
-       slot 0's row
+     - 40 sites in 512 bytes, 30% of two-branch blocks looked up with a
+       stale entry that holds only the second branch
+     - branches seen in both slots and held by two blocks, packets whose
+       slot 0 is another branch than the meta's slot 0
    * - ``local_alias``
      - 64 sites and 8 tag twins, 40% random outcomes
      - allocations, two in one packet, lookups of a branch with a tag twin

@@ -13,6 +13,7 @@
   int unsigned s2_right_percent = 80;
   int unsigned tsc_right_percent = 85;
   int unsigned miss_percent = 5;
+  int unsigned stale_percent = 5;
   int unsigned target_override_permille = 10;
   int unsigned cfg_toggle_permille = 0;
   int unsigned full_queue_every = 0;
@@ -26,6 +27,10 @@
     bit              miss;
     ftb_entry_t      entry;
     int              slot_site[2];
+    ftb_entry_t      seen;
+    int              seen_slot[2];
+    int              seen_site[2];
+    bit              stale;
     int unsigned     span;
     bit              correct;
     bit              live;
@@ -121,6 +126,7 @@
   int unsigned     cover_packets;
   int unsigned     cover_cfg_toggles;
   int unsigned     cover_kill_s2;
+  int unsigned     cover_stale_packets;
   int unsigned     most_in_flight;
   bit              seen_slot[int][2];
   vaddr_t          seen_block[int];
@@ -167,7 +173,7 @@
   function automatic vaddr_t predicted_next(block_t b, logic [1:0] direction);
     if (b.miss) return b.pc + vaddr_t'(2 * WINDOW_PARCELS);
     for (int k = 0; k < 2; k++)
-      if (slot_taken(b.entry, k, direction)) return sites[b.slot_site[k]].target;
+      if (slot_taken(b.seen, k, direction)) return sites[b.seen_site[k]].target;
     return b.pc + vaddr_t'(2 * b.span);
   endfunction
 
@@ -259,6 +265,30 @@
         (chance(miss_percent) && window.size() <= (b.slot_site[0] >= 0 ? 2 : 1));
     if (b.miss) b.span = WINDOW_PARCELS;
 
+    // The FTB entry that s2 sees: the real one, or a stale one that lacks
+    // the first branch of a two-site window, so that the second branch sits
+    // in another slot than the commit unit's entry gives it
+    b.seen = b.entry;
+    b.seen_slot = '{0, 1};
+    b.seen_site = b.slot_site;
+    if (!b.miss && window.size() == 2 && b.slot_site[0] >= 0 && chance(stale_percent)) begin
+      b.stale = 1'b1;
+      b.seen = '0;
+      b.seen.valid = 1'b1;
+      b.seen_site = '{-1, -1};
+      if (!sites[b.slot_site[1]].jump) begin
+        b.seen.slot[0] = b.entry.slot[1];
+        b.seen_slot = '{-1, 0};
+        b.seen_site[0] = b.slot_site[1];
+        b.span = WINDOW_PARCELS;
+      end else begin
+        b.seen.slot[1] = b.entry.slot[1];
+        b.seen_slot = '{-1, 1};
+        b.seen_site[1] = b.slot_site[1];
+      end
+      b.seen.fall_through = block_end_t'(b.span);
+    end
+
     // Directions of s2 and of TAGE-SC at s3
     b.correct = path_ok;
     if (b.correct) begin
@@ -285,11 +315,13 @@
       end
       b.cursor_end = cursor;
     end
-    for (int k = 0; k < 2; k++) begin
+    for (int j = 0; j < 2; j++) begin
       logic truth;
-      truth = b.correct && b.executed[k] ? b.truth[k] : 1'(below(2));
-      b.s2_dir[k] = chance(s2_right_percent) ? truth : !truth;
-      b.tsc[k] = chance(tsc_right_percent) ? truth : !truth;
+      truth = 1'(below(2));
+      for (int k = 0; k < 2; k++)
+        if (b.seen_slot[k] == j && b.correct && b.executed[k]) truth = b.truth[k];
+      b.s2_dir[j] = chance(s2_right_percent) ? truth : !truth;
+      b.tsc[j] = chance(tsc_right_percent) ? truth : !truth;
     end
     if (b.miss) b.s2_next = b.pc + vaddr_t'(2 * WINDOW_PARCELS);
     else b.s2_next = predicted_next(b, b.s2_dir);
@@ -346,8 +378,8 @@
       logic [META_SLOT_BITS-1:0] m;
       vaddr_t a;
       m = meta[META_SLOT_BITS*k+:META_SLOT_BITS];
-      a = b.pc + vaddr_t'(2 * b.entry.slot[k].offset);
-      if (b.miss || !is_branch_slot(b.entry, k) || b.matched[k] < 0) begin
+      a = b.pc + vaddr_t'(2 * b.seen.slot[k].offset);
+      if (b.miss || !is_branch_slot(b.seen, k) || b.matched[k] < 0) begin
         if (m[28] !== 1'b0) fail($sformatf("golden: block %h slot %0d hits entry %0d, the branch has no entry", b.pc, k, m[27:23]));
         continue;
       end
@@ -440,8 +472,8 @@
     for (int e = 0; e < ENTRIES; e++) b.golden_before[e] = golden[e].size();
     for (int k = 0; k < 2; k++) begin
       b.matched[k] = -1;
-      if (b.miss || !is_branch_slot(b.entry, k)) continue;
-      b.matched[k] = shadow_match(b.pc + vaddr_t'(2 * b.entry.slot[k].offset));
+      if (b.miss || !is_branch_slot(b.seen, k)) continue;
+      b.matched[k] = shadow_match(b.pc + vaddr_t'(2 * b.seen.slot[k].offset));
     end
     blocks[s2_id] = b;
     if (!b.correct || b.miss) return;
@@ -453,7 +485,7 @@
       b.golden_index1[k] = expected_index1(golden_window(b.matched[k]), 5'(b.matched[k]));
     end
     blocks[s2_id] = b;
-    block_appends(b.entry, b.s2_dir, slot_list, bit_list);
+    block_appends(b.seen, b.s2_dir, slot_list, bit_list);
     foreach (slot_list[i]) if (b.matched[slot_list[i]] >= 0) golden[b.matched[slot_list[i]]].push_back(bit_list[i]);
     if (verbose) $display("[%0d] golden s2 of block %0d %h: slots %p bits %p entries %p", cycle, b.id, b.pc, slot_list, bit_list, b.matched);
   endfunction
@@ -465,7 +497,7 @@
     b = blocks[s3_id];
     if (!b.correct || b.miss) return;
     golden_truncate(b);
-    block_appends(b.entry, s3_taken, slot_list, bit_list);
+    block_appends(b.seen, s3_taken, slot_list, bit_list);
     foreach (slot_list[i]) if (b.matched[slot_list[i]] >= 0) golden[b.matched[slot_list[i]]].push_back(bit_list[i]);
     if (verbose) $display("[%0d] golden override of block %0d %h: slots %p bits %p", cycle, b.id, b.pc, slot_list, bit_list);
   endfunction
@@ -559,7 +591,7 @@
     for (int k = 0; k < 2; k++) begin
       bit predicted;
       if (!b.executed[k]) continue;
-      predicted = b.miss ? 1'b0 : slot_taken(b.entry, k, b.final_dir);
+      predicted = !b.miss && b.seen_slot[k] >= 0 && slot_taken(b.seen, b.seen_slot[k], b.final_dir);
       if (predicted != b.truth[k]) return k;
       if (b.truth[k]) return -1;
     end
@@ -705,6 +737,7 @@
     end
     if (b.commit_valid === 2'bxx) b.commit_valid = committed_slots(b, 1'b0, kill_info);
     drive_packet(b);
+    if (b.stale && b.commit_valid[0] && b.meta[28]) cover_stale_packets++;
     void'(ftq.pop_front());
     blocks.delete(b.id);
     commits_since_episode++;
@@ -752,8 +785,8 @@
       restart_ptr = b.snapshot;
       restart_start_pc = b.pc;
       for (int k = 0; k < 2; k++) begin
-        restart_slot_valid[k] = b.entry.slot[k].valid && !b.miss;
-        restart_slot_offset[k] = b.miss ? 4'd0 : 4'(b.entry.slot[k].offset);
+        restart_slot_valid[k] = b.seen.slot[k].valid && !b.miss;
+        restart_slot_offset[k] = b.miss ? 4'd0 : 4'(b.seen.slot[k].offset);
       end
       restart_cfi_offset = 4'(restart_info.offset);
       restart_cfi_valid = !restart_info.replay;
@@ -781,7 +814,7 @@
       blocks[s2_id] = b;
       s2_block = 1'b1;
       s2_pc = b.pc;
-      s2_entry = b.miss ? '0 : b.entry;
+      s2_entry = b.miss ? '0 : b.seen;
       s2_dir = b.s2_dir;
       note_slots(b);
     end
@@ -864,7 +897,7 @@
   function automatic void note_slots(block_t b);
     for (int k = 0; k < 2; k++) begin
       int s;
-      s = b.slot_site[k];
+      s = b.seen_site[k];
       if (s < 0 || b.miss) continue;
       if (!seen_slot.exists(s)) seen_slot[s] = '{0, 0};
       if (!seen_slot[s][k]) begin

@@ -141,6 +141,7 @@
         require("two bits appended to one entry", model_event(LEV_APPEND_TWO_ONE_ENTRY), 10);
         require("both slots on one entry", model_event(LEV_SAME_ENTRY_BOTH_SLOTS), 10);
         require("restarts appending two bits", model_event(LEV_RESTART_TWO_BITS), 10);
+        require("slot 1 training slot 0's row", model_event(LEV_LT_SAME_ROW), 20);
       end
       "local_full_queue": begin
         // Commit held until the queue holds 63 or 64 blocks, then a replay at
@@ -165,11 +166,13 @@
       end
       "local_slots": begin
         // Dense branches: restarts inside a block move a branch from slot 1
-        // to slot 0, and blocks that start apart hold the same branch
+        // to slot 0, and blocks that start apart hold the same branch. Stale
+        // entries put a branch in another slot at lookup than at commit.
+        stale_percent = 30;
         test_traffic(40000, 256, 40, 0);
         require("branches seen in both slots", cover_slot_move, 5);
         require("branches held by two blocks", cover_two_blocks, 5);
-        require("slot 1 training slot 0's row", model_event(LEV_LT_SAME_ROW), 1);
+        require("packets whose slot 0 is another branch than the meta's", cover_stale_packets, 10);
       end
       "local_alias": begin
         // More branches than entries, and pairs with one local tag
