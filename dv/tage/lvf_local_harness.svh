@@ -14,6 +14,7 @@
   int unsigned tsc_right_percent = 85;
   int unsigned miss_percent = 5;
   int unsigned stale_percent = 5;
+  int unsigned back_to_back_permille = 100;
   int unsigned target_override_permille = 10;
   int unsigned cfg_toggle_permille = 0;
   int unsigned full_queue_every = 0;
@@ -106,6 +107,7 @@
   // Golden histories of the correct path and the shadow of the entry tags
   bit              golden[ENTRIES][$];
   bit              shadow_valid[ENTRIES];
+  bit              shadow_useful[ENTRIES];
   logic [13:0]     shadow_tag[ENTRIES];
   int unsigned     shadow_victim;
 
@@ -127,6 +129,7 @@
   int unsigned     cover_cfg_toggles;
   int unsigned     cover_kill_s2;
   int unsigned     cover_stale_packets;
+  int unsigned     cover_back_to_back;
   int unsigned     most_in_flight;
   bit              seen_slot[int][2];
   vaddr_t          seen_block[int];
@@ -207,6 +210,7 @@
       golden[e].delete();
       for (int i = 0; i < HISTORY_BITS; i++) golden[e].push_back(1'b0);
       shadow_valid[e] = 1'b0;
+      shadow_useful[e] = 1'b0;
       shadow_tag[e] = '0;
     end
     shadow_victim = 0;
@@ -357,8 +361,8 @@
     for (int k = 0; k < 2; k++) begin
       logic [META_SLOT_BITS-1:0] m;
       m = meta[META_SLOT_BITS*k+:META_SLOT_BITS];
-      text = {text, $sformatf(" slot%0d hit %b entry %0d index0 %03h index1 %03h local %b confident %b tsc %b;",
-                              k, m[28], m[27:23], m[22:13], m[12:3], m[2], m[1], m[0])};
+      text = {text, $sformatf(" slot%0d branch %b offset %0d hit %b entry %0d index0 %03h index1 %03h local %b confident %b tsc %b;",
+                              k, m[33], m[32:29], m[28], m[27:23], m[22:13], m[12:3], m[2], m[1], m[0])};
     end
     return text;
   endfunction
@@ -402,16 +406,16 @@
     int                    exp_full;
     int                    exp_s3_valid;
     int                    exp_s3_taken;
-    longint                exp_s3_meta;
+    bit    [META_BITS-1:0] exp_s3_meta;
     block_t                b;
 
-    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(s2_block), longint'(s2_pc), pack_slots(s2_entry),
+    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(s2_block), longint'(s2_pc), int'(s2_ftb_hit), pack_slots(s2_entry),
                         int'(s2_dir), int'(s3_tsc_taken), int'(s3_override), int'(restart_valid), restart_ptr,
                         longint'(restart_start_pc), pack_restart_slots(), int'(restart_cfi_valid),
                         int'(restart_cfi_offset), int'(restart_cfi_taken), restart_cfi_kind == CFI_BRANCH ? 0 : 1,
                         longint'(restart_cfi_pc), int'(train_valid), longint'(train_pc),
                         int'({train_offset[1], train_offset[0]}), int'(train_br_valid), int'(train_br_taken),
-                        train_ptr, longint'(train_meta), exp_s1_ptr, exp_full, exp_s3_valid, exp_s3_taken,
+                        train_ptr, train_meta, exp_s1_ptr, exp_full, exp_s3_valid, exp_s3_taken,
                         exp_s3_meta);
     if (lvf_local_ref_errors() != 0) begin
       fail($sformatf("model: %s", lvf_local_ref_message()));
@@ -430,11 +434,11 @@
       fail($sformatf("s1_ptr differs:%s", ptr_diff(s1_ptr, exp_s1_ptr)));
     if (exp_s3_valid != 0) begin
       cover_compared++;
-      if (s3_taken !== 2'(exp_s3_taken) || s3_meta !== META_BITS'(exp_s3_meta)) begin
+      if (s3_taken !== 2'(exp_s3_taken) || s3_meta !== exp_s3_meta) begin
         string which;
         which = s3_id != 0 && blocks.exists(s3_id) ? $sformatf("block %h", blocks[s3_id].pc) : "a dropped block";
         fail($sformatf("s3 of %s: taken %b expected %b\n  seen    %s\n  expected%s", which, s3_taken,
-                       2'(exp_s3_taken), meta_text(s3_meta), meta_text(META_BITS'(exp_s3_meta))));
+                       2'(exp_s3_taken), meta_text(s3_meta), meta_text(exp_s3_meta)));
       end
     end
     if (full) cover_full_stall++;
@@ -525,25 +529,52 @@
     end
   endfunction
 
-  // Allocation of the shadow tags. Both slots match against the tags at the
-  // start of the cycle.
+  // Allocation of the shadow tags. Matches and useful bits are those at the
+  // start of the cycle, and an allocation beats a useful set, which beats
+  // the clear of an examined entry.
   function automatic void shadow_train();
     int          match_before[2];
-    bit          allocated;
-    logic [13:0] allocated_tag;
-    for (int k = 0; k < 2; k++) match_before[k] = shadow_match(train_pc + vaddr_t'(2 * train_offset[k]));
-    allocated = 1'b0;
-    allocated_tag = '0;
+    bit          names[2];
+    bit          tried;
+    logic [13:0] tried_tag;
+    bit          set_useful[ENTRIES];
+    bit          clear_useful[ENTRIES];
+    bit          allocated[ENTRIES];
+    for (int e = 0; e < ENTRIES; e++) begin
+      set_useful[e] = 1'b0;
+      clear_useful[e] = 1'b0;
+      allocated[e] = 1'b0;
+    end
+    for (int k = 0; k < 2; k++) begin
+      logic [META_SLOT_BITS-1:0] m;
+      m = train_meta[META_SLOT_BITS*k+:META_SLOT_BITS];
+      match_before[k] = shadow_match(train_pc + vaddr_t'(2 * train_offset[k]));
+      names[k] = m[33] && m[32:29] == train_offset[k];
+      if (train_br_valid[k] && names[k] && m[28] && m[1] && m[2] == train_br_taken[k]) set_useful[m[27:23]] = 1'b1;
+    end
+    tried = 1'b0;
+    tried_tag = '0;
     for (int k = 0; k < 2; k++) begin
       logic [13:0] tag;
       tag = ltag(train_pc + vaddr_t'(2 * train_offset[k]));
       if (!train_br_valid[k] || match_before[k] >= 0) continue;
-      if (k == 1 && allocated && allocated_tag == tag) continue;
-      shadow_valid[shadow_victim] = 1'b1;
-      shadow_tag[shadow_victim] = tag;
-      allocated = 1'b1;
-      allocated_tag = tag;
+      if (names[k] && train_meta[META_SLOT_BITS*k] == train_br_taken[k]) continue;
+      if (k == 1 && tried && tried_tag == tag) continue;
+      tried = 1'b1;
+      tried_tag = tag;
+      if (shadow_useful[shadow_victim]) begin
+        clear_useful[shadow_victim] = 1'b1;
+      end else begin
+        allocated[shadow_victim] = 1'b1;
+        shadow_valid[shadow_victim] = 1'b1;
+        shadow_tag[shadow_victim] = tag;
+      end
       shadow_victim = (shadow_victim + 1) % ENTRIES;
+    end
+    for (int e = 0; e < ENTRIES; e++) begin
+      if (allocated[e]) shadow_useful[e] = 1'b0;
+      else if (set_useful[e]) shadow_useful[e] = 1'b1;
+      else if (clear_useful[e]) shadow_useful[e] = 1'b0;
     end
   endfunction
 
@@ -634,7 +665,18 @@
 
   // Pick this cycle's kill, if any
   function automatic void choose_kill();
-    if (restart_now) return;
+    // A second restart right after a restart, at an older block
+    if (restart_now) begin
+      if (ftq.size() > 1 && permille(back_to_back_permille)) begin
+        block_t b;
+        b = blocks[ftq[below(ftq.size() - 1)]];
+        if (b.s3_done && b.correct && replay_offset_ok(b)) begin
+          kill_for(b.id, 1'b1, replay_offset(b));
+          cover_back_to_back++;
+        end
+      end
+      return;
+    end
     if (mispredict_pending && cycle >= mispredict_due) begin
       block_t b;
       b = blocks[mispredict_id];
@@ -814,7 +856,8 @@
       blocks[s2_id] = b;
       s2_block = 1'b1;
       s2_pc = b.pc;
-      s2_entry = b.miss ? '0 : b.seen;
+      s2_ftb_hit = !b.miss;
+      s2_entry = b.miss ? ftb_entry_t'({4{next_random()}}) : b.seen;
       s2_dir = b.s2_dir;
       note_slots(b);
     end

@@ -9,12 +9,12 @@
 #define BUF_BITS 64
 #define PTR_MASK 63
 #define LT_ROWS 1024
-#define STALL_AT 40
+#define STALL_AT 45
 #define TRAIN_BELOW 4
 #define CHOICE_MIN -8
 #define CHOICE_MAX 7
 #define CFI_BRANCH 0
-#define META_SLOT_BITS 29
+#define META_SLOT_BITS 34
 
 /* Coverage events, numbered as in the testbench */
 enum {
@@ -39,6 +39,12 @@ enum {
     LEV_LT_SAME_ROW,
     LEV_TRAIN_SAME_CYCLE_LOOKUP,
     LEV_LT_STEP,
+    LEV_USEFUL_SET,
+    LEV_TRY_USEFUL,
+    LEV_KEPT_BITS,
+    LEV_KEPT_DROPPED,
+    LEV_SLOT_MISMATCH,
+    LEV_LT_BYPASS,
     LEV_COUNT
 };
 
@@ -46,6 +52,7 @@ typedef struct {
     int valid;
     unsigned tag;
     int choice;
+    int useful;
     uint64_t buf;
     unsigned spec_ptr;
     unsigned commit_ptr;
@@ -79,6 +86,20 @@ static entry_t entry[ENTRIES];
 static int lt0[LT_ROWS];
 static int lt1[LT_ROWS];
 static unsigned victim;
+
+/* Counter writes of the last packet, which land at the end of this cycle */
+typedef struct {
+    int table;
+    int row;
+    int value;
+} lt_write_t;
+static lt_write_t lt_pending[4];
+static int lt_pending_count;
+
+/* Restart bits kept for the cycle after the restart */
+static int kept_count;
+static int kept_entry[2];
+static int kept_bit[2];
 static lookup_t s3;
 static int cycle;
 static int known;
@@ -248,10 +269,20 @@ void lvf_local_ref_power_up(void)
  * start, and the state then moves to the next cycle.
  *
  * s2_slots and restart_slots hold per slot {always_taken, kind[1:0],
- * offset[3:0], valid}, slot k in bits 8k+7:8k. train_offsets holds the slot
- * offsets, slot k in bits 4k+3:4k.
+ * offset[3:0], valid}, slot k in bits 8k+7:8k, where kind 0 is a branch.
+ * train_offsets holds the slot offsets, slot k in bits 4k+3:4k.
  */
-void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc,
+static int lt_read(int table, int row)
+{
+    for (int i = lt_pending_count - 1; i >= 0; i--)
+        if (lt_pending[i].table == table && lt_pending[i].row == row) {
+            coverage[LEV_LT_BYPASS]++;
+            return lt_pending[i].value;
+        }
+    return table ? lt1[row] : lt0[row];
+}
+
+void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc, int s2_ftb_hit,
                          const svBitVecVal *s2_slots, int s2_dir, int s3_tsc_taken, int s3_override,
                          int restart_valid, const svBitVecVal *restart_ptr,
                          long long restart_start_pc, const svBitVecVal *restart_slots,
@@ -259,27 +290,35 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
                          int restart_cfi_kind, long long restart_cfi_pc, int train_valid,
                          long long train_pc, int train_offsets, int train_br_valid,
                          int train_br_taken, const svBitVecVal *train_ptr,
-                         long long train_meta, svBitVecVal *out_s1_ptr, int *out_full,
-                         int *out_s3_valid, int *out_s3_taken, long long *out_s3_meta)
+                         const svBitVecVal *train_meta, svBitVecVal *out_s1_ptr, int *out_full,
+                         int *out_s3_valid, int *out_s3_taken, svBitVecVal *out_s3_meta)
 {
     unsigned pointer[ENTRIES];
     uint64_t buf[ENTRIES];
     int count[ENTRIES];
     lookup_t next;
+    lt_write_t writes[4];
+    int write_count = 0;
+    int next_kept_count = 0;
+    int next_kept_entry[2] = { -1, -1 };
+    int next_kept_bit[2] = { 0, 0 };
 
     memset(&next, 0, sizeof next);
     for (int w = 0; w < 6; w++)
         out_s1_ptr[w] = 0;
+    for (int w = 0; w < 3; w++)
+        out_s3_meta[w] = 0;
     *out_full = 0;
     *out_s3_valid = 0;
     *out_s3_taken = 0;
-    *out_s3_meta = 0;
 
     if (!rst_n) {
         memset(entry, 0, sizeof entry);
         memset(lt0, 0, sizeof lt0);
         memset(lt1, 0, sizeof lt1);
         victim = 0;
+        lt_pending_count = 0;
+        kept_count = 0;
         memset(&s3, 0, sizeof s3);
         known = 1;
         cycle++;
@@ -299,30 +338,36 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
 
     /* s3 result of the block that was in s2 */
     if (s3.valid) {
-        long long meta = 0;
         *out_s3_valid = 1;
         for (int k = 0; k < 2; k++) {
             int tsc = (s3_tsc_taken >> k) & 1;
             int final = s3.use[k] ? s3.local_taken[k] : tsc;
+            int low = META_SLOT_BITS * k;
             *out_s3_taken |= final << k;
-            if (s3.hit[k]) {
-                long long slot_meta = (1ll << 28) | ((long long)s3.matched[k] << 23) |
-                                      ((long long)s3.index0[k] << 13) |
-                                      ((long long)s3.index1[k] << 3) |
-                                      ((long long)s3.local_taken[k] << 2) |
-                                      ((long long)s3.confident[k] << 1) | tsc;
-                meta |= slot_meta << (META_SLOT_BITS * k);
+            if (is_branch(&s3.slot[k])) {
+                vec_put(out_s3_meta, low + 33, 1, 1);
+                vec_put(out_s3_meta, low + 29, 4, (unsigned)s3.slot[k].offset);
             }
+            if (s3.hit[k]) {
+                vec_put(out_s3_meta, low + 28, 1, 1);
+                vec_put(out_s3_meta, low + 23, 5, (unsigned)s3.matched[k]);
+                vec_put(out_s3_meta, low + 13, 10, (unsigned)s3.index0[k]);
+                vec_put(out_s3_meta, low + 3, 10, (unsigned)s3.index1[k]);
+                vec_put(out_s3_meta, low + 2, 1, (unsigned)s3.local_taken[k]);
+                vec_put(out_s3_meta, low + 1, 1, (unsigned)s3.confident[k]);
+            }
+            vec_put(out_s3_meta, low, 1, (unsigned)tsc);
         }
-        *out_s3_meta = meta;
     }
 
-    /* s2 lookup, from the state at the start of the cycle */
+    /* s2 lookup, from the state at the start of the cycle. The FTB entry
+       counts only on a hit. */
     if (s2_block) {
         next.valid = 1;
         next.dir = s2_dir & 3;
         next.pc = (uint64_t)s2_pc;
-        unpack_slots(s2_slots, next.slot);
+        if (s2_ftb_hit)
+            unpack_slots(s2_slots, next.slot);
         for (int k = 0; k < 2; k++) {
             uint64_t a = next.pc + 2 * (uint64_t)next.slot[k].offset;
             next.matched[k] = is_branch(&next.slot[k]) ? match(a) : -1;
@@ -368,6 +413,8 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
             snprintf(message, sizeof message, "cycle %d: a block in s2 or an s3 override in a restart cycle",
                      cycle);
         }
+        if (kept_count)
+            coverage[LEV_KEPT_DROPPED]++;
         unpack_slots(restart_slots, slot);
         for (int e = 0; e < ENTRIES; e++)
             pointer[e] = vec_bits(restart_ptr, 6 * e, 6);
@@ -382,14 +429,30 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
             value[n++] = restart_cfi_taken & 1;
             coverage[LEV_RESTART_CFI_BIT]++;
         }
+
+        /* Match now, append in the next cycle */
         for (int i = 0; i < n; i++) {
             int e = match(address[i]);
-            if (e >= 0)
-                append(e, value[i], pointer, buf);
+            if (e < 0)
+                continue;
+            next_kept_entry[next_kept_count] = e;
+            next_kept_bit[next_kept_count] = value[i];
+            next_kept_count++;
         }
         coverage[LEV_RESTART]++;
         if (n == 2)
             coverage[LEV_RESTART_TWO_BITS]++;
+    } else if (kept_count) {
+        if (s2_block || s3_override) {
+            model_errors++;
+            snprintf(message, sizeof message,
+                     "cycle %d: a block in s2 or an s3 override in the cycle after a restart", cycle);
+        }
+        for (int i = 0; i < kept_count; i++)
+            append(kept_entry[i], kept_bit[i], pointer, buf);
+        coverage[LEV_KEPT_BITS]++;
+        for (int e = 0; e < ENTRIES; e++)
+            vec_put(out_s1_ptr, 6 * e, 6, pointer[e]);
     } else if (s3_override) {
         if (!s3.valid) {
             model_errors++;
@@ -408,47 +471,79 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
             vec_put(out_s1_ptr, 6 * e, 6, pointer[e]);
     }
 
-    /* Training, from the tables at the start of the cycle */
+    /* Training, from the tables at the start of the cycle and the counter
+       writes of the last packet */
     int next_choice[ENTRIES];
     int next_valid[ENTRIES];
+    int next_useful[ENTRIES];
     unsigned next_tag[ENTRIES];
     for (int e = 0; e < ENTRIES; e++) {
         next_choice[e] = entry[e].choice;
         next_valid[e] = entry[e].valid;
+        next_useful[e] = entry[e].useful;
         next_tag[e] = entry[e].tag;
     }
     if (train_valid) {
         int written0[2] = { -1, -1 };
         int value0[2] = { 0, 0 };
         int choice_stepped[ENTRIES];
-        int allocated_tag = -1;
+        int useful_set[ENTRIES];
+        int examined[ENTRIES];
+        int allocated[ENTRIES];
+        int names[2] = { 0, 0 };
+        int tsc_of[2] = { 0, 0 };
+        int tried_tag = -1;
         memset(choice_stepped, 0, sizeof choice_stepped);
+        memset(useful_set, 0, sizeof useful_set);
+        memset(examined, 0, sizeof examined);
+        memset(allocated, 0, sizeof allocated);
         for (int k = 0; k < 2; k++) {
-            uint64_t m = (uint64_t)train_meta >> (META_SLOT_BITS * k);
-            int hit = bits(m, 28, 28);
-            int e = (int)bits(m, 27, 23);
-            int i0 = (int)bits(m, 22, 13);
-            int i1 = (int)bits(m, 12, 3);
-            int local_taken = bits(m, 2, 2);
-            int confident = bits(m, 1, 1);
-            int tsc = bits(m, 0, 0);
+            int low = META_SLOT_BITS * k;
+            int branch = (int)vec_bits(train_meta, low + 33, 1);
+            int offset = (int)vec_bits(train_meta, low + 29, 4);
+            int hit = (int)vec_bits(train_meta, low + 28, 1);
+            int e = (int)vec_bits(train_meta, low + 23, 5);
+            int i0 = (int)vec_bits(train_meta, low + 13, 10);
+            int i1 = (int)vec_bits(train_meta, low + 3, 10);
+            int local_taken = (int)vec_bits(train_meta, low + 2, 1);
+            int confident = (int)vec_bits(train_meta, low + 1, 1);
+            int tsc = (int)vec_bits(train_meta, low, 1);
             int o = (train_br_taken >> k) & 1;
-            if (!((train_br_valid >> k) & 1) || !hit)
+            names[k] = branch && offset == ((train_offsets >> (4 * k)) & 0xf);
+            tsc_of[k] = tsc;
+            if (((train_br_valid >> k) & 1) && hit && !names[k])
+                coverage[LEV_SLOT_MISMATCH]++;
+            if (!((train_br_valid >> k) & 1) || !names[k] || !hit)
                 continue;
             {
-                int c0 = (k == 1 && written0[0] == i0) ? value0[0] : lt0[i0];
-                int c1 = (k == 1 && written0[1] == i1) ? value0[1] : lt1[i1];
+                int c0 = (k == 1 && written0[0] == i0) ? value0[0] : lt_read(0, i0);
+                int c1 = (k == 1 && written0[1] == i1) ? value0[1] : lt_read(1, i1);
                 int sum = (2 * c0 + 1) + (2 * c1 + 1);
                 if (k == 1 && (written0[0] == i0 || written0[1] == i1))
                     coverage[LEV_LT_SAME_ROW]++;
                 if ((sum >= 0) != o || (sum < 0 ? -sum : sum) < TRAIN_BELOW) {
-                    lt0[i0] = step(c0, o, -4, 3);
-                    lt1[i1] = step(c1, o, -4, 3);
+                    int v0 = step(c0, o, -4, 3);
+                    int v1 = step(c1, o, -4, 3);
+                    int replaced0 = 0, replaced1 = 0;
+                    for (int i = 0; i < write_count; i++) {
+                        if (writes[i].table == 0 && writes[i].row == i0) {
+                            writes[i].value = v0;
+                            replaced0 = 1;
+                        }
+                        if (writes[i].table == 1 && writes[i].row == i1) {
+                            writes[i].value = v1;
+                            replaced1 = 1;
+                        }
+                    }
+                    if (!replaced0)
+                        writes[write_count++] = (lt_write_t){ 0, i0, v0 };
+                    if (!replaced1)
+                        writes[write_count++] = (lt_write_t){ 1, i1, v1 };
                     if (k == 0) {
                         written0[0] = i0;
                         written0[1] = i1;
-                        value0[0] = lt0[i0];
-                        value0[1] = lt1[i1];
+                        value0[0] = v0;
+                        value0[1] = v1;
                     }
                     coverage[LEV_LT_STEP]++;
                 }
@@ -458,39 +553,74 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
                 choice_stepped[e] = 1;
                 coverage[local_taken == o ? LEV_CHOICE_UP : LEV_CHOICE_DOWN]++;
             }
+            if (confident && local_taken == o) {
+                useful_set[e] = 1;
+                coverage[LEV_USEFUL_SET]++;
+            }
         }
         for (int k = 0; k < 2; k++) {
             uint64_t a = (uint64_t)train_pc + 2 * (uint64_t)((train_offsets >> (4 * k)) & 0xf);
             unsigned tag = ltag(a);
+            int o = (train_br_taken >> k) & 1;
             if (!((train_br_valid >> k) & 1))
                 continue;
             if (match(a) >= 0)
                 continue;
-            if (k == 1 && allocated_tag == (int)tag) {
+            if (names[k] && tsc_of[k] == o)
+                continue;
+            if (k == 1 && tried_tag == (int)tag) {
                 coverage[LEV_ALLOC_SAME_TAG]++;
                 continue;
             }
-            next_valid[victim] = 1;
-            next_tag[victim] = tag;
-            if (choice_stepped[victim])
-                coverage[LEV_ALLOC_OVER_CHOICE]++;
-            next_choice[victim] = 0;
-            if (allocated_tag >= 0)
-                coverage[LEV_ALLOC_TWO]++;
-            allocated_tag = (int)tag;
+            tried_tag = (int)tag;
+            if (entry[victim].useful) {
+                examined[victim] = 1;
+                coverage[LEV_TRY_USEFUL]++;
+            } else {
+                allocated[victim] = 1;
+                next_valid[victim] = 1;
+                next_tag[victim] = tag;
+                if (choice_stepped[victim])
+                    coverage[LEV_ALLOC_OVER_CHOICE]++;
+                coverage[LEV_ALLOC]++;
+                for (int e = 0; e < ENTRIES; e++)
+                    if (e != (int)victim && allocated[e])
+                        coverage[LEV_ALLOC_TWO]++;
+            }
             victim = (victim + 1) % ENTRIES;
-            coverage[LEV_ALLOC]++;
+        }
+        for (int e = 0; e < ENTRIES; e++) {
+            if (allocated[e]) {
+                next_choice[e] = 0;
+                next_useful[e] = 0;
+            } else if (useful_set[e]) {
+                next_useful[e] = 1;
+            } else if (examined[e]) {
+                next_useful[e] = 0;
+            }
         }
         for (int e = 0; e < ENTRIES; e++)
             entry[e].commit_ptr = vec_bits(train_ptr, 6 * e, 6);
     }
 
     /* State at the end of the cycle */
+    for (int i = 0; i < lt_pending_count; i++) {
+        if (lt_pending[i].table)
+            lt1[lt_pending[i].row] = lt_pending[i].value;
+        else
+            lt0[lt_pending[i].row] = lt_pending[i].value;
+    }
+    memcpy(lt_pending, writes, sizeof writes);
+    lt_pending_count = write_count;
+    kept_count = next_kept_count;
+    memcpy(kept_entry, next_kept_entry, sizeof kept_entry);
+    memcpy(kept_bit, next_kept_bit, sizeof kept_bit);
     for (int e = 0; e < ENTRIES; e++) {
         entry[e].spec_ptr = pointer[e];
         entry[e].buf = buf[e];
         entry[e].choice = next_choice[e];
         entry[e].valid = next_valid[e];
+        entry[e].useful = next_useful[e];
         entry[e].tag = next_tag[e];
     }
     s3 = next;

@@ -7,8 +7,8 @@ module lvf_local_tb;
 
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned PTR_BITS = 6 * ENTRIES;
-  localparam int unsigned META_BITS = 58;
-  localparam int unsigned META_SLOT_BITS = 29;
+  localparam int unsigned META_BITS = 68;
+  localparam int unsigned META_SLOT_BITS = 34;
   localparam int unsigned FTQ_DEPTH = 64;
   localparam int unsigned ERROR_LIMIT = 20;
   localparam int unsigned HISTORY_BITS = 16;
@@ -24,6 +24,7 @@ module lvf_local_tb;
     input  int                    cfg_local,
     input  int                    s2_block,
     input  longint                s2_pc,
+    input  int                    s2_ftb_hit,
     input  bit     [        15:0] s2_slots,
     input  int                    s2_dir,
     input  int                    s3_tsc_taken,
@@ -43,12 +44,12 @@ module lvf_local_tb;
     input  int                    train_br_valid,
     input  int                    train_br_taken,
     input  bit     [PTR_BITS-1:0] train_ptr,
-    input  longint                train_meta,
+    input  bit    [META_BITS-1:0] train_meta,
     output bit     [PTR_BITS-1:0] out_s1_ptr,
     output int                    out_full,
     output int                    out_s3_valid,
     output int                    out_s3_taken,
-    output longint                out_s3_meta
+    output bit    [META_BITS-1:0] out_s3_meta
   );
   import "DPI-C" function int lvf_local_ref_errors();
   import "DPI-C" function string lvf_local_ref_message();
@@ -77,6 +78,12 @@ module lvf_local_tb;
     LEV_LT_SAME_ROW,
     LEV_TRAIN_SAME_CYCLE_LOOKUP,
     LEV_LT_STEP,
+    LEV_USEFUL_SET,
+    LEV_TRY_USEFUL,
+    LEV_KEPT_BITS,
+    LEV_KEPT_DROPPED,
+    LEV_SLOT_MISMATCH,
+    LEV_LT_BYPASS,
     LEV_COUNT
   } event_e;
 
@@ -87,6 +94,7 @@ module lvf_local_tb;
   logic                      cfg_local;
   logic                      s2_block;
   vaddr_t                    s2_pc;
+  logic                      s2_ftb_hit;
   ftb_entry_t                s2_entry;
   logic        [        1:0] s2_dir;
   logic        [PTR_BITS-1:0] s1_ptr;
@@ -119,6 +127,7 @@ module lvf_local_tb;
       .cfg_local          (cfg_local),
       .s2_block           (s2_block),
       .s2_pc              (s2_pc),
+      .s2_ftb_hit         (s2_ftb_hit),
       .s2_entry           (s2_entry),
       .s2_dir             (s2_dir),
       .s1_ptr             (s1_ptr),

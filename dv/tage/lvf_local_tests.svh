@@ -28,6 +28,12 @@
     names[LEV_LT_SAME_ROW] = "slot 1 training slot 0's row";
     names[LEV_TRAIN_SAME_CYCLE_LOOKUP] = "lookups in a packet's cycle";
     names[LEV_LT_STEP] = "pattern counters stepped";
+    names[LEV_USEFUL_SET] = "useful bits set";
+    names[LEV_TRY_USEFUL] = "tries that met a useful entry";
+    names[LEV_KEPT_BITS] = "restart bits appended a cycle late";
+    names[LEV_KEPT_DROPPED] = "kept bits dropped by a second restart";
+    names[LEV_SLOT_MISMATCH] = "slots that name another branch";
+    names[LEV_LT_BYPASS] = "counter reads through the last write";
     for (int i = 0; i < LEV_COUNT; i++)
       $display("%s: model %-44s %0d", test_name, names[i], lvf_local_ref_coverage(i));
   endfunction
@@ -75,6 +81,7 @@
     rst_n = 1'b0;
     cfg_local = 1'b1;
     s2_pc = '0;
+    s2_ftb_hit = 1'b0;
     s2_entry = '0;
     s2_dir = '0;
     s3_tsc_taken = '0;
@@ -102,6 +109,11 @@
         require("golden lookups", cover_golden, 5000);
         require("restarts", cover_restarts, 200);
         require("replays", cover_restart_replay, 20);
+        require("restarts right after a restart", cover_back_to_back, 5);
+        require("kept restart bits dropped by a second restart", model_event(LEV_KEPT_DROPPED), 1);
+        require("restart bits appended a cycle late", model_event(LEV_KEPT_BITS), 100);
+        require("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 1);
+        require("counter reads through the last write", model_event(LEV_LT_BYPASS), 10);
         require("s3 overrides", cover_override, 200);
         require("allocations", model_event(LEV_ALLOC), 10);
         require("local direction used", model_event(LEV_USED), 500);
@@ -173,6 +185,7 @@
         require("branches seen in both slots", cover_slot_move, 5);
         require("branches held by two blocks", cover_two_blocks, 5);
         require("packets whose slot 0 is another branch than the meta's", cover_stale_packets, 10);
+        require("slots that name another branch", model_event(LEV_SLOT_MISMATCH), 10);
       end
       "local_alias": begin
         // More branches than entries, and pairs with one local tag
