@@ -13,6 +13,7 @@ module lvf_tb_local
     input logic                   cfg_local,
     input logic                   s2_block,
     input vaddr_t                 s2_pc,
+    input logic                   s2_ftb_hit,
     input ftb_entry_t             s2_entry,
     input logic       [      1:0] s2_dir,
     input logic       [    191:0] s1_ptr,
@@ -20,7 +21,7 @@ module lvf_tb_local
     input logic       [      1:0] s3_tsc_taken,
     input logic                   s3_override,
     input logic       [      1:0] s3_taken,
-    input logic       [     57:0] s3_meta,
+    input logic       [     67:0] s3_meta,
     input logic                   restart_valid,
     input logic       [    191:0] restart_ptr,
     input vaddr_t                 restart_start_pc,
@@ -37,7 +38,7 @@ module lvf_tb_local
     input logic       [      1:0] train_br_valid,
     input logic       [      1:0] train_br_taken,
     input logic       [    191:0] train_ptr,
-    input logic       [     57:0] train_meta
+    input logic       [     67:0] train_meta
 );
 
   localparam int ErrorsShown = 10;
@@ -48,6 +49,7 @@ module lvf_tb_local
     input  int                cfg_local,
     input  int                s2_block,
     input  longint            s2_pc,
+    input  int                s2_ftb_hit,
     input  bit     [    15:0] s2_slots,
     input  int                s2_dir,
     input  int                s3_tsc_taken,
@@ -67,12 +69,12 @@ module lvf_tb_local
     input  int                train_br_valid,
     input  int                train_br_taken,
     input  bit     [   191:0] train_ptr,
-    input  longint            train_meta,
+    input  bit     [    67:0] train_meta,
     output bit     [   191:0] out_s1_ptr,
     output int                out_full,
     output int                out_s3_valid,
     output int                out_s3_taken,
-    output longint            out_s3_meta
+    output bit     [    67:0] out_s3_meta
   );
   import "DPI-C" function int lvf_local_ref_errors();
   import "DPI-C" function string lvf_local_ref_message();
@@ -126,15 +128,15 @@ module lvf_tb_local
     int             exp_full;
     int             exp_s3_valid;
     int             exp_s3_taken;
-    longint         exp_s3_meta;
+    bit     [ 67:0] exp_s3_meta;
 
-    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(s2_block), longint'(s2_pc), pack_slots(s2_entry),
+    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(s2_block), longint'(s2_pc), int'(s2_ftb_hit), pack_slots(s2_entry),
                         int'(s2_dir), int'(s3_tsc_taken), int'(s3_override), int'(restart_valid), restart_ptr,
                         longint'(restart_start_pc), pack_restart_slots(), int'(restart_cfi_valid),
                         int'(restart_cfi_offset), int'(restart_cfi_taken), restart_cfi_kind == CFI_BRANCH ? 0 : 1,
                         longint'(restart_cfi_pc), int'(train_valid), longint'(train_pc),
                         int'({train_offset[1], train_offset[0]}), int'(train_br_valid), int'(train_br_taken),
-                        train_ptr, longint'(train_meta), exp_s1_ptr, exp_full, exp_s3_valid, exp_s3_taken,
+                        train_ptr, train_meta, exp_s1_ptr, exp_full, exp_s3_valid, exp_s3_taken,
                         exp_s3_meta);
     if (lvf_local_ref_errors() != 0) begin
       mismatch($sformatf("the BPU broke a rule of the unit: %s", lvf_local_ref_message()));
@@ -151,9 +153,9 @@ module lvf_tb_local
       if (full !== 1'(exp_full)) mismatch($sformatf("full %b, expected %0d", full, exp_full));
       if (!restart_valid && !s3_override && s1_ptr !== exp_s1_ptr)
         mismatch($sformatf("s1_ptr %h, expected %h", s1_ptr, exp_s1_ptr));
-      if (exp_s3_valid != 0 && (s3_taken !== 2'(exp_s3_taken) || s3_meta !== 58'(exp_s3_meta)))
+      if (exp_s3_valid != 0 && (s3_taken !== 2'(exp_s3_taken) || s3_meta !== exp_s3_meta))
         mismatch($sformatf("s3 taken %b meta %h, expected %b %h", s3_taken, s3_meta, 2'(exp_s3_taken),
-                           58'(exp_s3_meta)));
+                           exp_s3_meta));
 
       // The meta of the block that was in s2 last cycle
       if (s3_pending) meta_given[{s3_key, "_", $sformatf("%h", s3_meta)}] = 1'b1;
