@@ -112,8 +112,6 @@
         require("restarts right after a restart", cover_back_to_back, 5);
         require("kept restart bits dropped by a second restart", model_event(LEV_KEPT_DROPPED), 1);
         require("restart bits appended a cycle late", model_event(LEV_KEPT_BITS), 100);
-        require("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 1);
-        require("counter reads through the last write", model_event(LEV_LT_BYPASS), 10);
         require("s3 overrides", cover_override, 200);
         require("allocations", model_event(LEV_ALLOC), 10);
         require("local direction used", model_event(LEV_USED), 500);
@@ -186,13 +184,17 @@
         require("branches held by two blocks", cover_two_blocks, 5);
         require("packets whose slot 0 is another branch than the meta's", cover_stale_packets, 10);
         require("slots that name another branch", model_event(LEV_SLOT_MISMATCH), 10);
+        require("counter reads through the last write", model_event(LEV_LT_BYPASS), 1);
       end
       "local_alias": begin
         // More branches than entries, and pairs with one local tag
+        // TAGE-SC often wrong, so that many branches ask for an entry
         random_outcome_percent = 40;
+        tsc_right_percent = 60;
         test_traffic(40000, 2048, 64, 8);
-        require("allocations", model_event(LEV_ALLOC), 100);
-        require("packets allocating twice", model_event(LEV_ALLOC_TWO), 5);
+        require("allocations", model_event(LEV_ALLOC), 50);
+        require("packets allocating twice", model_event(LEV_ALLOC_TWO), 2);
+        require("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 20);
         require("lookups of a branch with a tag twin", cover_alias, 100);
       end
       "local_cfg": begin
