@@ -771,9 +771,11 @@ Tests
      - Stimulus
      - Required
    * - ``local_random``
-     - 24 sites and 4 tag twins, 5% random outcomes
-     - 5,000 golden lookups, restarts, replays, s3 overrides, allocations,
-       chooser steps both ways, local directions used
+     - 24 sites and 4 tag twins, 5% random outcomes, a replay right after
+       10% of restarts
+     - 5,000 golden lookups, restarts, replays, restarts in consecutive
+       cycles that drop the first one's late bits, s3 overrides,
+       allocations, chooser steps both ways, local directions used
    * - ``local_inflight``
      - one branch looping in one block with slow commits, then a block at
        0x0FFF_FFF8 whose two branches share a local tag
@@ -792,10 +794,13 @@ Tests
      - 40 sites in 512 bytes, 30% of two-branch blocks looked up with a
        stale entry that holds only the second branch
      - branches seen in both slots and held by two blocks, packets whose
-       slot 0 is another branch than the meta's slot 0
+       slot 0 is another branch than the meta's slot 0, a counter read
+       through the last packet's write
    * - ``local_alias``
-     - 64 sites and 8 tag twins, 40% random outcomes
-     - allocations, two in one packet, lookups of a branch with a tag twin
+     - 64 sites and 8 tag twins, 40% random outcomes, TAGE-SC right 60% of
+       the time
+     - more allocations than entries, tries that meet a useful entry,
+       lookups of a branch with a tag twin
    * - ``local_cfg``
      - ``cfg_local`` toggled at random
      - toggles, local directions used

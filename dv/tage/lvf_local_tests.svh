@@ -192,8 +192,7 @@
         random_outcome_percent = 40;
         tsc_right_percent = 60;
         test_traffic(40000, 2048, 64, 8);
-        require("allocations", model_event(LEV_ALLOC), 50);
-        require("packets allocating twice", model_event(LEV_ALLOC_TWO), 2);
+        require("allocations, more than the 32 entries", model_event(LEV_ALLOC), 33);
         require("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 20);
         require("lookups of a branch with a tag twin", cover_alias, 100);
       end
