@@ -814,21 +814,25 @@ Faults planted in the local model
 These deliberate test bugs were applied to scratch copies of the reference
 model together with a behavioral stand-in of the unit that follows the same
 text, so that model and design agree and only the golden history can see
-them. The named test was run on seed 1, and the copies were then deleted.
-This was done by hand and is not part of ``make test``.
+them. The copies were then deleted. This was done by hand and is not part of
+``make test``.
 
 .. list-table::
    :header-rows: 1
 
    * - Planted fault
-     - Test
-     - Caught by
-   * - The stall at 60 outcomes in flight instead of 40
-     - ``local_inflight``
-     - golden history, at the first restart after an overwritten bit
+     - Test and seed
+     - Result
+   * - The stall at 60 outcomes in flight instead of 45
+     - ``local_inflight``, seeds 1 to 4
+     - golden history mismatch on seed 3. Seeds 1, 2 and 4 failed only the
+       stall cover, because 64 blocks of one bit seldom reach 60.
    * - An s3 override keeps the bits its block appended at s2
-     - ``local_overrides``
-     - golden history
+     - ``local_overrides``, seed 1
+     - golden history mismatch
+   * - A restart's late bits survive a second restart in the next cycle
+     - ``local_random``, seed 1
+     - golden history mismatch
 
 Limits of the local testbench
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
