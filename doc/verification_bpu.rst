@@ -778,10 +778,12 @@ Tests
        allocations, chooser steps both ways, local directions used
    * - ``local_inflight``
      - one branch looping in one block with slow commits, then a block at
-       0x0FFF_FFF8 whose two branches share a local tag
+       0x0FFF_FFF8 whose two branches share a local tag, reached from the
+       loop and then alone with slot 0 never and slot 1 always taken
      - restarts with 3 or more instances of the branch in flight, the stall,
        pointer wraps, two bits appended to one entry, restarts appending two
-       bits, slot 1 training slot 0's row
+       bits, slot 1 training slot 0's row, a counter read through the last
+       packet's write
    * - ``local_full_queue``
      - commit held every 200 commits until 64 blocks are in flight, then a
        replay at the oldest or youngest block that can be replayed
@@ -791,14 +793,13 @@ Tests
      - s3 overrides of real-path blocks with new directions, kills with a
        block in s2
    * - ``local_slots``
-     - 40 sites in 512 bytes, 30% of two-branch blocks looked up with a
-       stale entry that holds only the second branch
+     - four programs of 40 sites in 512 bytes, 30% of blocks with two or
+       more sites looked up with a stale entry that lacks the first branch
      - branches seen in both slots and held by two blocks, packets whose
-       slot 0 is another branch than the meta's slot 0, a counter read
-       through the last packet's write
+       slot 0 is another branch than the meta's slot 0
    * - ``local_alias``
-     - 64 sites and 8 tag twins, 40% random outcomes, TAGE-SC right 60% of
-       the time
+     - four programs of 64 sites and 8 tag twins, 40% random outcomes,
+       TAGE-SC right 60% of the time
      - more allocations than entries, tries that meet a useful entry,
        lookups of a branch with a tag twin
    * - ``local_cfg``

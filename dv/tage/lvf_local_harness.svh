@@ -270,12 +270,12 @@
     if (b.miss) b.span = WINDOW_PARCELS;
 
     // The FTB entry that s2 sees: the real one, or a stale one that lacks
-    // the first branch of a two-site window, so that the second branch sits
-    // in another slot than the commit unit's entry gives it
+    // the first branch, so that the second site sits in another slot than
+    // the commit unit's entry gives it. The block keeps its end.
     b.seen = b.entry;
     b.seen_slot = '{0, 1};
     b.seen_site = b.slot_site;
-    if (!b.miss && window.size() == 2 && b.slot_site[0] >= 0 && chance(stale_percent)) begin
+    if (!b.miss && window.size() >= 2 && b.slot_site[0] >= 0 && chance(stale_percent)) begin
       b.stale = 1'b1;
       b.seen = '0;
       b.seen.valid = 1'b1;
@@ -284,7 +284,6 @@
         b.seen.slot[0] = b.entry.slot[1];
         b.seen_slot = '{-1, 0};
         b.seen_site[0] = b.slot_site[1];
-        b.span = WINDOW_PARCELS;
       end else begin
         b.seen.slot[1] = b.entry.slot[1];
         b.seen_slot = '{-1, 1};
@@ -994,7 +993,7 @@
     hold_left = 0;
     full_queue_episode = 1'b0;
     restart_program();
-    fetch_pc = vaddr_t'(BASE);
+    fetch_pc = start_pc;
     correct_cursor = 0;
     path_ok = 1'b1;
     golden_reset();

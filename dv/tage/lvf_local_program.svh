@@ -21,6 +21,7 @@
   site_t       sites[$];
   step_t       stream[$];
   vaddr_t      stream_pc;
+  vaddr_t      start_pc = vaddr_t'(BASE);
   int unsigned random_outcome_percent = 0;
 
   function automatic bit site_at(vaddr_t pc);
@@ -107,7 +108,7 @@
 
   function automatic void restart_program();
     stream.delete();
-    stream_pc = vaddr_t'(BASE);
+    stream_pc = start_pc;
     foreach (sites[i]) sites[i].count = 0;
   endfunction
 

@@ -51,11 +51,15 @@
   endtask
 
   // Random traffic on a program of the given shape
-  task automatic test_traffic(int unsigned cycles, int unsigned parcels, int unsigned count, int unsigned twins);
-    build_program(parcels, count, 10, twins);
-    reset_unit(range(1, 4));
-    progress(cycles);
-    drain();
+  // Random traffic on programs of the given shape, a new one each round
+  task automatic test_traffic(int unsigned cycles, int unsigned parcels, int unsigned count, int unsigned twins,
+                              int unsigned rounds = 1);
+    for (int unsigned round = 0; round < rounds; round++) begin
+      build_program(parcels, count, 10, twins);
+      reset_unit(range(1, 4));
+      progress(cycles / rounds);
+      drain();
+    end
   endtask
 
   task automatic test_reset(int unsigned rounds);
@@ -121,9 +125,10 @@
       "local_inflight": begin
         // A loop of one block around one branch with slow commits, so the
         // branch has up to 64 instances in flight and the stall is reached,
-        // then a block whose two branches share one entry
-        commit_min = 20;
-        commit_max = 80;
+        // then a block whose two branches share one entry, reached from the
+        // loop and then alone
+        commit_min = 40;
+        commit_max = 120;
         commit_hold_permille = 20;
         resolve_max = 40;
         replay_permille = 20;
@@ -135,6 +140,8 @@
         // outcomes later differs
         sites[0].period = 7;
         sites[0].pattern = 16'b0100_1101;
+        sites[0].random_percent = 0;
+        sites[0].target = vaddr_t'(BASE);
         reset_unit(2);
         progress(20000);
         drain();
@@ -145,6 +152,25 @@
         reset_unit(2);
         progress(20000);
         drain();
+
+        // The shared-tag block alone: slot 0 never taken and slot 1 always
+        // taken back to the block, so both train one counter row toward
+        // opposite outcomes in every packet
+        sites.delete();
+        add_straddling_pair();
+        sites[0].period = 2;
+        sites[0].pattern = '0;
+        sites[0].random_percent = 0;
+        sites[1].period = 2;
+        sites[1].pattern = '1;
+        sites[1].random_percent = 0;
+        sites[1].target = vaddr_t'(64'h0FFF_FFF8);
+        random_outcome_percent = 0;
+        start_pc = vaddr_t'(64'h0FFF_FFF8);
+        reset_unit(2);
+        progress(10000);
+        drain();
+        start_pc = vaddr_t'(BASE);
         require("restarts with 3 or more instances of a branch in flight", cover_restart_crowded, 100);
         require("cycles with the local stall", cover_full_stall, 100);
         require("pointer wraps", model_event(LEV_WRAP), 100);
@@ -152,6 +178,7 @@
         require("both slots on one entry", model_event(LEV_SAME_ENTRY_BOTH_SLOTS), 10);
         require("restarts appending two bits", model_event(LEV_RESTART_TWO_BITS), 10);
         require("slot 1 training slot 0's row", model_event(LEV_LT_SAME_ROW), 20);
+        require("counter reads through the last write", model_event(LEV_LT_BYPASS), 10);
       end
       "local_full_queue": begin
         // Commit held until the queue holds 63 or 64 blocks, then a replay at
@@ -179,19 +206,18 @@
         // to slot 0, and blocks that start apart hold the same branch. Stale
         // entries put a branch in another slot at lookup than at commit.
         stale_percent = 30;
-        test_traffic(40000, 256, 40, 0);
+        test_traffic(40000, 256, 40, 0, 4);
         require("branches seen in both slots", cover_slot_move, 5);
         require("branches held by two blocks", cover_two_blocks, 5);
         require("packets whose slot 0 is another branch than the meta's", cover_stale_packets, 10);
         require("slots that name another branch", model_event(LEV_SLOT_MISMATCH), 10);
-        require("counter reads through the last write", model_event(LEV_LT_BYPASS), 1);
       end
       "local_alias": begin
         // More branches than entries, and pairs with one local tag
         // TAGE-SC often wrong, so that many branches ask for an entry
         random_outcome_percent = 40;
         tsc_right_percent = 60;
-        test_traffic(40000, 2048, 64, 8);
+        test_traffic(40000, 2048, 64, 8, 4);
         require("allocations, more than the 32 entries", model_event(LEV_ALLOC), 33);
         require("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 20);
         require("lookups of a branch with a tag twin", cover_alias, 100);
