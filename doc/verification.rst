@@ -343,8 +343,8 @@ The ``top_local_*`` tests add ``lvf_tb_local``, bound to ``lvf_local``. In
 every cycle it gives the unit's inputs to the local history model of the
 unit testbench (``dv/tage/lvf_local_ref.c``) and compares ``full``,
 ``s1_ptr`` (outside restart and s3-override cycles), ``s3_taken`` and
-``s3_meta`` with it. The model also fails a restart in a cycle with a block in
-s2 or an s3 override. Each block in s2 is keyed by its start and the
+``s3_meta`` with it. The model also fails a block in s2 or an s3 override
+in a restart cycle or the cycle after it. Each block in s2 is keyed by its start and the
 ``s1_ptr`` of the cycle before, which is its snapshot. Every restart must
 carry the start and snapshot of a block that was looked up, and every packet
 the start, snapshot and ``s3_meta`` of one lookup of its block, so a snapshot
