@@ -208,6 +208,13 @@ Knobs
      - Resets in mid-traffic, after the given number of commits.
    * - ``measure``, ``bench_min``, ``latency_limit``, ``mispredict_limit``, ``warmup_items``, ``latency_after_items``
      - Measurements and their targets.
+   * - ``mispredict_min``
+     - Fail a direction measurement below this rate instead of at or above
+       ``mispredict_limit``.
+   * - ``direction_labels``
+     - Colon-separated label prefixes. The direction measurement prints
+       every branch labelled ``PREFIX_1``, ``PREFIX_2`` and on instead of
+       those of the direction program.
    * - ``return_limit``, ``indirect_max``, ``indirect_min``
      - Limits of the return and indirect-jump measurements, in percent.
    * - ``latency_uop_hits``, ``latency_cases``, ``latency_override``, ``latency_verbose``
@@ -338,6 +345,22 @@ early on another error skips this end check, as the return stack monitor
 does. That block's entry
 can hold ops after the program's end, which never commit, so it never
 completes.
+
+Local history
+~~~~~~~~~~~~~
+
+The ``top_local_*`` tests add ``lvf_tb_local``, bound to ``lvf_local``. In
+every cycle it gives the unit's inputs to the local history model of the
+unit testbench (``dv/tage/lvf_local_ref.c``) and compares ``full``,
+``s1_ptr`` (outside restart and s3-override cycles), ``s3_taken`` and
+``s3_meta`` with it. The model also fails a block in s2 or an s3 override
+in a restart cycle or the cycle after it. Each block in s2 is keyed by its start and the
+``s1_ptr`` of the cycle before, which is its snapshot. Every restart must
+carry the start and snapshot of a block that was looked up, and every packet
+the start, snapshot and ``s3_meta`` of one lookup of its block, so a snapshot
+or meta that the FTQ or the commit unit corrupts is caught. It does not check
+which lookup a restart names, nor that the BPU forms its s3 prediction from
+``s3_taken``. These tests need a design with ``lvf_local``.
 
 You build the top-level testbench for a design without the return stack
 with ``make TOP_NO_RAS=1 ...``, which defines ``LVF_TB_NO_RAS``, and for one
@@ -673,6 +696,29 @@ Tests
      - one periodic branch for each period from 1 to 16 and three globally
        correlated ones, each labelled
      - direction accuracy, overall and per pattern class
+   * - ``top_direction_patterns``
+     - sixteen periodic branches of periods 2 to 16 (two of period 16)
+       whose patterns are not loop exits, such as TTNTN, three globally
+       correlated branches and an inner loop of 2 to 4 passes with a branch
+       on its count, each labelled
+     - direction accuracy on periodic patterns other than loop exits
+   * - ``top_direction_delays``
+     - the direction program with resolution 1 to 40 cycles after delivery
+       and replays
+     - direction accuracy with many instances of each branch in flight and
+       repair after every replay
+   * - ``top_direction_local_off``
+     - the direction program with ``CTRL.LOCAL`` clear
+     - the rate without the local history, which must be 2% or more
+   * - ``top_local_direction``, ``top_local_patterns``
+     - the two direction programs with resolution delays and replays, and
+       the local history monitor
+     - the local history unit in place, restarts and packets against its
+       lookups
+   * - ``top_local_random``, ``top_local_full_queue``
+     - a random program with stalls, replays and random ``CTRL`` writes, and
+       held commit until the queue is full, with the monitor
+     - the same under enable changes and with 64 entries live
    * - ``top_collide_tage``, ``top_collide_calls``
      - the direction program and a random program with calls, resolution
        within two cycles, replays, TAGE-SC on
@@ -779,7 +825,12 @@ Direction accuracy counts mispredicted
 conditional branches after 20,000 committed instructions, and
 ``top_direction`` also prints the rate of each labelled branch of the
 program (periods 1 to 16 and the three correlated branches). Its verdict is on
-the overall figure.
+the overall figure. ``top_direction_patterns`` and ``top_direction_delays``
+have the same bound, and ``top_direction_patterns`` prints its branches
+``pattern_1`` to ``pattern_16``, ``correlated_1`` to ``correlated_3`` and
+``nested_1`` (the inner loop's branch back) and ``nested_2``.
+``top_direction_local_off`` fails below 2%, which shows that the local
+history is what meets the figure.
 
 ``top_ras_calls`` and ``top_ras_fused`` fail when any return after 8,000
 committed instructions is mispredicted. ``top_ras_deep`` and ``top_ras_r9`` fail when a return of
