@@ -1,427 +1,255 @@
 Design review
 =============
 
-The architecture plan was reviewed before design work by reviewers who had no
-part in it and worked from the requirements and the plan alone. They worked
-concrete cases through the plan and kept only faults they could show. A second
-review of the plan, done the same way, added five cases, and a review of the
-micro-op cache's plan, by a reviewer who had no part in it, added six, and a
-review of the five-cycle release and of the separation of the two fetch
-paths, done the same way, added five, and a review of the local history's
-specification added seven. The table gives each
-failing case, its severity, the fix now in the design, and the test or run
-that covers it. A case marked "not yet run" has no test that reaches it yet,
-and its rule is already in the specification.
+Reviewers outside the design worked concrete cases through the plan or a
+specification, without the RTL, and kept only faults they could show. A case
+marked "not yet run" has no test that reaches it, and its rule is in the
+specification.
 
 First review
 ------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 32 20
+The architecture plan, reviewed before design work.
 
-   * - Case
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - R1
-     - The fetch of the redirect target, started in the redirect cycle, was
-       sent a second time when s1 wrote its FTQ entry, so its ops were
-       delivered twice.
-     - critical
-     - That fetch is the send of entry ``i + 1``. The entry is marked as
-       already sent, and ``ifu_ptr`` advances with ``bpu_ptr`` when s1
-       writes it. The same holds for IFU redirects.
-     - ``ftq_early_send``, ``top_collide``, and the reference model's check for an FTQ index and offset delivered twice in every top-level test
-   * - R2
-     - A branch released before s3 carried s1's predicted direction, so a
-       later s3 flip went unnoticed by the back end and wrong-path ops
-       committed.
-     - critical
-     - Ops carry no prediction. The back end reads the final prediction
-       through the PC read ports, and a block leaves the check stage only
-       once its prediction is final, so no op is released before s3 has
-       passed its entry.
-     - ``ftq_pcr``, ``top_collide``
-   * - R3
-     - A block served by the micro-op cache lost the spill bit of its last
-       32-bit instruction, so the next block decoded its upper half as an
-       op.
-     - critical
-     - Every block passes its spill bit on in FTQ order, whichever path
-       serves it, and micro-op lines store it. Both paths enter the same
-       check stage, which hands the bit on.
-     - ``top_rvc_dense``, ``top_review_s2``, ``top_uop_paths``,
-       ``top_uop_toggle``
-   * - R4
-     - A micro-op line filled while a branch was predicted taken hit after
-       the prediction changed, and the ops after the branch were never
-       fetched.
-     - critical
-     - Lines record their end, fills take the whole window, and only a hit
-       that reaches the predicted end kills the cache-path copy. A lookup
-       hits only with every line of the window, so it reaches any end.
-     - ``top_uop_paths`` (a branch whose direction changes between fill and
-       hit, blocks of more than 8 ops)
-   * - R5
-     - A mispredict on a fused ``auipc``/``jalr`` was applied at the
-       ``auipc``, so the return stack missed the call and the jump slot was
-       trained on the wrong instruction.
-     - critical
-     - The FTQ maps a mispredict on a fused pair whose second instruction is
-       a jump to the jump's offset for truncation, repair and training.
-     - ``ftq_fused``, ``top_far_calls``
-   * - R6
-     - A redirect into a full FTQ made the redirect-cycle fetch write an
-       entry that was still waiting to commit.
-     - critical
-     - One entry is kept in reserve for the first block after a redirect,
-       and writeback is accepted only inside [``commit_ptr``,
-       ``bpu_ptr``).
-     - ``ftq_full_queue``, ``ftq8_full_queue``, ``top_full_queue``, ``top_full_stall``
-   * - R7
-     - Lines cached in machine mode were fetched in supervisor mode from a
-       region that PMP denies, with no fault.
-     - critical
-     - A 16-entry PMP checker checks both lines of every cache-path window,
-       and micro-op lines are tagged with the privilege.
-     - ``mem_pmp``, ``top_pmp``, ``top_pmp_cache_path``
-   * - R8
-     - An address-specific ``sfence.vma`` inside a superpage left micro-op
-       lines of that page hitting.
-     - critical
-     - An address-specific ``sfence.vma`` clears every non-global micro-op
-       line of its ASID, or every line when it names no ASID.
-     - ``a_uop_no_hit_after_clear``, ``top_uop_sfence``
-   * - R9
-     - A call chain deeper than the return stack overwrote an uncommitted
-       push, and a later redirect restored a wrong return address.
-     - major
-     - s1 stalls while the speculative stack has no free slot.
-     - ``ras_random`` (the stall with commits held back), and the return
-       stack checker's rule that no push lands on a live slot, in every
-       top-level and BPU test
-   * - R10
-     - The next-line predictor mispredicted every target across an 8 KiB
-       boundary and aliased heavily, which put the micro-op path below 7.2
-       ops per cycle.
-     - critical
-     - NLP entries carry a region state, and the uBTB allocates only for
-       taken blocks the NLP got wrong. The NLP now keeps its target in the
-       FTB jump slot's format (8 MiB regions), because with 8 KiB regions
-       it left far ``jal`` targets to the uBTB, which thrashed. With 8 KiB
-       regions ``make test-bpu_bench_scatter64k`` lost 41.0 cycles per
-       iteration and ``make test-bpu_bench_scatter1m`` lost 69.1. With the
-       jump format they lose 0.0 and 9.2. A review of that change found
-       that blocks 512 KiB apart then shared NLP entries, because the 9-bit
-       tag held only ``pc[16:12]``, and ``make test-bpu_bench_pairs512k``
-       lost 28.0 cycles per iteration. The tag is now 15 bits
-       (``pc[22:12]``) and that placement loses none.
-     - ``bpu_bench_aligned``, ``bpu_bench_cross``,
-       ``bpu_bench_scatter64k``, ``bpu_bench_scatter1m``,
-       ``bpu_bench_pairs512k``,
-       ``bpu_nlp_region``, ``top_perf_cache_cross8k``
-   * - R11
-     - Boundaries, expansion and fusion in one stage did not fit in 3.0 ns.
-     - major
-     - Fusion moves to its own stage F4, and the check stage becomes F5.
-     - ``top_latency_cache`` (6 cycles) and ``make synth-lvf_ifu``
-   * - R12
-     - ``sfence.vma`` had to search the micro-op tag SRAM.
-     - major
-     - Valid, G and ASID bits of micro-op lines are flops.
-     - ``a_uop_no_hit_after_clear``, ``top_uop_sfence``
-   * - R13
-     - A 256-bit history buffer let a restore read bits that younger blocks
-       had overwritten.
-     - major
-     - The global history buffer holds 512 bits.
-     - ``bpu_full_restore``, ``top_full_queue_oldest``
+====  ==============================  ========  ==============================  ==========================
+Case  Failing case                    Severity  Fix, or reason for none         Covered by
+====  ==============================  ========  ==============================  ==========================
+R1    The redirect target fetch,      critical  That fetch is the marked send   ``ftq_early_send``,
+      started in the redirect cycle,            of entry ``i + 1``, and         ``top_collide``, the
+      is sent again when s1 writes              ``ifu_ptr`` advances with       model's duplicate-delivery
+      its entry, so its ops are                 ``bpu_ptr`` when s1 writes it,  check
+      delivered twice.                          also after IFU redirects.
+
+R2    A branch released before s3     critical  Ops carry no prediction. The    ``ftq_pcr``,
+      carries s1's direction, so a              back end reads the final one    ``top_collide``
+      later s3 flip goes unnoticed              from the PC read ports, and no
+      and wrong-path ops commit.                op leaves before s3.
+
+R3    A block served by the micro-op  critical  Every block passes its spill    ``top_rvc_dense``,
+      cache loses its last                      bit on in FTQ order on either   ``top_review_s2``,
+      instruction's spill bit, so               path, and micro-op lines store  ``top_uop_paths``,
+      the next block decodes the                it.                             ``top_uop_toggle``
+      upper half as an op.
+
+R4    A micro-op line filled with a   critical  Lines record their end and      ``top_uop_paths`` (a
+      branch predicted taken hits               fills take the whole window.    branch that changes
+      after the prediction changes,             Only a hit that reaches the     direction, blocks of more
+      losing the ops after the                  predicted end kills the         than 8 ops)
+      branch.                                   cache-path copy.
+
+R5    A mispredict on a fused         critical  The FTQ maps such a mispredict  ``ftq_fused``,
+      ``auipc``/``jalr`` applies at             to the jump's offset for        ``top_far_calls``
+      the ``auipc``, so the return              truncation, repair and
+      stack misses the call.                    training.
+
+R6    A redirect into a full FTQ      critical  One entry is kept in reserve    ``ftq_full_queue``,
+      makes the redirect-cycle fetch            for the first block after a     ``ftq8_full_queue``,
+      write an entry still waiting              redirect, and writeback is      ``top_full_queue``,
+      to commit.                                accepted only inside            ``top_full_stall``
+                                                ``[commit_ptr, bpu_ptr)``.
+
+R7    Lines cached in machine mode    critical  A 16-entry PMP checks both      ``mem_pmp``, ``top_pmp``,
+      are fetched in supervisor mode            lines of every cache-path       ``top_pmp_cache_path``
+      from a PMP-denied region                  window, and micro-op lines
+      without a fault.                          carry the privilege.
+
+R8    An address-specific             critical  It clears every non-global      ``a_uop_no_hit_after_clear``,
+      ``sfence.vma`` inside a                   micro-op line of its ASID, or   ``top_uop_sfence``
+      superpage leaves micro-op                 every line when it names no
+      lines of that page hitting.               ASID.
+
+R9    A call chain deeper than the    major     s1 stalls while the             ``ras_random``, the
+      return stack overwrites an                speculative stack has no free   checker rule that no push
+      uncommitted push.                         slot.                           lands on a live slot
+
+R10   The NLP mispredicts every       critical  NLP entries carry a region      ``bpu_bench_aligned``,
+      target across an 8 KiB                    state and keep their target in  ``bpu_bench_cross``,
+      boundary and aliases heavily,             the FTB jump format (8 MiB      ``bpu_bench_scatter64k``,
+      which puts the micro-op path              regions) and a 15-bit tag that  ``bpu_bench_scatter1m``,
+      below 7.2 ops per cycle.                  includes ``pc[22:12]``, and     ``bpu_bench_pairs512k``,
+                                                the uBTB allocates only for     ``bpu_nlp_region``,
+                                                taken blocks the NLP got        ``top_perf_cache_cross8k``
+                                                wrong.
+
+R11   Boundaries, expansion and       major     Fusion has its own stage F4,    ``top_latency_cache`` (6
+      fusion in one stage do not fit            and the check stage is F5.      cycles), ``make
+      in 3.0 ns.                                                                synth-lvf_ifu``
+
+R12   ``sfence.vma`` has to search    major     Valid, G and ASID bits of       ``a_uop_no_hit_after_clear``,
+      the micro-op tag SRAM.                    micro-op lines are flops.       ``top_uop_sfence``
+
+R13   A 256-bit history buffer lets   major     The global history buffer       ``bpu_full_restore``,
+      a restore read bits that                  holds 512 bits.                 ``top_full_queue_oldest``
+      younger blocks overwrote.
+====  ==============================  ========  ==============================  ==========================
 
 Second review
 -------------
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 32 20
+A second review of the plan.
 
-   * - Case
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - S1
-     - A stale FTB fall-through that ends inside an op, or before ops already
-       released, was not checked, so the next block decoded the op's upper
-       half or delivered ops twice.
-     - critical
-     - The check stage raises an IFU redirect with a false hit when the
-       not-taken end cuts an op or skips a parcel, and ends the entry after
-       the last op. Ops are never released before the final prediction, so
-       the second form of the case cannot occur.
-     - ``top_review_s1``
-   * - S2
-     - An s3 override of the redirect target's block to the sequential path
-       cleared the spill bit that the next block needed.
-     - critical
-     - The spill bit is kept with the FTQ index of its block, and an
-       override of entry N drops only the bits of younger entries.
-     - ``top_review_s2``
-   * - S3
-     - A walk that waited across an ASID switch was walked from the new
-       ``satp`` and installed under the old ASID.
-     - critical
-     - Every walk request carries its own root PPN and ASID, and the walker
-       must walk from that root.
-     - ``top_review_s3``
-   * - S4
-     - A second redirect with all 64 entries live made the redirect-cycle
-       fetch reuse the oldest uncommitted entry.
-     - critical
-     - With 64 entries live, the first block after a redirect waits for a
-       commit before its FTQ write and before its early fetch passes F5.
-     - ``ftq_full_queue``, ``top_review_s4``, ``top_review_s4_ifu``
-   * - S5
-     - A non-canonical jump target was cut to 50 bits and delivered as a
-       valid address with the fault.
-     - major
-     - The full 64-bit redirect target is kept in a register and delivered
-       as the faulting op's PC.
-     - ``ftq_noncanonical``, ``top_review_s5``
+====  ==============================  ========  ==============================  ==========================
+Case  Failing case                    Severity  Fix, or reason for none         Covered by
+====  ==============================  ========  ==============================  ==========================
+S1    A stale FTB fall-through that   critical  The check stage raises a        ``top_review_s1``
+      ends inside an op is not                  false-hit IFU redirect when
+      checked, so the next block                the not-taken end cuts an op
+      decodes the op's upper half.              or skips a parcel, and ends
+                                                the entry after the last op.
+
+S2    An s3 override of the redirect  critical  The spill bit is kept with its  ``top_review_s2``
+      target's block to the                     block's FTQ index, and an
+      sequential path clears the                override of entry N drops only
+      spill bit the next block                  younger entries' bits.
+      needs.
+
+S3    A walk waiting across an ASID   critical  Every walk request carries its  ``top_review_s3``
+      switch is walked from the new             own root PPN and ASID, and the
+      ``satp`` and installed under              walker walks from that root.
+      the old ASID.
+
+S4    A second redirect with 64       critical  With 64 entries live, the       ``ftq_full_queue``,
+      entries live makes the                    first block after a redirect    ``top_review_s4``,
+      redirect-cycle fetch reuse the            waits for a commit before its   ``top_review_s4_ifu``
+      oldest uncommitted entry.                 FTQ write and before its early
+                                                fetch passes F5.
+
+S5    A non-canonical jump target is  major     The full 64-bit target is kept  ``ftq_noncanonical``,
+      cut to 50 bits and delivered              in a register and delivered as  ``top_review_s5``
+      as a valid address with the               the faulting op's PC.
+      fault.
+====  ==============================  ========  ==============================  ==========================
 
 Micro-op cache review
 ---------------------
 
-The reviewer worked from the micro-op cache section of the IFU document and
-its changes to the other documents, without the RTL. Cases U1 to U6 were all
-accepted, U4 in part.
+The micro-op cache section of the IFU document and its changes to the other
+documents. Every case is accepted, U4 in part.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 32 20
+====  ==============================  ========  ==============================  ==========================
+Case  Failing case                    Severity  Fix, or reason for none         Covered by
+====  ==============================  ========  ==============================  ==========================
+U1    An old line 1 filled with       critical  Each tag records the parcel of  ``top_uop_fusion``; a
+      fusion on hits with a new line            its line's first op, and a      flush between the two line
+      0 filled with fusion off, and             lookup joins lines only when    writes is sought but not
+      an op is lost.                            line 1 starts where line 0      observed
+                                                ends.
 
-   * - Case
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - U1
-     - A line 1 filled with fusion on stayed valid after its block was
-       refilled with fusion off and a flush dropped the new line 1, so the
-       new line 0 and the old line 1 hit together and one op was never
-       delivered.
-     - critical
-     - Each tag records the parcel of its line's first op, and a lookup
-       joins the lines only when line 1 starts where line 0 ends.
-     - ``top_uop_fusion`` (fusion toggled between fills of two-line blocks,
-       with flushes near the fills; a flush exactly between the two line
-       writes is sought by the stimulus but not observed)
-   * - U2
-     - One micro-op miss made the hits behind it wait in U3, so U1 refused
-       later lookups and about two blocks in five went to the cache path
-       for as long as the stream ran.
-     - major
-     - A lookup that U1 cannot take waits in a one-entry skid register,
-       and F0 holds requests while it is full. Before the fix
-       ``make test-top_perf_uop_aligned`` measured 6.39 ops per cycle with
-       74.8% of the window's blocks from the micro-op cache, and after it
-       7.97 with 99.6%.
-     - ``top_perf_uop_aligned``, ``top_perf_uop_cross8k``, which print the
-       share of blocks that entered F5 from U3
-   * - U3
-     - The delivery port's valid depended on the same cycle's F5
-       completion, through the FTQ's final flag read, and the port has an
-       output delay.
-     - major
-     - ``dlv_hold`` is a flop, set when an override names the released
-       block before its prediction is final, which is known one cycle
-       ahead.
-     - ``a_early_held``, ``top_latency_uop``, ``make synth``
-   * - U4
-     - Hits on two-line blocks and on blocks whose first op is fused took 6
-       cycles.
-     - major
-     - Two-line blocks: the data array is split into two banks by way bit
-       2, line 1 is always filled into the other bank than line 0, and U1
-       reads both lines at once, so such hits take 5 cycles. Fused first
-       op: the check stage treats a pair as one op for the block end, so no
-       prediction can end a block between its instructions, and the pair is
-       released whole.
-     - ``top_latency_uop`` (its loop-end target is a two-line block);
-       ``a_no_split``, ``a_early_kept``; a fused first op at a hot target
-       is reached only by the reworked ``top_latency_uop``, which is not yet
-       on this branch
-   * - U5
-     - A fill's line write in the cycle of a ``fence.i`` could set a valid
-       bit that the ``fence.i`` clears in the same cycle.
-     - minor
-     - A redirect with ``fence.i`` or ``sfence.vma``, or one that changes
-       the context or the PMP settings, blocks the line write of its cycle
-       and drops the rest of the fill. The specification says so, and the
-       checker asserts that every line is invalid after a ``fence.i``.
-     - ``a_uop_no_hit_after_clear``, ``top_smc``, ``top_fence_inflight``;
-       ``top_uop_smc`` (a fill timed into the ``fence.i`` cycle is sought
-       by the stimulus but not observed)
-   * - U6
-     - With 64 entries live at a redirect, the early release might read
-       ``chk_written`` for the slot that still holds the old entry.
-     - minor
-     - The specification states that ``chk_written`` describes only the
-       allocation that s1 wrote, so no release happens while the write is
-       held. The checker asserts that a released block completes within
-       two cycles.
-     - ``a_early_completes``, ``top_review_s4``, ``top_full_queue``, run
-       with the micro-op cache on, and ``top_uop_full_stall``
+U2    One micro-op miss makes later   major     A lookup that U1 cannot take    ``top_perf_uop_aligned``,
+      hits wait in U3, so about two             waits in a one-entry skid       ``top_perf_uop_cross8k``,
+      blocks in five go to the cache            register, and F0 holds          which print the share of
+      path.                                     requests while it is full.      blocks from U3
+
+U3    The delivery valid depends on   major     ``dlv_hold`` is a flop, set     ``a_early_held``,
+      the same cycle's F5 completion            one cycle ahead when an         ``top_latency_uop``,
+      through the FTQ final flag,               override names the released     ``make synth``
+      and the port has an output                block before its prediction is
+      delay.                                    final.
+
+U4    Hits on two-line blocks and on  major     The data array has two banks    ``top_latency_uop``
+      blocks whose first op is fused            by way bit 2, line 1 fills the  (two-line target),
+      take 6 cycles.                            other bank, and U1 reads both   ``a_no_split``,
+                                                at once. A fused pair is one    ``a_early_kept``; a fused
+                                                op for the block end.           first op at a hot target
+                                                                                is not yet run
+
+U5    A fill's line write in a        minor     A redirect with ``fence.i``,    ``a_uop_no_hit_after_clear``,
+      ``fence.i`` cycle can set a               ``sfence.vma``, or a context    ``top_smc``,
+      valid bit the ``fence.i``                 or PMP change blocks that       ``top_fence_inflight``;
+      clears.                                   cycle's line write and drops    ``top_uop_smc`` seeks a
+                                                the fill.                       fill in the ``fence.i``
+                                                                                cycle but does not observe
+                                                                                it
+
+U6    With 64 entries live at a       minor     ``chk_written`` describes only  ``a_early_completes``,
+      redirect, the early release               the allocation s1 wrote, so no  ``top_review_s4`` and
+      can read ``chk_written`` for              release happens while the       ``top_full_queue`` with
+      the slot still holding the old            write is held.                  the micro-op cache on,
+      entry.                                                                    ``top_uop_full_stall``
+====  ==============================  ========  ==============================  ==========================
 
 Release and path separation review
 ----------------------------------
 
-The reviewer worked from the specification of the five-cycle release and of
-the lookup verdict, without the RTL. Cases U7 to U11 were all accepted.
+The specification of the five-cycle release and of the lookup verdict.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 32 20
+====  ==============================  ========  ==============================  ==========================
+Case  Failing case                    Severity  Fix, or reason for none         Covered by
+====  ==============================  ========  ==============================  ==========================
+U7    A verdict names its request by  critical  A block killed in its report's  ``served_in_order`` and
+      FTQ pointer alone, so it can              cycle or earlier is not         ``hit_in_order`` in every
+      land on the new entry an IFU              reported, and a report applies  top-level test; not yet
+      redirect fetched, and F5 waits            only to requests accepted       run (no test aims a
+      forever.                                  before its cycle.               redirect at that cycle)
 
-   * - Case
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - U7
-     - A verdict named its request by FTQ pointer alone. When F5 raised an
-       IFU redirect for entry 10 while U3 decided the old entry 11, the
-       report could land on the new entry 11 that the redirect fetched, so
-       it was served without a hit and F5 waited for it forever.
-     - critical
-     - A block that a kill removes in its report's cycle or earlier is not
-       reported, and a report applies only to requests accepted before its
-       cycle.
-     - ``served_in_order`` and ``hit_in_order`` in the memory side's
-       checker, in every top-level test; not yet run (no test aims a
-       redirect at the cycle U3 decides the entry after it)
-   * - U8
-     - Turning ``CTRL.UOP_CACHE`` off emptied U3 without a report, and a
-       request parked at that time became pending again when the bit was
-       set, so it was never decided.
-     - critical
-     - A cycle with ``cfg.uop_cache`` 0 decides every pending request for
-       good, and a decided request never becomes pending again.
-     - ``top_uop_toggle``; a request parked at the toggle is not known to
-       be reached
-   * - U9
-     - Parking made instruction cache misses follow one another. A parked
-       request replayed only when it was the first waiting one, and a
-       found block waiting in U3 held the verdicts behind it.
-     - major
-     - U1 reports a block that it does not find in the next cycle, and F2
-       takes that report in the same cycle, so such a block is not parked
-       when the two paths are in step. A parked request that has been
-       decided replays as soon as it is ready, ahead of older waiting
-       requests, so its misses overlap theirs.
-     - ``top_pf_cold``, ``top_uop_paths``; the overlap is not measured
-   * - U10
-     - The prefetcher still reads the lines of blocks that hit in the
-       micro-op cache.
-     - minor
-     - Not changed. The prefetcher has no port into the micro-op cache
-       tags, and a prefetch never makes a block wait. The memory side's
-       specification states the exception.
-     - none
-   * - U11
-     - ``pf_req_ready`` could take the next block while the second line of
-       a crossing block still needed P1.
-     - minor
-     - ``pf_req_ready`` stays low until the second line has left P1.
-     - ``mem_prefetch``, ``top_pf_cold``; no test checks the second line
-       of a crossing block
+U8    Clearing ``CTRL.UOP_CACHE``     critical  A cycle with ``cfg.uop_cache``  ``top_uop_toggle``; a
+      empties U3 without a report,              0 decides every pending         request parked at the
+      and a parked request is never             request for good.               toggle is not known to be
+      decided after the bit is set.                                             reached
+
+U9    Parking serializes instruction  major     U1 reports a block it does not  ``top_pf_cold``,
+      cache misses.                             find in the next cycle, and a   ``top_uop_paths``; the
+                                                decided parked request replays  overlap is not measured
+                                                as soon as it is ready, ahead
+                                                of older ones.
+
+U10   The prefetcher reads lines of   minor     None. The prefetcher has no     none
+      blocks that hit in the                    port into the micro-op tags
+      micro-op cache.                           and never makes a block wait.
+                                                The memory side's
+                                                specification states it.
+
+U11   ``pf_req_ready`` can take the   minor     ``pf_req_ready`` stays low      ``mem_prefetch``,
+      next block while a crossing               until the second line has left  ``top_pf_cold``; no test
+      block's second line still                 P1.                             checks the second line
+      needs P1.
+====  ==============================  ========  ==============================  ==========================
 
 Local history review
 --------------------
 
-The reviewer worked from the local history section of the branch prediction
-unit's document and the sections it depends on, without the RTL. Cases L1
-to L7 were all accepted. L2 was found on the first version of the section,
-whose tables were indexed by the branch address and always trained, and the
-fix was in the section before the RTL.
+The local history section of the branch prediction unit's document and the
+sections it depends on.
 
-.. list-table::
-   :header-rows: 1
-   :widths: 6 34 8 32 20
+====  ==============================  ========  ==============================  ==========================
+Case  Failing case                    Severity  Fix, or reason for none         Covered by
+====  ==============================  ========  ==============================  ==========================
+L1    Every branch that misses at     critical  Only a branch TAGE-SC           ``top_direction`` (20
+      commit allocates with a FIFO              mispredicted, or new to its     branches); not yet run
+      victim, so 33 recurring                   slot, allocates. A confident    with more hard branches
+      branches thrash 32 entries.               right local direction sets      than entries
+                                                ``useful``, and an allocation
+                                                takes the next entry only when
+                                                ``useful`` is clear, else
+                                                clears it.
 
-   * - Case
-     - Failing case
-     - Severity
-     - Fix
-     - Covered by
-   * - L1
-     - Every branch that missed at commit allocated, and the victim was a
-       plain FIFO count, so 33 recurring branches thrashed 32 entries and no
-       branch kept its own history.
-     - critical
-     - Only a branch that TAGE-SC mispredicted, or that is new to its slot,
-       asks for an entry. An entry whose local direction was confident and
-       right sets a ``useful`` bit, and an allocation examines one entry in
-       turn, taking it only when that bit is clear and clearing it
-       otherwise.
-     - ``top_direction`` (20 branches); not yet run (more hard branches
-       than entries)
-   * - L2
-     - Pattern table conflicts left a period-12 branch unconfident in one
-       phase at any address, and 32 interleaved branches of periods 2 to 16
-       abstained on 8.8% of predictions.
-     - critical
-     - The tables are indexed by the entry number instead of the address,
-       train only when the sum is wrong or below 4, and are confident when
-       the sum is not 0, so a conflict in one table is outvoted by the
-       other.
-     - ``top_direction`` (0.24%); not yet run (32 branches of random
-       periods)
-   * - L3
-     - The s2 lookup added up to about 3.3 ns in series, past the 3.0 ns
-       cycle.
-     - critical
-     - The lookup starts from the s2 registers (the FTB hit gates the slots
-       after the address add and tag compares), and the training and
-       restart paths were given a register each. With these, ``make
-       synth-lvf_bpu`` meets the clock, the local lookup by 43 ps, so the
-       carry-select address and the per-entry youngest-outcome register
-       were not added.
-     - ``make synth-lvf_bpu``
-   * - L4
-     - Training paired the meta of slot k with packet slot k, so a branch
-       that moved to the other slot was trained with another branch's
-       outcome.
-     - major
-     - The meta keeps each slot's branch flag and offset, and a slot trains
-       the counters, ``choice`` and ``useful`` only when the packet's slot
-       has the same offset.
-     - not yet run (a block whose branch changes slots while it is in
-       flight)
-   * - L5
-     - With ``cfg.tage`` clear and ``cfg.local_hist`` set, s3 could
-       override for a local direction, against the rule that s3 never
-       overrides for a direction with TAGE off.
-     - minor
-     - The local direction is used only while ``cfg.tage`` is also set, and
-       the Overrides and Configuration sections name it.
-     - ``bpu_history``, ``bpu_random``, ``bpu_reset`` (s3 equals s2 with
-       TAGE off and LOCAL set)
-   * - L6
-     - The restart's ``cfi_pc``, the treatment of jump slots before the
-       offset and the case of ``cfi_valid`` clear were not defined.
-     - minor
-     - The section defines ``cfi_pc``, counts a jump slot as a 0 like the
-       global history, states the ``cfi_valid`` clear case and lists the
-       restart fields among the ports.
-     - not yet run (a reference model of the local history)
-   * - L7
-     - The stall at 40 outcomes capped a one-block loop's run-ahead below
-       what the FTQ allows, and it was not said that it applies with
-       ``CTRL.LOCAL`` clear.
-     - minor
-     - The threshold is 45, the most a 64-bit buffer allows (48 outcomes in
-       flight at most), and the section says the stall applies while the
-       local direction is disabled.
-     - ``a_in_flight``, ``bpu_random`` seed 2 (s1 held by the stall)
+L2    Pattern table conflicts leave   critical  Tables are indexed by entry     ``top_direction`` (0.24%);
+      32 interleaved branches                   number, train when the sum is   not yet run with 32
+      unconfident on 8.8% of                    wrong or below 4, and are       branches of random periods
+      predictions.                              confident when it is not 0.
+
+L3    The s2 lookup adds up to about  critical  The lookup starts from the s2   ``make synth-lvf_bpu``
+      3.3 ns in series, past the 3.0            registers, and training and     meets the clock, the local
+      ns cycle.                                 restart each get a register.    lookup by 43 ps
+
+L4    Training pairs the meta of      major     The meta keeps each slot's      not yet run (a branch that
+      slot k with packet slot k, so             branch flag and offset, and a   changes slots in flight)
+      a branch that changes slots               slot trains only when the
+      trains with another's outcome.            packet's slot has the same
+                                                offset.
+
+L5    With ``cfg.tage`` clear and     minor     The local direction is used     ``bpu_history``,
+      ``cfg.local_hist`` set, s3 can            only while ``cfg.tage`` is      ``bpu_random``,
+      override for a local                      also set.                       ``bpu_reset`` (s3 equals
+      direction.                                                                s2 with TAGE off and LOCAL
+                                                                                set)
+
+L6    The restart's ``cfi_pc``, jump  minor     The section defines             not yet run (a reference
+      slots before the offset and a             ``cfi_pc``, counts a jump slot  model of the local
+      clear ``cfi_valid`` are                   as a 0 and states the           history)
+      undefined.                                ``cfi_valid`` clear case.
+
+L7    The stall at 40 outcomes caps   minor     The threshold is 45, the most   ``a_in_flight``,
+      a one-block loop's run-ahead.             a 64-bit buffer allows, also    ``bpu_random`` seed 2
+                                                with ``CTRL.LOCAL`` clear.
+====  ==============================  ========  ==============================  ==========================
