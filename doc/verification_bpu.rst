@@ -2,8 +2,8 @@ BPU testbench
 =============
 
 The BPU testbench (``dv/bpu``) plays the FTQ, fetch side, back end and
-commit unit around ``lvf_bpu`` on synthetic programs. A model of the BPU, FTQ
-and commit unit sections gives each block's prediction, snapshot and tables.
+commit unit around ``lvf_bpu``. A model of the BPU, FTQ and commit unit
+sections gives each block's prediction, snapshot and tables.
 
 Running the tests
 -----------------
@@ -117,8 +117,8 @@ Faults planted in the reference models
 --------------------------------------
 
 These deliberate test bugs are applied alone to model copies by hand, and
-each fails its test on seed 1. A local fault also goes into a stand-in of the
-unit, so only the golden history sees it.
+each fails its test on seed 1 unless noted. A local fault also goes into a
+stand-in of the unit, so only the golden history sees it.
 
 =========================  ==================================================
 Test                       Planted faults
