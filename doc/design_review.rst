@@ -244,10 +244,10 @@ L5    With ``cfg.tage`` clear and     minor     The local direction is used     
       direction.                                                                s2 with TAGE off and LOCAL
                                                                                 set)
 
-L6    The restart's ``cfi_pc``, jump  minor     The section defines             not yet run (a reference
-      slots before the offset and a             ``cfi_pc``, counts a jump slot  model of the local
-      clear ``cfi_valid`` are                   as a 0 and states the           history)
-      undefined.                                ``cfi_valid`` clear case.
+L6    The restart's ``cfi_pc``, jump  minor     The section defines             ``local_random`` and
+      slots before the offset and a             ``cfi_pc``, counts a jump slot  ``local_inflight``
+      clear ``cfi_valid`` are                   as a 0 and states the           against the local
+      undefined.                                ``cfi_valid`` clear case.       history's model
 
 L7    The stall at 40 outcomes caps   minor     The threshold is 45, the most   ``a_in_flight``,
       a one-block loop's run-ahead.             a 64-bit buffer allows, also    ``bpu_random`` seed 2
