@@ -2,13 +2,12 @@ Fetch target queue
 ==================
 
 The fetch target queue (FTQ, ``lvf_ftq``) holds up to 64 predicted fetch
-blocks between the BPU and the IFU, in queues indexed by one pointer. An
-entry is live from the cycle after s1 writes it until it is consumed or a
-redirect or override kills it. The fetch targets (``block_pred_t``),
-redirect snapshots (``bpu_snapshot_t``), predecode results (``pd_block_t``),
-per-offset commit state and the hit, sent, final and resolution flags are
-flops, and the predictor entries (``ftb_entry_t``) and meta are in two
-``lvf_sram_1r1w``.
+blocks between the BPU and the IFU, in queues indexed by one pointer. An entry
+is live from the cycle after s1 writes it until it is consumed or a redirect
+or override kills it. The fetch targets (``block_pred_t``), redirect snapshots
+(``bpu_snapshot_t``), predecode results (``pd_block_t``), per-offset commit
+state and the hit, sent, final and resolution flags are flops, and the
+predictor entries (``ftb_entry_t``) and meta are in two ``lvf_sram_1r1w``.
 
 ``ENTRIES`` (64, or 8 in the proofs) is a power of two from 4 to 64, and
 unused upper index bits are zero.
@@ -36,8 +35,8 @@ Pointers
 
 Each pointer is a ``ftq_ptr_t`` (wrap flag and index) and resets to 0. The
 older pointer is nearer ``commit_ptr``. The live count, ``bpu_ptr`` minus
-``commit_ptr``, is 0 to 64. In every cycle
-``commit_ptr <= ifu_wb_ptr <= ifu_ptr <= pf_ptr <= bpu_ptr``.
+``commit_ptr``, is 0 to 64. In every cycle ``commit_ptr <= ifu_wb_ptr <=
+ifu_ptr <= pf_ptr <= bpu_ptr``.
 
 ================ ==================================== ================================================
 Pointer          Next entry to be                     Advances on
@@ -61,48 +60,50 @@ at ``bpu_ptr`` at once, and cleared by the next enqueue or override.
 Full queue
 ~~~~~~~~~~
 
-When 64 entries are live at a redirect of the youngest one, ``enq_ready``
-and the early fetch's ``chk_written`` stay low until the oldest entry is
-consumed, and the IFU holds that fetch at F5.
+When 64 entries are live at a redirect of the youngest one, ``enq_ready`` and
+the early fetch's ``chk_written`` stay low until the oldest entry is consumed,
+and the IFU holds that fetch at F5.
 
 Normal operation
 ----------------
 
-Updates show in the next cycle. An enqueue (``enq_valid`` and ``enq_ready``) writes ``enq_pred`` and
-``enq_snapshot`` at ``bpu_ptr`` and clears its state (offsets empty, miss,
-not final, not sent unless ``early_sent``). ``enq_ready`` depends on flops
-only.
+Updates show in the next cycle. An enqueue (``enq_valid`` and ``enq_ready``)
+writes ``enq_pred`` and ``enq_snapshot`` at ``bpu_ptr`` and clears its state
+(offsets empty, miss, not final, not sent unless ``early_sent``).
+``enq_ready`` depends on flops only.
 
 An ``s2_valid`` or ``s3_valid`` result for a live entry writes its prediction
-and predictor entry (s3's when both write), and s3 also the meta and the
-final flag. The hit state follows ``pred.ftb_hit`` of the writer unless the
-IFU marked a false hit.
+and predictor entry (s3's when both write), and s3 also the meta and the final
+flag. The hit state follows ``pred.ftb_hit`` of the writer unless the IFU
+marked a false hit.
 
 ``req_valid`` is high while ``ifu_ptr`` is older than ``bpu_ptr`` and its
 entry is not sent, with ``req_ptr`` and ``req_start_pc`` from flops.
-``pf_req_valid`` is high while ``pf_ptr`` is older than ``bpu_ptr`` (see the memory side's
-document, Prefetcher).
+``pf_req_valid`` is high while ``pf_ptr`` is older than ``bpu_ptr`` (see the
+memory side's document, Prefetcher).
 
 Check read
 ~~~~~~~~~~
 
-The check stage drives ``chk_ptr`` and reads, from flops, ``chk_pred``, ``chk_ras_top`` (the snapshot's ``ras_top``), ``chk_written``
-(``chk_ptr`` in [``commit_ptr``, ``bpu_ptr``)) and ``chk_final`` (written,
-and s3 or a redirect has written the entry).
+The check stage drives ``chk_ptr`` and reads, from flops, ``chk_pred``,
+``chk_ras_top`` (the snapshot's ``ras_top``), ``chk_written`` (``chk_ptr`` in
+[``commit_ptr``, ``bpu_ptr``)) and ``chk_final`` (written, and s3 or a
+redirect has written the entry).
 
-A writeback (``wb_valid``) is accepted when ``wb_ptr`` is in
-[``commit_ptr``, ``ifu_ptr``) and no back-end redirect or override of the
-cycle kills it. It stores ``wb_pd``, marks the offsets in ``wb_op_valid``
-valid and the others empty, records ``wb_false_hit`` and moves
-``ifu_wb_ptr`` to ``wb_ptr + 1``. With ``wb_redirect`` it is an IFU redirect.
+A writeback (``wb_valid``) is accepted when ``wb_ptr`` is in [``commit_ptr``,
+``ifu_ptr``) and no back-end redirect or override of the cycle kills it. It
+stores ``wb_pd``, marks the offsets in ``wb_op_valid`` valid and the others
+empty, records ``wb_false_hit`` and moves ``ifu_wb_ptr`` to ``wb_ptr + 1``.
+With ``wb_redirect`` it is an IFU redirect.
 
 Commit
 ~~~~~~
 
 Each lane with ``cm_valid`` commits a valid offset ``cm_offset`` of entry
-``cm_ptr`` (index bits). The entry at ``commit_ptr`` is complete when it is older than ``ifu_wb_ptr`` and has no valid offset, and the FTQ
-then raises ``head_valid`` (one cycle after the last lane at the earliest)
-with these fields:
+``cm_ptr`` (index bits). The entry at ``commit_ptr`` is complete when it is
+older than ``ifu_wb_ptr`` and has no valid offset, and the FTQ then raises
+``head_valid`` (one cycle after the last lane at the earliest) with these
+fields:
 
 ============================================ ========================================================
 Field                                        Content
@@ -125,9 +126,9 @@ delays ``head_valid`` one cycle.
 PC read ports
 ~~~~~~~~~~~~~
 
-Each port registers ``pcr_idx`` and reads the fetch targets in the next
-cycle, including every write of the index cycle. Data for an entry that is
-not live is undefined.
+Each port registers ``pcr_idx`` and reads the fetch targets in the next cycle,
+including every write of the index cycle. Data for an entry that is not live
+is undefined.
 
 Overrides
 ---------
@@ -142,11 +143,11 @@ flush fields are undefined.
 Redirects
 ---------
 
-For a back-end redirect at (``i``, ``o``) or an IFU redirect at
-``wb_offset``, the FTQ in cycle 0 raises ``bpu.kill``, takes ``o + 2`` as the resolved offset of a mispredict on a fused jump
-(``pd.fused_jump[o]``, ``o`` at most 13), updates the entry, moves
-``bpu_ptr``, ``pf_ptr``, ``ifu_ptr`` and ``ifu_wb_ptr`` to the next entry and
-sets ``early_sent``.
+For a back-end redirect at (``i``, ``o``) or an IFU redirect at ``wb_offset``,
+the FTQ in cycle 0 raises ``bpu.kill``, takes ``o + 2`` as the resolved offset
+of a mispredict on a fused jump (``pd.fused_jump[o]``, ``o`` at most 13),
+updates the entry, moves ``bpu_ptr``, ``pf_ptr``, ``ifu_ptr`` and
+``ifu_wb_ptr`` to the next entry and sets ``early_sent``.
 
 ============== ============== ====================== ====================== ============= ==========
 Redirect       Offsets kept   ``taken``,             ``fall_through``       ``next_pc``   Mispredict
@@ -159,25 +160,25 @@ IFU redirect   through        ``wb_taken``, resolved resolved plus op       ``wb
                resolved                              parcels
 ============== ============== ====================== ====================== ============= ==========
 
-``taken_is_rvc`` becomes the predecode RVC flag at the resolved offset. Offsets not kept become empty and lose their mispredict
-bits, and an IFU redirect applies the mask to the commit state it writes.
-Start PC, FTB hit and slots are unchanged. The final flag is set, and the
-resolution records the taken flag, the resolved offset (``o`` for a flush)
-and the target cut to 50 bits.
+``taken_is_rvc`` becomes the predecode RVC flag at the resolved offset.
+Offsets not kept become empty and lose their mispredict bits, and an IFU
+redirect applies the mask to the commit state it writes. Start PC, FTB hit and
+slots are unchanged. The final flag is set, and the resolution records the
+taken flag, the resolved offset (``o`` for a flush) and the target cut to 50
+bits.
 
 A back-end redirect flushes in cycle 0 with ``valid`` 1, ``backend`` 1,
 ``ptr`` ``i``, ``refetch`` 1 and ``target[49:0]``. ``target_fault`` and
 ``target_cause`` (1 in bare or machine mode, else 12) mark a target that is
-not canonical for the new context (see the interface specification,
-Delivery).
+not canonical for the new context (see the interface specification, Delivery).
 
 An IFU redirect sends no flush. Both kinds restart the BPU in cycle 1 from
 registers with ``backend``, ``ptr``, ``target``, the entry's ``snapshot`` and
 updated ``pred``, the resolved offset as ``cfi_offset``, ``cfi_pc`` =
 ``start_pc + 2 * cfi_offset``, ``cfi_taken`` = ``taken``, and ``cfi_kind``,
 ``cfi_is_call``, ``cfi_is_ret`` and ``cfi_is_rvc`` from the predecode results
-(``wb_pd`` for an IFU redirect). ``cfi_valid`` is set when a mispredict or
-IFU redirect resolves on a control-flow instruction.
+(``wb_pd`` for an IFU redirect). ``cfi_valid`` is set when a mispredict or IFU
+redirect resolves on a control-flow instruction.
 
 Priority in one cycle
 ~~~~~~~~~~~~~~~~~~~~~
@@ -206,9 +207,8 @@ its cycle.
 Reset
 -----
 
-All control state is reset and the data arrays are not. In reset no
-handshake, ``kill`` or flush is offered. The BPU writes the first entry at
-``boot_pc``.
+All control state is reset and the data arrays are not. In reset no handshake,
+``kill`` or flush is offered. The BPU writes the first entry at ``boot_pc``.
 
 ``lvf_ftq_checker`` asserts these rules, and the formal proofs assume the
 neighbours' handshake rules.

@@ -4,8 +4,8 @@ RAM wrappers
 Every RAM sits behind one of two wrappers in ``rtl/common``, with the
 parameters ``DEPTH`` and ``WIDTH``. ``lvf_sram_1rw`` has one port that reads
 or writes, and ``lvf_sram_1r1w`` one read and one write port. An array of up
-to 4,096 bits is built of flops, and a larger one of ASAP7 macros, because
-the flow refuses a memory of more than 4,096 bits.
+to 4,096 bits is built of flops, and a larger one of ASAP7 macros, because the
+flow refuses a memory of more than 4,096 bits.
 
 Ports
 -----
@@ -24,10 +24,10 @@ Input                                  Width       Meaning
 Timing
 ------
 
-A read returns its word in ``rdata`` in the next cycle, and ``rdata`` holds
-it until the next read, through idle cycles and writes. The macros' Liberty
-files give no function, so this hold is an assumption, shared by the
-simulation models.
+A read returns its word in ``rdata`` in the next cycle, and ``rdata`` holds it
+until the next read, through idle cycles and writes. The macros' Liberty files
+give no function, so this hold is an assumption, shared by the simulation
+models.
 
 ``lvf_sram_1rw`` writes whole words, because fakeram7 has no usable write
 mask. In ``lvf_sram_1r1w``, a read and a write of one address in one cycle
@@ -39,8 +39,8 @@ return the old data.
 Contents after reset
 --------------------
 
-The arrays have no reset, and the models start all X. A unit that needs known contents writes every word after reset,
-and reads none before that walk ends.
+The arrays have no reset, and the models start all X. A unit that needs known
+contents writes every word after reset, and reads none before that walk ends.
 
 Macro shapes
 ------------
@@ -70,14 +70,14 @@ Choice of shape
 
 At elaboration the wrapper counts, for each shape, the macros that cover the
 array, rounding up in depth and width. It takes the shape with the fewest
-macro bits, then the one with fewer macros, then the one listed first. A
-1024 x 70 RAM, for example, is built of 48 macros of 64 x 25 (16 rows of
+macro bits, then the one with fewer macros, then the one listed first.
+A 1024 x 70 RAM, for example, is built of 48 macros of 64 x 25 (16 rows of
 three).
 
-The word is split across columns of macros, and the last column is padded.
-The upper address bits select a row of macros, and only that row is enabled.
-The row of the last read is registered and selects that row's read data in
-the next cycle, so the held data stays correct across writes to other rows.
+The word is split across columns of macros, and the last column is padded. The
+upper address bits select a row of macros, and only that row is enabled. The
+row of the last read is registered and selects that row's read data in the
+next cycle, so the held data stays correct across writes to other rows.
 
 Simulation models
 -----------------
