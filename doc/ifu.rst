@@ -171,20 +171,19 @@ otherwise), and the first stop ends the block and is kept. A fused pair is one
 op, within the end when its first instruction is, and the first op of a block
 that does not skip is always kept.
 
-========================================================= ============== ======================== ======
-First stop, or end                                        Redirect       ``wb_taken``, target     False
-                                                                                                  hit
-========================================================= ============== ======================== ======
-faulting instruction                                      none                                    0
+========================================================= ============== ======================== ================
+First stop, or end                                        ``wb_reason``  ``wb_taken``, target     ``wb_false_hit``
+========================================================= ============== ======================== ================
+faulting instruction                                      no redirect                             0
 ``jal`` not at ``taken_offset``                           missed jal     1, jal target            0
 return not at ``taken_offset``                            missed return  1, ``chk_ras_top``       0
-other ``jalr`` not at ``taken_offset``                    none                                    0
+other ``jalr`` not at ``taken_offset``                    no redirect                             0
 ``taken_offset`` on a pair's first instruction            false hit      0, after the pair        1
 ``taken_offset`` on a non-cfi                             false hit      0, after it              1
 branch or jal at ``taken_offset``, target not ``next_pc`` bad target     1, its target            0
-other cfi at ``taken_offset``                             none                                    0
+other cfi at ``taken_offset``                             no redirect                             0
 not taken, end parcel ``e`` not ``fall_through``          cut end        0, after the last        1
-========================================================= ============== ======================== ======
+========================================================= ============== ======================== ================
 
 An end parcel ``e`` of 17 matches a ``fall_through`` of 16. ``chk_ras_top`` is
 the return stack's top before the block. This unit never raises
@@ -357,10 +356,9 @@ its cycle.
 Reset
 -----
 
-In reset no handshake is offered and all control state is reset, with
-``next_ptr`` at entry 0. The micro-op SRAMs are not walked.
-``lvf_ifu_checker``, ``lvf_ibuf_checker`` and ``lvf_uop_checker`` assert these
-rules.
+Reset clears all control state, with ``next_ptr`` at entry 0, and quiets every
+handshake. The micro-op SRAMs are not walked. ``lvf_ifu_bind.sv`` binds
+``lvf_ifu_checker``, ``lvf_ibuf_checker`` and ``lvf_uop_checker``.
 
 Limitations
 -----------
