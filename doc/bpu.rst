@@ -471,7 +471,9 @@ Snapshot and stall
 ``local_ptr`` is each ``spec_ptr`` plus the bits appended to it in the same
 cycle. A packet sets every ``commit_ptr`` to its ``local_ptr``. s1 does not
 enqueue while any ``(spec_ptr - commit_ptr) mod 64`` is 45 or more, whatever
-``cfg.local_hist`` holds. Restores move pointers only.
+``cfg.local_hist`` holds. Restores move pointers only. In a cycle with a
+restart or an s3 override s1 does not enqueue, and ``s1_ptr`` is not
+specified.
 
 Lookup
 ~~~~~~
