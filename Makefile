@@ -92,6 +92,7 @@ endef
 
 $(call lvf_lint_build,top,$(ELAB_LIST),$(ELAB_TOP),$(TOP_CHECKERS))
 
+include dv/coverage/coverage.mk
 include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 include dv/top/verilator.mk

@@ -1,0 +1,2 @@
+dv/coverage/lvf_cover_bpu.sv
+dv/coverage/lvf_cover_bpu_bind.sv

@@ -1,0 +1,3 @@
+dv/coverage/lvf_cover_ifu.sv
+dv/coverage/lvf_cover_uop.sv
+dv/coverage/lvf_cover_ifu_bind.sv

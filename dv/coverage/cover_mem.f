@@ -1,0 +1,2 @@
+dv/coverage/lvf_cover_mem.sv
+dv/coverage/lvf_cover_mem_bind.sv
