@@ -4,6 +4,7 @@ COV_DIR      := $(BUILD)/coverage
 COV_RUN      := dv/top/verilator_test.sh
 COV_REPORT   := dv/coverage/coverage_report.py
 COV_EXCLUDE  := dv/coverage/exclusions.txt
+COV_KNOWN    := $(COV_DIR)/known_issues.txt
 COV_JOBS     ?= 4
 COV_BUILD_TIMEOUT ?= 3600
 COV_TIMEOUT  ?= $(SIM_TIMEOUT)
@@ -76,15 +77,20 @@ $(COV_DIR)/runs/$1/seed$2/result: $(COV_DIR)/build/$3/obj/Vtb $(patsubst $(CURDI
 	@$(COV_RUN) $1 $2 $$(@D) $(abspath $(COV_DIR)/build/$3) "$4" $(or $5,$(COV_TIMEOUT))
 endef
 
+# Known issues of make test and those of the coverage runs alone
+$(COV_KNOWN): $(KNOWN_ISSUES) dv/coverage/known_issues.txt
+	@mkdir -p $(@D)
+	@cat $^ >$@
+
 # Merge the runs and write the report. The summary judges the runs against
 # the known issues, and the report fails on a figure under its target, a
 # cover point never hit, a missing coverage file or a line it cannot read.
 .PHONY: coverage
-coverage:
+coverage: $(COV_KNOWN)
 	@status=0; \
-	$(SUMMARY) "coverage runs" $(KNOWN_ISSUES) $(COV_RESULTS) || status=1; \
+	$(SUMMARY) "coverage runs" $(COV_KNOWN) $(COV_RESULTS) || status=1; \
 	echo "---- coverage report"; \
-	python3 $(COV_REPORT) --exclusions $(COV_EXCLUDE) --known $(KNOWN_ISSUES) \
+	python3 $(COV_REPORT) --exclusions $(COV_EXCLUDE) --known $(COV_KNOWN) \
 	  --out $(COV_DIR) $(COV_RESULTS) || status=1; \
 	exit $$status
 

@@ -103,13 +103,15 @@ def read_results(paths, known):
             runs.append((name, seed, status, data))
         elif status == "PASS":
             problems.append(f"{name} seed={seed} passed but wrote no coverage.dat")
+        else:
+            runs.append((name, seed, status, None))
     return runs, problems
 
 
 def merge(runs, out):
     """Merge the runs with verilator_coverage and annotate the sources"""
     merged = os.path.join(out, "merged.dat")
-    datas = [r[3] for r in runs]
+    datas = [r[3] for r in runs if r[3]]
     for args in (["--write", merged], ["--write-info", os.path.join(out, "merged.info")]):
         done = subprocess.run(["verilator_coverage", *args, *datas], capture_output=True, text=True)
         if done.returncode != 0:
@@ -185,9 +187,10 @@ def main():
         print(f"coverage: reading {len(args.results)} runs", flush=True)
         runs, run_problems = read_results(args.results, known)
         problems += run_problems
-        if not runs:
+        written = sum(1 for r in runs if r[3])
+        if not written:
             fail("no run wrote coverage data")
-        print(f"coverage: merging {len(runs)} coverage files", flush=True)
+        print(f"coverage: merging {written} coverage files", flush=True)
         points = parse_points(merge(runs, args.out))
 
         # Sort the points into units and cover points
@@ -259,8 +262,8 @@ def main():
             mark = "" if line_pct >= TARGET and branch_pct >= TARGET else "  under 90%"
             if mark:
                 failed_units.append(unit)
-            say(f"{unit:<12}{line_hit:>8} / {line_all:<6}{line_pct:6.1f}%"
-                f"{branch_hit:>10} / {branch_all:<6}{branch_pct:6.1f}%{mark}")
+            branch_text = f"{branch_hit:>10} / {branch_all:<6}{branch_pct:6.1f}%" if branch_all else f"{'none':>18}"
+            say(f"{unit:<12}{line_hit:>8} / {line_all:<6}{line_pct:6.1f}%{branch_text}{mark}")
         for unit in failed_units:
             problems.append(f"{unit}: line or branch coverage under {TARGET:.0f}%")
 
@@ -284,14 +287,16 @@ def main():
                 problems.append(f"cover point {key[1]} was never hit")
         for key in covers:
             if key not in labels:
-                fail(f"cover point {key[1]} in the data has no label in {key[0]}")
+                problems.append(f"cover point {key[1]} in the data has no label in {key[0]}")
 
         # Runs and exclusions the figures stand on
         say()
-        say(f"Runs: {len(runs)} of {len(args.results)} wrote coverage data")
-        for name, seed, status, _ in runs:
-            if status != "PASS":
+        say(f"Runs: {written} of {len(args.results)} wrote coverage data")
+        for name, seed, status, data in runs:
+            if status != "PASS" and data:
                 say(f"  {name} seed={seed} failed as a known issue, its coverage is counted")
+            elif status != "PASS":
+                say(f"  {name} seed={seed} failed as a known issue and wrote no coverage data")
         for name, reason in sorted(skipped.items()):
             say(f"  not run: {name} ({reason})")
         for kind, relative, found, text, reason in excluded_lines:

@@ -20,7 +20,8 @@ module lvf_cover_top (
   default clocking @(posedge clk);
   endclocking
 
-  // Redirect into a full FTQ while the back end takes no ops
+  // Redirect into a full FTQ while the back end takes no ops. The FTQ is full
+  // at 63 entries, because the last one is the reserve entry.
   full_queue_stalled_redirect: cover property (rst_n && be_redirect && queue_full && !dlv_ready);
 
   // Reset entered with each kind of traffic in flight. The state is sampled

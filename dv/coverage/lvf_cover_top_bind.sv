@@ -4,7 +4,7 @@ bind lvf_top lvf_cover_top u_cover_top (
     .clk          (clk),
     .rst_n        (rst_n),
     .be_redirect  (u_ftq.u_control.be_fire),
-    .queue_full   (u_ftq.u_control.queue_full),
+    .queue_full   (u_ftq.u_control.queue_full || u_ftq.u_control.queue_last),
     .dlv_ready    (dlv_ready),
     .fills_busy   (u_fetch_mem.u_mshr.idle != '1),
     .walks_busy   (u_fetch_mem.u_itlb.walk_state_q[0] != lvf_mem_pkg::WALK_IDLE),
