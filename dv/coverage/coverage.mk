@@ -18,9 +18,9 @@ COV_TIMEOUT  ?= $(SIM_TIMEOUT)
 #   splitting the chained parcel signals of predecode, which costs only
 #   speed. -fno-dfg works around Verilator dropping a variable of its
 #   dataflow pass that an assertion still samples, which the C++ compiler
-#   then refuses in the memory-side build. The C++ is compiled at -O1,
-#   which builds in much less time than the default for a few seconds more
-#   a run. coverage.vlt turns the points off outside the shipped RTL. Every
+#   then refuses in the memory-side build. The C++ is compiled at -O1
+#   to shorten the top-level builds, which take most of the target's time.
+#   coverage.vlt turns the points off outside the shipped RTL. Every
 #   binary is named Vtb for the run script.
 COV_CONFIG   := dv/coverage/coverage.vlt
 COV_FLAGS    := --binary --timing --assert --x-initial unique -Wno-lint -Wno-MULTIDRIVEN \
@@ -31,6 +31,9 @@ COV_COVERS_rtl/lvf_top.f     := dv/coverage/cover_top.f
 COV_COVERS_rtl/ftq/ftq.f     := dv/coverage/cover_ftq.f
 COV_COVERS_rtl/mem/mem.f     := dv/coverage/cover_mem.f
 COV_COVERS_rtl/bpu/bpu.f     := dv/coverage/cover_bpu.f
+
+# Start the two top-level builds, the longest, ahead of the unit builds
+coverage: $(COV_DIR)/build/tb/obj/Vtb $(COV_DIR)/build/tb_uop_parity/obj/Vtb
 
 # Tests that cannot run under Verilator, from the exclusion file
 COV_SKIPPED  := $(shell awk -F'\t' '$$1 == "test" {print $$2}' $(COV_EXCLUDE) 2>/dev/null)

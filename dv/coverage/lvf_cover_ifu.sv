@@ -3,12 +3,12 @@
 module lvf_cover_ifu
   import lvf_pkg::*;
 (
-    input logic                           clk,
-    input logic                           rst_n,
-    input logic                           enq_fire,
-    input logic   [    IFU_OPS_MAX-1:0]   enq_mask,
-    input fe_op_t [    IFU_OPS_MAX-1:0]   enq_ops,
-    input logic                           from_uop
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     enq_fire,
+    input logic   [IFU_OPS_MAX-1:0] enq_mask,
+    input fe_op_t [IFU_OPS_MAX-1:0] enq_ops,
+    input logic                     from_uop
 );
 
   default clocking @(posedge clk);
@@ -33,14 +33,21 @@ module lvf_cover_ifu
   end
 
   // Each fusion kind from the cache path and from the micro-op path
-  fuse_lui_addi_cache: cover property (rst_n && !from_uop && fused[FUSE_LUI_ADDI]);
-  fuse_auipc_jalr_cache: cover property (rst_n && !from_uop && fused[FUSE_AUIPC_JALR]);
-  fuse_slli_srli_cache: cover property (rst_n && !from_uop && fused[FUSE_SLLI_SRLI]);
-  fuse_lui_addi_uop: cover property (rst_n && from_uop && fused[FUSE_LUI_ADDI]);
-  fuse_auipc_jalr_uop: cover property (rst_n && from_uop && fused[FUSE_AUIPC_JALR]);
-  fuse_slli_srli_uop: cover property (rst_n && from_uop && fused[FUSE_SLLI_SRLI]);
+  fuse_lui_addi_cache :
+  cover property (rst_n && !from_uop && fused[FUSE_LUI_ADDI]);
+  fuse_auipc_jalr_cache :
+  cover property (rst_n && !from_uop && fused[FUSE_AUIPC_JALR]);
+  fuse_slli_srli_cache :
+  cover property (rst_n && !from_uop && fused[FUSE_SLLI_SRLI]);
+  fuse_lui_addi_uop :
+  cover property (rst_n && from_uop && fused[FUSE_LUI_ADDI]);
+  fuse_auipc_jalr_uop :
+  cover property (rst_n && from_uop && fused[FUSE_AUIPC_JALR]);
+  fuse_slli_srli_uop :
+  cover property (rst_n && from_uop && fused[FUSE_SLLI_SRLI]);
 
   // A 32-bit instruction across a page whose second half faults
-  split_page_fault: cover property (rst_n && split_fault);
+  split_page_fault :
+  cover property (rst_n && split_fault);
 
 endmodule

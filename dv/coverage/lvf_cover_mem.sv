@@ -21,17 +21,23 @@ module lvf_cover_mem (
   endclocking
 
   // Parity errors of each cache array
-  icache_tag_parity: cover property (rst_n && tag_parity);
-  icache_data_parity: cover property (rst_n && data_parity);
+  icache_tag_parity :
+  cover property (rst_n && tag_parity);
+  icache_data_parity :
+  cover property (rst_n && data_parity);
 
   // Every MSHR busy
-  mshr_all_busy: cover property (rst_n && all_busy);
+  mshr_all_busy :
+  cover property (rst_n && all_busy);
 
   // fence.i, alone and with a fill of the old code in flight
-  fence_i: cover property (rst_n && fence);
-  fence_i_fill_in_flight: cover property (rst_n && fence && any_busy);
+  fence_i :
+  cover property (rst_n && fence);
+  fence_i_fill_in_flight :
+  cover property (rst_n && fence && any_busy);
 
   // sfence.vma by ASID while a prefetch waits for its walk
-  sfence_asid_prefetch_walk: cover property (rst_n && sfence && sfence_asid && prefetch_walk);
+  sfence_asid_prefetch_walk :
+  cover property (rst_n && sfence && sfence_asid && prefetch_walk);
 
 endmodule

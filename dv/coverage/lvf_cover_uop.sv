@@ -12,7 +12,9 @@ module lvf_cover_uop (
   endclocking
 
   // Parity errors of each micro-op array
-  uop_tag_parity: cover property (rst_n && decide && tag_parity);
-  uop_data_parity: cover property (rst_n && decide && data_parity);
+  uop_tag_parity :
+  cover property (rst_n && decide && tag_parity);
+  uop_data_parity :
+  cover property (rst_n && decide && data_parity);
 
 endmodule
