@@ -852,7 +852,7 @@ Running under Verilator
 -----------------------
 
 The top-level testbench, the reference model and the checkers also run under
-Verilator 5.052, which will measure line and branch coverage. One build
+Verilator 5.052, which also measures coverage (see Coverage). One build
 serves every top-level test. ``make vl-build`` verilates the flattened file
 lists of the top-level tests with ``--binary --timing --assert`` into
 ``build/verilator/top``, and the targets below rebuild it only when a source
@@ -920,6 +920,205 @@ run takes 1 to 3 s.
      - 82 s
      - 1 min 32 s
 
+Coverage
+--------
+
+``make coverage`` measures line and branch coverage of the shipped RTL and
+counts the cover points of the test plan. It builds every testbench of
+``make test`` once more under Verilator 5.052 with ``--coverage-line`` and
+``--coverage-user``, runs every seed of every simulation test of
+``make test`` in ``build/coverage/runs/NAME/seedN``, and merges the
+``coverage.dat`` files of the runs with ``verilator_coverage``.
+``dv/coverage/coverage_report.py`` then writes ``build/coverage/report.txt``
+with the figures, the count of each cover point and the runs and exclusions
+that the figures stand on. ``build/coverage/holes.txt`` lists every line and
+branch that no run reached, and ``build/coverage/annotate`` holds the
+annotated sources. ``COV_JOBS`` (4 unless you set it) gives the threads of
+each Verilator build.
+
+The shipped RTL is the files of ``rtl/lvf_top.f``. A line is counted when a
+Verilator line or branch point lies on it, and it is reached when one of
+those points ran. The branches are Verilator's branch points: each arm of an
+``if``, ``else if``, ``else`` or ``case``, and each side of a ``?:``. An
+``if`` without an ``else`` has no point for the path that skips it. Each
+figure is given for each folder of ``rtl`` (the interfaces of ``rtl/if`` count
+with ``rtl/common``, whose list holds them) and for the block, and each must
+reach 90%.
+
+The target fails when a figure is under 90%, when a cover point is never hit
+or is missing from the data, when a run fails that neither
+``dv/known_issues.txt`` nor ``dv/coverage/known_issues.txt`` lists, when a run that passed wrote no coverage data, and when a
+line of the data or of the exclusion file cannot be read. The runs of known
+issues count toward the figures when they wrote coverage data.
+
+Exclusions
+~~~~~~~~~~
+
+Every exclusion is an entry of ``dv/coverage/exclusions.txt`` with its
+reason, and the report repeats them. ``dv/coverage/coverage.vlt`` also turns
+off the points of the first three rows in the build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Excluded
+     - Reason
+   * - Checkers (``rtl/chk``)
+     - bound for verification, not shipped
+   * - Macro simulation models (``rtl/macros``)
+     - stand in for the RAM macros, which synthesis keeps as black boxes
+   * - Testbenches, models and cover modules (``dv``)
+     - not the design
+   * - Constant functions of ``lvf_plru``, ``lvf_sram_1rw`` and
+       ``lvf_sram_1r1w``
+     - they only set localparams, so they run in the compiler and never in a
+       simulation
+   * - ``default`` arms of the MSHR and walk-slot state machines
+     - the state registers are reset and only take the listed states, so the
+       arm for the unused encodings is never reached
+   * - Tests ``plru``, ``fifo`` and ``fifo_random_init``
+     - they do not run under Verilator 5.052. The C reference of ``plru``
+       has no ``extern "C"`` guard, so its DPI functions do not link, and
+       the FIFO harness writes its requests twice in the time step in which
+       a reset ends, where Verilator keeps the first write. The top-level
+       tests reach ``lvf_plru`` and ``lvf_fifo``.
+
+Runs that fail under Verilator alone are listed with their reasons in
+``dv/coverage/known_issues.txt``, which the target reads beside
+``dv/known_issues.txt``.
+
+Cover points
+~~~~~~~~~~~~
+
+The cover points are ``cover property`` statements in modules of
+``dv/coverage`` that are bound to the units, so they observe the RTL through
+its own signals and change none of it. A build reads the cover modules of
+the units in its file lists. Verilator counts them in the coverage data, and
+the report lists each one with its count and fails on any that is missing or
+never hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cover points
+     - Bound to
+     - Hit when
+   * - ``redirect_backend``, ``redirect_ifu``, ``override_s3``,
+       ``override_s2``
+     - ``lvf_ftq_control``
+     - each redirect source wins
+   * - ``pair_backend_ifu``, ``pair_backend_s3``, ``pair_backend_s2``,
+       ``pair_ifu_s3``, ``pair_ifu_s2``, ``pair_s3_s2``
+     - ``lvf_ftq_control``
+     - two sources ask in one cycle (a live back-end redirect, an IFU
+       redirect of a sent entry, or an override of a live entry)
+   * - ``s2_override_ftb``, ``s2_override_return``,
+       ``s2_override_to_taken``, ``s2_override_to_not_taken``
+     - ``lvf_bpu``
+     - s2 overrides by the FTB or the return stack, and to a taken or a
+       not-taken end
+   * - ``s3_override_direction``, ``s3_override_return``,
+       ``s3_override_ittage``, ``s3_override_to_taken``,
+       ``s3_override_to_not_taken``
+     - ``lvf_bpu``
+     - s3 overrides by TAGE-SC, the return stack or ITTAGE, and to a taken or
+       a not-taken end
+   * - ``fuse_lui_addi_cache``, ``fuse_auipc_jalr_cache``,
+       ``fuse_slli_srli_cache``, and the same with ``_uop``
+     - ``lvf_ifu``
+     - a fused pair of each kind is written to the instruction buffer from the
+       cache path and from the micro-op path
+   * - ``split_page_fault``
+     - ``lvf_ifu``
+     - a 32-bit instruction across a page is written with a page fault on its
+       second half
+   * - ``icache_tag_parity``, ``icache_data_parity``
+     - ``lvf_fetch_mem``
+     - a tag or data parity error in an F2 lookup
+   * - ``uop_tag_parity``, ``uop_data_parity``
+     - ``lvf_uop_cache``
+     - a tag or data parity error in a U3 decision
+   * - ``mshr_all_busy``
+     - ``lvf_fetch_mem``
+     - every MSHR busy
+   * - ``fence_i``, ``fence_i_fill_in_flight``
+     - ``lvf_fetch_mem``
+     - a ``fence.i`` redirect, alone and with a fill in flight. The
+       programs rewrite their code before each ``fence.i``, which the
+       RTL does not see.
+   * - ``sfence_asid_prefetch_walk``
+     - ``lvf_fetch_mem``
+     - ``sfence.vma`` with an ASID while the prefetch walk slot is busy
+   * - ``full_queue_stalled_redirect``
+     - ``lvf_top``
+     - a back-end redirect while the FTQ holds 63 or 64 entries and
+       ``dlv_ready`` is low
+   * - ``reset_with_fills``, ``reset_with_walks``, ``reset_with_prefetch``,
+       ``reset_with_queue``, ``reset_with_ibuf``
+     - ``lvf_top``
+     - ``rst_n`` falls with an MSHR busy, a demand walk, prefetch work, FTQ
+       entries or ops in the instruction buffer
+
+Results
+~~~~~~~
+
+The table gives the figures of ``make coverage`` at this commit, over 236 runs of the
+154 tests of ``make test`` that run under Verilator. 233 passed, and the
+three that failed are known issues, two of which wrote coverage data. All
+40 cover points were hit.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Lines reached
+     - Branches reached
+   * - ``rtl/bpu``
+     - 950 of 951, 99.9%
+     - 317 of 320, 99.1%
+   * - ``rtl/ftq``
+     - 394 of 406, 97.0%
+     - 142 of 148, 95.9%
+   * - ``rtl/commit``
+     - 229 of 229, 100%
+     - 56 of 59, 94.9%
+   * - ``rtl/mem``
+     - 710 of 710, 100%
+     - 274 of 277, 98.9%
+   * - ``rtl/ifu``
+     - 765 of 768, 99.6%
+     - 238 of 240, 99.2%
+   * - ``rtl/uop``
+     - 395 of 397, 99.5%
+     - 123 of 125, 98.4%
+   * - ``rtl/regs``
+     - 115 of 117, 98.3%
+     - 39 of 40, 97.5%
+   * - ``rtl/common`` and ``rtl/if``
+     - 47 of 47, 100%
+     - 28 of 28, 100%
+   * - ``rtl/top``
+     - 32 of 32, 100%
+     - no branch points
+   * - Block
+     - 3,637 of 3,657, 99.5%
+     - 1,217 of 1,237, 98.4%
+
+The 20 lines and 20 branches that no run reached are listed in
+``build/coverage/holes.txt``. Twelve of the lines are in ``lvf_ftq_control``:
+an override that moves the IFU, prefetch or writeback pointer back in a cycle
+in which that pointer does not advance. The others are the saturation of
+``PARITY_ERRORS``, which needs 2^32 errors, a micro-op branch target that
+carries forward into the upper PC bits, the ``END_FALSE_HIT`` case of the
+check stage, and one line each of the BPU's s1 valid bit and the IFU's
+pending request. No test aims at them yet, and none is excluded.
+
+From an empty ``build/coverage`` folder, with the test programs already
+built, ``make -j3 COV_JOBS=2 coverage`` took 32 min 44 s on the 8-core
+machine while other jobs held its load average at 40 to 50. The two
+top-level builds took 26 min of it, and the runs about 7 min. The target has
+not been timed at ``-j8`` or on an idle machine.
+
 Limits
 ------
 
@@ -938,16 +1137,17 @@ The following are not checked, or are checked only in part.
   comparison.
 * Coincidences of back-end redirects with IFU redirects and overrides are
   sought by random timing in ``top_collide``, ``top_collide_tage`` and
-  ``top_collide_calls``, and their occurrence is not observed at the ports.
+  ``top_collide_calls``. Their occurrence is not observed at the ports, and
+  the cover points of ``make coverage`` count it over all runs together.
 * A jump predicted not taken ends the block, and the interface does not say
   which op follows it, so the path after it is not checked.
 * PMP regions in the programs are aligned to 4 KiB, because the block checks
   PMP per 64-byte line and QEMU per 4 bytes.
 * ``axi_arprot`` bit 0 is not compared with the privilege of the fetch.
-* No covergroup is written yet, so the column "Aimed at" above names what a
-  test's stimulus is meant to reach, not a measured cover point. Only the
-  tests with a ``reach`` scenario count what they reached, and only as far
-  as the scenario table says.
+* The column "Aimed at" above names what a test's stimulus is meant to
+  reach. The cover points of ``make coverage`` are counted over all runs
+  together, not per test, and only the tests with a ``reach`` scenario
+  count what they reached alone, as far as the scenario table says.
 * Whether a predictor held an entry is not seen at the ports. The count of
   ``top_review_s2`` relies on the next-line predictor guessing taken after a
   taken pass while the bimodal counter stays below 2, and the count of

@@ -69,6 +69,8 @@ named beside it, on the RTL of this commit.
 | Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 16.6% fewer empty cycles, 15.3% fewer cycles | `make test-top_pf_cold` |
+| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 97.0% (FTQ) to 100% per unit, 99.5% for the block; branches 94.9% (commit) to 100%, 98.4% for the block | `make coverage` |
+| Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
@@ -102,6 +104,7 @@ make -k -j$(nproc) lint test elab mutants-ci vl-smoke formal
 | `make mutants`, `make mutants-ci` | the mutant table (`doc/mutants.rst`) |
 | `make formal` | the FTQ proofs at eight entries (`doc/formal.rst`) |
 | `make vl-smoke`, `make vl-test-NAME` | top-level tests under Verilator (`doc/verification.rst`) |
+| `make coverage` | every simulation test under Verilator with line, branch and cover-point coverage, and its report (`doc/verification.rst`, Coverage) |
 | `make synth`, `make synth-UNIT` | synthesis and timing at the slow corner |
 
 The test programs are built from `dv/tests/cases` with the RISC-V cross
@@ -128,9 +131,8 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 
 Checks not built yet:
 
-- The `coverage` target, and place and route (`make pnr`) with the
-  equivalence check of the routed netlist. The top-level tests run under
-  Verilator (`make vl-test`), which is the step that coverage needs.
+- Place and route (`make pnr`) with the equivalence check of the routed
+  netlist.
 - Formal proofs of progress within a bound, and of completion by op, are not
   written (`doc/formal.rst`, What is not proved). No proof covers the
   return stack, the micro-op cache, the prefetcher or the request queue's
@@ -184,6 +186,21 @@ Misses and weaknesses:
   cycles in which the demand path leaves the tag arrays idle, and
   prefetches of blocks that an IFU redirect or an override removes still
   read their lines (`doc/memory.rst`, Prefetcher).
+- Under Verilator, `bpu_random_init` seed 5 fails its first check after an
+  s3 override: the next entry starts at 0x8004322c, where the testbench
+  expects the override's next PC 0x275628b5ce830. There `@random-init`
+  starts every variable of the design and the testbench from random values.
+  The cause is not found. `top_uop_paths` seed 2 fails its window bound
+  there as seed 1 does in the simulator. `make coverage` lists both in
+  `dv/coverage/known_issues.txt`.
+- `plru`, `fifo` and `fifo_random_init` do not run under Verilator 5.052
+  (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
+  them out. The top-level tests reach both pieces.
+- `make coverage` leaves 20 lines and 20 branches unreached, 12 of the
+  lines in the FTQ's pointer moves on an override while a pointer holds
+  (`doc/verification.rst`, Coverage). It took 32 min 44 s at `-j3` on the
+  shared machine, which is over the 15 minutes aimed at, and it has not been
+  timed at `-j8`.
 - The counter tests check the instruction cache, ITLB, micro-op and
   prefetch counters against bounds only, and never reach the high words.
 - An FTB fill is dropped when more than 16 writes of its bank happen between
