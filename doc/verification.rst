@@ -25,8 +25,8 @@ encodings.
 
 You need ``gcc-riscv64-unknown-elf``, ``qemu-system-misc`` and Python 3 for
 the programs, and the simulator named in ``tools/``. The top-level tests
-also run under Verilator 5.052, which is used for coverage (see "Running
-under Verilator").
+also run under Verilator 5.052 (see "Running under Verilator"), and
+``make coverage`` runs the simulation tests under it (see "Coverage").
 
 Programs and traces
 -------------------
