@@ -1,6 +1,6 @@
 # Memory-side unit tests
 
-LVF_MEM_TB_LISTS := rtl/common/common.f rtl/mem/mem.f rtl/chk/mem_chk.f dv/mem/mem_tb.f
+LVF_MEM_TB_LISTS := rtl/common/common.f rtl/mem/mem.f rtl/chk/mem_chk.f rtl/chk/mshr_chk.f rtl/chk/rq_kill_chk.f dv/mem/mem_tb.f
 
 $(call lvf_sim_test,mem_smoke,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1,+test=mem_smoke)
 $(call lvf_sim_test,mem_hit_offsets,$(LVF_MEM_TB_LISTS),lvf_mem_tb,,1 2,+test=mem_hit_offsets)

@@ -1,0 +1,22 @@
+// FTQ progress checker binding
+
+bind lvf_ftq lvf_ftq_progress_checker #(
+    .ENTRIES(ENTRIES)
+) u_ftq_progress_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .bpu_ptr      (bpu_ptr),
+    .ifu_ptr      (ifu_ptr),
+    .commit_ptr   (commit_ptr),
+    .req_ready    (ifu.req_ready),
+    .req_fire     (req_fire),
+    .redirect_fire(redirect_fire),
+    .override_fire(override_fire),
+    .be_valid     (be_redirect.valid),
+    .be_ptr       (be_redirect.ptr),
+    .wb_valid     (ifu.wb_valid),
+    .wb_redirect  (ifu.wb_redirect),
+    .wb_ptr       (ifu.wb_ptr),
+    .restart_valid(bpu.restart.valid),
+    .restart_ptr  (bpu.restart.ptr)
+);

@@ -1,0 +1,114 @@
+// FTQ progress checker
+
+module lvf_ftq_progress_checker
+  import lvf_pkg::*;
+#(
+    parameter int unsigned ENTRIES = 64,
+    // Cycles an entry may wait at ifu_ptr while the IFU is ready
+    parameter int unsigned SEND_BOUND = 0
+) (
+    input logic     clk,
+    input logic     rst_n,
+    input ftq_ptr_t bpu_ptr,
+    input ftq_ptr_t ifu_ptr,
+    input ftq_ptr_t commit_ptr,
+    input logic     req_ready,
+    input logic     req_fire,
+    input logic     redirect_fire,
+    input logic     override_fire,
+    input logic     be_valid,
+    input ftq_ptr_t be_ptr,
+    input logic     wb_valid,
+    input logic     wb_redirect,
+    input ftq_ptr_t wb_ptr,
+    input logic     restart_valid,
+    input ftq_ptr_t restart_ptr
+);
+
+  localparam int unsigned IDX_W = $clog2(ENTRIES);
+  localparam int unsigned POS_W = IDX_W + 1;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  function automatic pos_t pos(ftq_ptr_t ptr);
+    return {ptr.wrap, ptr.idx[IDX_W-1:0]};
+  endfunction
+
+  pos_t ifu_age;
+  pos_t bpu_age;
+  pos_t wb_age;
+
+  assign ifu_age = pos(ifu_ptr) - pos(commit_ptr);
+  assign bpu_age = pos(bpu_ptr) - pos(commit_ptr);
+  assign wb_age  = pos(wb_ptr) - pos(commit_ptr);
+
+  // An entry waits at ifu_ptr with the IFU ready and no redirect or override
+  logic waiting;
+
+  assign waiting = ifu_age < bpu_age && req_ready && !redirect_fire && !override_fire;
+
+  // A redirect that the FTQ must take: a back-end redirect, or an IFU
+  // redirect of a sent entry when no back-end redirect is offered
+  logic     asked;
+  ftq_ptr_t asked_ptr;
+
+  assign asked = be_valid || (wb_valid && wb_redirect && wb_age < ifu_age);
+  assign asked_ptr = be_valid ? be_ptr : wb_ptr;
+
+`ifdef LVF_FORMAL
+
+  localparam int unsigned WAIT_W = $clog2(SEND_BOUND + 2);
+
+  // Count the cycles an entry waits unsent
+  logic [WAIT_W-1:0] wait_cycles;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !waiting || req_fire) begin
+      wait_cycles <= '0;
+    end else if (wait_cycles <= WAIT_W'(SEND_BOUND)) begin
+      wait_cycles <= wait_cycles + WAIT_W'(1);
+    end
+  end
+
+  // Last cycle's redirect
+  logic     asked_q;
+  ftq_ptr_t asked_ptr_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      asked_q     <= 1'b0;
+      asked_ptr_q <= '0;
+    end else begin
+      asked_q     <= asked;
+      asked_ptr_q <= asked_ptr;
+    end
+  end
+
+  logic send_ok;
+  logic restart_ok;
+
+  assign send_ok = !waiting || req_fire || wait_cycles < WAIT_W'(SEND_BOUND);
+  assign restart_ok = !asked_q || (restart_valid && restart_ptr == asked_ptr_q);
+
+  assert property (@(posedge clk) !rst_n || send_ok);
+  assert property (@(posedge clk) !rst_n || restart_ok);
+
+`else
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Bounded send, and a restart in the cycle after a redirect
+  send_within_bound :
+  assert property (not ((waiting && !req_fire) [* SEND_BOUND + 1]))
+  else $error("FTQ entry waited unsent with the IFU ready");
+
+  restart_next_cycle :
+  assert property (asked |=> restart_valid && restart_ptr == $past(asked_ptr))
+  else $error("BPU restart late or for another entry after a redirect");
+
+`endif
+
+endmodule

@@ -1,0 +1,16 @@
+// Instruction buffer flow checker binding
+
+bind lvf_ibuf lvf_ibuf_flow_checker u_ibuf_flow_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .flush_valid  (flush.valid),
+    .flush_backend(flush.backend),
+    .enq_valid    (ifu.enq_valid),
+    .enq_ready    (ifu.enq_ready),
+    .enq_mask     (ifu.enq_mask),
+    .enq_ops      (ifu.enq_ops),
+    .empty        (ifu.empty),
+    .dlv_valid    (dlv_valid),
+    .dlv_ready    (dlv_ready),
+    .dlv_op       (dlv_op)
+);

@@ -1,0 +1,234 @@
+// Request queue kill checker
+
+module lvf_rq_kill_checker
+  import lvf_pkg::*;
+  import lvf_mem_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   push,
+    input ftq_ptr_t               push_ptr,
+    input rq_idx_t                push_idx,
+    input logic                   space,
+    input rq_idx_t                head,
+    input logic                   replay_valid,
+    input rq_idx_t                replay_idx,
+    input logic                   replay_take,
+    input rq_idx_t                f2_idx,
+    input logic                   f2_answer,
+    input logic                   f2_wait,
+    input logic                   kill_valid,
+    input logic                   kill_all,
+    input ftq_ptr_t               kill_ptr,
+    input logic    [RQ_DEPTH-1:0] valid,
+    input logic    [RQ_DEPTH-1:0] dead
+);
+
+  typedef logic [RQ_DEPTH-1:0] rq_mask_t;
+
+  function automatic logic hit(ftq_ptr_t ptr, logic all, logic ptr_kill, ftq_ptr_t at);
+    return all || (ptr_kill && ftq_younger(ptr, at));
+  endfunction
+
+  // Slots from first, count of them, going round the end
+  function automatic rq_mask_t run(rq_idx_t first, logic [RQ_IDX_W:0] count);
+    rq_mask_t mask;
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      mask[rq_idx_t'(first+rq_idx_t'(k))] = (RQ_IDX_W + 1)'(k) < count;
+    end
+    return mask;
+  endfunction
+
+  // Requests held: pushed and neither answered nor killed
+  rq_mask_t                 held;
+  ftq_ptr_t [RQ_DEPTH-1:0]  held_ptr;
+  rq_idx_t                  oldest;
+  logic     [RQ_IDX_W:0]    held_count;
+  logic     [RQ_IDX_W:0]    dead_count;
+  rq_mask_t                 killed;
+  logic                     push_killed;
+
+  always_comb begin
+    held_count = '0;
+    dead_count = '0;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      held_count = held_count + (RQ_IDX_W + 1)'(held[i]);
+      dead_count = dead_count + (RQ_IDX_W + 1)'(dead[i]);
+      killed[i]  = held[i] && hit(held_ptr[i], kill_all, kill_valid, kill_ptr);
+    end
+  end
+
+  assign push_killed = hit(push_ptr, kill_all, kill_valid, kill_ptr);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      held   <= '0;
+      oldest <= '0;
+    end else begin
+      for (int i = 0; i < RQ_DEPTH; i++) begin
+        if (push && push_idx == rq_idx_t'(i)) begin
+          held[i] <= !push_killed;
+        end else if (killed[i] || (f2_answer && f2_idx == rq_idx_t'(i))) begin
+          held[i] <= 1'b0;
+        end
+      end
+      oldest <= oldest + rq_idx_t'(f2_answer);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (push && push_idx == rq_idx_t'(i)) begin
+        held_ptr[i] <= push_ptr;
+      end
+    end
+  end
+
+  // Slots killed last cycle, which must be gone now
+  rq_mask_t dead_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dead_q <= '0;
+    end else begin
+      for (int i = 0; i < RQ_DEPTH; i++) begin
+        dead_q[i] <= dead[i] && !(push && push_idx == rq_idx_t'(i));
+      end
+    end
+  end
+
+  logic live_ok;
+  logic removed_ok;
+  logic order_ok;
+  logic push_ok;
+  logic replay_ok;
+
+  assign live_ok = (valid & ~dead) == held;
+  assign removed_ok = (dead_q & valid) == '0;
+  assign order_ok = head == oldest && held == run(oldest, held_count) &&
+      dead == run(oldest + rq_idx_t'(held_count), dead_count);
+  assign push_ok = !push || (held_count < (RQ_IDX_W + 1)'(RQ_DEPTH) &&
+      push_idx == oldest + rq_idx_t'(held_count));
+  assign replay_ok = !replay_valid || (held[replay_idx] && !killed[replay_idx]);
+
+  // Neighbour protocol: F2 answers only the oldest held request and parks
+  // only held ones, a push follows an accept with space, requests come in
+  // FTQ order, a pointer kill lies within one FTQ length of the requests,
+  // and only an offered replay is taken
+  localparam int unsigned POS_W = FTQ_IDX_W + 1;
+
+  typedef logic [POS_W-1:0] pos_t;
+
+  logic     space_q;
+  ftq_ptr_t first_ptr;
+  ftq_ptr_t last_ptr;
+  pos_t     kill_ahead;
+  pos_t     kill_behind;
+  logic     kill_window_ok;
+  rq_mask_t younger_than_held;
+  logic     answer_ok;
+  logic     wait_ok;
+  logic     accept_ok;
+  logic     push_order_ok;
+  logic     take_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      space_q <= 1'b0;
+    end else begin
+      space_q <= space;
+    end
+  end
+
+  always_comb begin
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      younger_than_held[i] = !held[i] || ftq_younger(push_ptr, held_ptr[i]);
+    end
+  end
+
+  assign first_ptr = held_count != '0 ? held_ptr[oldest] : push_ptr;
+  assign last_ptr = push ? push_ptr : held_ptr[oldest+rq_idx_t'(held_count-1'b1)];
+  assign kill_ahead = pos_t'(kill_ptr) - pos_t'(first_ptr);
+  assign kill_behind = pos_t'(last_ptr) - pos_t'(kill_ptr);
+  assign kill_window_ok = !kill_valid || kill_all || (held_count == '0 && !push) ||
+      kill_ahead < pos_t'(FTQ_ENTRIES) || kill_behind < pos_t'(FTQ_ENTRIES);
+
+  assign answer_ok = !f2_answer || (held[f2_idx] && f2_idx == oldest);
+  assign wait_ok = !f2_wait || (held[f2_idx] && !f2_answer);
+  assign accept_ok = !push || space_q;
+  assign push_order_ok = !push || younger_than_held == '1;
+  assign take_ok = !replay_take || replay_valid;
+
+`ifdef LVF_FORMAL
+
+  assert property (@(posedge clk) !rst_n || live_ok);
+  assert property (@(posedge clk) !rst_n || removed_ok);
+  assert property (@(posedge clk) !rst_n || order_ok);
+  assert property (@(posedge clk) !rst_n || push_ok);
+  assert property (@(posedge clk) !rst_n || replay_ok);
+
+  assume property (@(posedge clk) !rst_n || answer_ok);
+  assume property (@(posedge clk) !rst_n || wait_ok);
+  assume property (@(posedge clk) !rst_n || accept_ok);
+  assume property (@(posedge clk) !rst_n || push_order_ok);
+  assume property (@(posedge clk) !rst_n || take_ok);
+  assume property (@(posedge clk) !rst_n || kill_window_ok);
+
+`else
+
+  default clocking @(posedge clk);
+  endclocking
+
+  default disable iff (!rst_n);
+
+  // Kills take effect in the next cycle and remove the request after it
+  live_matches_held :
+  assert property (live_ok)
+  else $error("request queue live set differs from the requests not answered or killed");
+
+  dead_removed :
+  assert property (removed_ok)
+  else $error("killed request still in the request queue two cycles after its kill");
+
+  // Live requests from the head in order, the dead ones behind them
+  queue_order :
+  assert property (order_ok)
+  else $error("request queue order broken or a dead request ahead of a live one");
+
+  push_behind_live :
+  assert property (push_ok)
+  else $error("request pushed over a live request or into a full queue");
+
+  // A killed request never goes back to F1
+  replay_not_killed :
+  assert property (replay_ok)
+  else $error("request queue replays a killed request");
+
+  // Neighbour protocol
+  answer_oldest :
+  assert property (answer_ok)
+  else $error("F2 answered a request other than the oldest held one");
+
+  wait_held :
+  assert property (wait_ok)
+  else $error("F2 parked a request that is not held");
+
+  push_after_space :
+  assert property (accept_ok)
+  else $error("request pushed without room when it was accepted");
+
+  push_in_ftq_order :
+  assert property (push_order_ok)
+  else $error("request pushed older than a held request");
+
+  kill_within_ftq :
+  assert property (kill_window_ok)
+  else $error("kill pointer more than one FTQ length from a held request");
+
+  replay_taken_when_offered :
+  assert property (take_ok)
+  else $error("replay taken while none was offered");
+
+`endif
+
+endmodule

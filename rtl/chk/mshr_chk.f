@@ -1,0 +1,2 @@
+rtl/chk/lvf_mshr_checker.sv
+rtl/chk/lvf_mshr_bind.sv

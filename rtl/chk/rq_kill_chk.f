@@ -1,0 +1,2 @@
+rtl/chk/lvf_rq_kill_checker.sv
+rtl/chk/lvf_rq_kill_bind.sv
