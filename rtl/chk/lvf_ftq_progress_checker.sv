@@ -93,6 +93,31 @@ module lvf_ftq_progress_checker
   assert property (@(posedge clk) !rst_n || send_ok);
   assert property (@(posedge clk) !rst_n || restart_ok);
 
+`ifdef LVF_FORMAL_COVER
+
+  logic fired_q;
+  logic be_asked_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fired_q    <= 1'b0;
+      be_asked_q <= 1'b0;
+    end else begin
+      fired_q    <= waiting && req_fire;
+      be_asked_q <= asked && be_valid;
+    end
+  end
+
+  // Sends back to back, and a restart after each kind of redirect
+  reach_send_streak :
+  cover property (@(posedge clk) rst_n && fired_q && waiting && req_fire);
+  reach_backend_restart :
+  cover property (@(posedge clk) rst_n && asked_q && be_asked_q && restart_valid);
+  reach_ifu_restart :
+  cover property (@(posedge clk) rst_n && asked_q && !be_asked_q && restart_valid);
+
+`endif
+
 `else
 
   default clocking @(posedge clk);

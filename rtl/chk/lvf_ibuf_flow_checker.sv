@@ -14,6 +14,16 @@ module lvf_ibuf_flow_checker
     input logic                                  empty,
     input logic   [DELIVER_LANES-1:0]            dlv_valid,
     input logic                                  dlv_ready,
+`ifdef LVF_FORMAL
+    // Buffer state, read only by the proof's lemmas
+    input fe_op_t                                entries    [IBUF_ENTRIES/IFU_OPS_MAX][IFU_OPS_MAX],
+    input logic   [$clog2(IBUF_ENTRIES/IFU_OPS_MAX)-1:0] rd_row,
+    input logic   [$clog2(IBUF_ENTRIES/IFU_OPS_MAX)-1:0] wr_row,
+    input logic   [$clog2(IFU_OPS_MAX)-1:0]      rd_bank,
+    input logic   [$clog2(IFU_OPS_MAX)-1:0]      wr_bank,
+    input logic   [$clog2(IBUF_ENTRIES+1)-1:0]   count,
+    input logic   [DELIVER_LANES-1:0]            dlv_valid_q,
+`endif
     input fe_op_t [DELIVER_LANES-1:0]            dlv_op
 );
 
@@ -100,6 +110,143 @@ module lvf_ibuf_flow_checker
 
   // Neighbour protocol, assumed in the proofs
   assume property (@(posedge clk) !rst_n || mask_ok);
+
+  // Marking rules: no op carries both marks, A is pushed at most once and B
+  // at most once in a trace, and B never ahead of A. The flags survive
+  // reset, so that one trace holds one pair.
+  logic a_done = 1'b0;
+  logic b_done = 1'b0;
+  logic a_seen;
+  logic b_seen;
+  logic marks_ok;
+
+  always_comb begin
+    a_seen   = a_done;
+    b_seen   = b_done;
+    marks_ok = 1'b1;
+    for (int i = 0; i < IFU_OPS_MAX; i++) begin
+      if (enq_ops[i].raw[1:0] == 2'b11) begin
+        marks_ok = 1'b0;
+      end
+      if (push && enq_mask[i] && enq_ops[i].raw[1:0] == MARK_A) begin
+        marks_ok = marks_ok && !a_seen;
+        a_seen   = 1'b1;
+      end
+      if (push && enq_mask[i] && enq_ops[i].raw[1:0] == MARK_B) begin
+        marks_ok = marks_ok && !b_seen && a_seen;
+        b_seen   = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    a_done <= a_seen;
+    b_done <= b_seen;
+  end
+
+  assume property (@(posedge clk) marks_ok);
+
+  // Lemmas that make the proof inductive: the marks held sit once each in
+  // the delivery register or the live entries, A ahead of B, and the
+  // pointers and count agree
+  localparam int unsigned ROWS = IBUF_ENTRIES / IFU_OPS_MAX;
+  localparam int unsigned LIN_W = $clog2(IBUF_ENTRIES);
+  localparam int unsigned SPOT_W = $clog2(IBUF_ENTRIES + DELIVER_LANES);
+
+  typedef logic [LIN_W-1:0] lin_t;
+  typedef logic [SPOT_W-1:0] spot_t;
+
+  lin_t        rd_lin;
+  lin_t        wr_lin;
+  lin_t        wr_expected;
+  logic [LIN_W:0] wr_sum;
+  logic [2:0]  a_count;
+  logic [2:0]  b_count;
+  spot_t       a_spot;
+  spot_t       b_spot;
+
+  assign rd_lin = lin_t'(rd_row) * lin_t'(IFU_OPS_MAX) + lin_t'(rd_bank);
+  assign wr_lin = lin_t'(wr_row) * lin_t'(IFU_OPS_MAX) + lin_t'(wr_bank);
+  assign wr_sum = (LIN_W + 1)'(rd_lin) + (LIN_W + 1)'(count);
+  assign wr_expected = wr_sum >= (LIN_W + 1)'(IBUF_ENTRIES) ?
+      lin_t'(wr_sum - (LIN_W + 1)'(IBUF_ENTRIES)) : lin_t'(wr_sum);
+
+  always_comb begin
+    a_count = '0;
+    b_count = '0;
+    a_spot  = '0;
+    b_spot  = '0;
+    for (int j = 0; j < DELIVER_LANES; j++) begin
+      if (dlv_valid_q[j] && dlv_op[j].raw[1:0] == MARK_A) begin
+        a_count = a_count + 3'd1;
+        a_spot  = a_spot | spot_t'(j);
+      end
+      if (dlv_valid_q[j] && dlv_op[j].raw[1:0] == MARK_B) begin
+        b_count = b_count + 3'd1;
+        b_spot  = b_spot | spot_t'(j);
+      end
+    end
+    for (int e = 0; e < IBUF_ENTRIES; e++) begin
+      lin_t distance;
+      distance = lin_t'(e) >= rd_lin ? lin_t'(e) - rd_lin :
+          lin_t'((LIN_W + 1)'(e + IBUF_ENTRIES) - (LIN_W + 1)'(rd_lin));
+      if (distance < lin_t'(count)) begin
+        if (entries[e/IFU_OPS_MAX][e%IFU_OPS_MAX].raw[1:0] == MARK_A) begin
+          a_count = a_count + 3'd1;
+          a_spot  = a_spot | (spot_t'(distance) + spot_t'(DELIVER_LANES));
+        end
+        if (entries[e/IFU_OPS_MAX][e%IFU_OPS_MAX].raw[1:0] == MARK_B) begin
+          b_count = b_count + 3'd1;
+          b_spot  = b_spot | (spot_t'(distance) + spot_t'(DELIVER_LANES));
+        end
+      end
+    end
+  end
+
+  logic held_once_ok;
+  logic held_order_ok;
+  logic pointers_ok;
+  logic lanes_ok;
+  logic done_ok;
+
+  assign held_once_ok = a_count == 3'(a_in) && b_count == 3'(b_in);
+  assign held_order_ok = !(a_in && b_in) || a_spot < b_spot;
+  assign pointers_ok = rd_row < ROWS && wr_row < ROWS && count <= IBUF_ENTRIES &&
+      wr_lin == wr_expected;
+  assign lanes_ok = (dlv_valid_q & (dlv_valid_q + 1'b1)) == '0;
+  assign done_ok = (!a_in || a_done) && (!b_in || b_done) && (!b_done || a_done);
+
+  assert property (@(posedge clk) !rst_n || held_once_ok);
+  assert property (@(posedge clk) !rst_n || held_order_ok);
+  assert property (@(posedge clk) !rst_n || pointers_ok);
+  assert property (@(posedge clk) !rst_n || lanes_ok);
+  assert property (@(posedge clk) !rst_n || done_ok);
+
+`ifdef LVF_FORMAL_COVER
+
+  // Count the cycles A waits, to show B delivered long after A
+  logic [5:0] a_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !a_in) begin
+      a_wait <= '0;
+    end else if (a_wait != '1) begin
+      a_wait <= a_wait + 6'd1;
+    end
+  end
+
+  // Both marks in one bundle, the buffer full with both marks inside, a
+  // flush of the marks, and B after A in a later bundle
+  reach_pair_one_bundle :
+  cover property (@(posedge clk) rst_n && a_lane != '0 && b_lane != '0);
+  reach_full_marked :
+  cover property (@(posedge clk) rst_n && !enq_ready && a_in && b_in && a_wait >= 6'd4);
+  reach_flush_marked :
+  cover property (@(posedge clk) rst_n && flush_now && a_in && b_in);
+  reach_pair_apart :
+  cover property (@(posedge clk) rst_n && b_lane != '0 && !a_in && a_lane == '0);
+
+`endif
 
 `else
 

@@ -18,5 +18,7 @@ bind lvf_fetch_rq lvf_rq_kill_checker u_rq_kill_checker (
     .kill_all    (kill_all),
     .kill_ptr    (kill_ptr),
     .valid       (valid_q),
-    .dead        (dead_q)
+    .dead        (dead_q),
+    .count       (count_q),
+    .ptr         (ptr_q)
 );

@@ -20,21 +20,23 @@ module lvf_rq_kill_checker
     input logic                   kill_valid,
     input logic                   kill_all,
     input ftq_ptr_t               kill_ptr,
-    input logic    [RQ_DEPTH-1:0] valid,
-    input logic    [RQ_DEPTH-1:0] dead
+    input logic     [  RQ_DEPTH-1:0] valid,
+    input logic     [  RQ_DEPTH-1:0] dead,
+    input logic     [RQ_COUNT_W-1:0] count,
+    input ftq_ptr_t [  RQ_DEPTH-1:0] ptr
 );
 
   typedef logic [RQ_DEPTH-1:0] rq_mask_t;
 
-  function automatic logic hit(ftq_ptr_t ptr, logic all, logic ptr_kill, ftq_ptr_t at);
-    return all || (ptr_kill && ftq_younger(ptr, at));
+  function automatic logic hit(ftq_ptr_t request, logic all, logic ptr_kill, ftq_ptr_t at);
+    return all || (ptr_kill && ftq_younger(request, at));
   endfunction
 
   // Slots from first, count of them, going round the end
-  function automatic rq_mask_t run(rq_idx_t first, logic [RQ_IDX_W:0] count);
+  function automatic rq_mask_t run(rq_idx_t first, logic [RQ_IDX_W:0] length);
     rq_mask_t mask;
     for (int k = 0; k < RQ_DEPTH; k++) begin
-      mask[rq_idx_t'(first+rq_idx_t'(k))] = (RQ_IDX_W + 1)'(k) < count;
+      mask[rq_idx_t'(first+rq_idx_t'(k))] = (RQ_IDX_W + 1)'(k) < length;
     end
     return mask;
   endfunction
@@ -102,6 +104,32 @@ module lvf_rq_kill_checker
   logic order_ok;
   logic push_ok;
   logic replay_ok;
+  logic count_ok;
+  logic ptr_ok;
+  logic sorted_ok;
+
+  // The count covers the dead requests until they are removed, and each held
+  // request keeps its pointer. The held pointers run in FTQ order from the
+  // oldest, within one FTQ length.
+  assign count_ok = count == RQ_COUNT_W'(held_count) + RQ_COUNT_W'(dead_count);
+
+  always_comb begin
+    ptr_ok    = 1'b1;
+    sorted_ok = 1'b1;
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (held[i] && ptr[i] != held_ptr[i]) begin
+        ptr_ok = 1'b0;
+      end
+    end
+    for (int k = 1; k < RQ_DEPTH; k++) begin
+      rq_idx_t slot;
+      slot = oldest + rq_idx_t'(k);
+      if ((RQ_IDX_W + 1)'(k) < held_count && (!ftq_younger(held_ptr[slot], held_ptr[slot-1'b1]) ||
+          !ftq_younger(held_ptr[slot], held_ptr[oldest]))) begin
+        sorted_ok = 1'b0;
+      end
+    end
+  end
 
   assign live_ok = (valid & ~dead) == held;
   assign removed_ok = (dead_q & valid) == '0;
@@ -166,6 +194,9 @@ module lvf_rq_kill_checker
   assert property (@(posedge clk) !rst_n || order_ok);
   assert property (@(posedge clk) !rst_n || push_ok);
   assert property (@(posedge clk) !rst_n || replay_ok);
+  assert property (@(posedge clk) !rst_n || count_ok);
+  assert property (@(posedge clk) !rst_n || ptr_ok);
+  assert property (@(posedge clk) !rst_n || sorted_ok);
 
   assume property (@(posedge clk) !rst_n || answer_ok);
   assume property (@(posedge clk) !rst_n || wait_ok);
@@ -173,6 +204,35 @@ module lvf_rq_kill_checker
   assume property (@(posedge clk) !rst_n || push_order_ok);
   assume property (@(posedge clk) !rst_n || take_ok);
   assume property (@(posedge clk) !rst_n || kill_window_ok);
+
+`ifdef LVF_FORMAL_COVER
+
+  logic removed_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      removed_q <= 1'b0;
+    end else begin
+      removed_q <= kill_valid && killed != '0;
+    end
+  end
+
+  // A pointer kill of part of a full queue, a push killed and a push kept in
+  // a kill cycle, a push over a dead slot, and a replay after a kill
+  reach_partial_kill_full :
+  cover property (@(posedge clk) rst_n && kill_valid && !kill_all && held == '1 &&
+                  killed != '0 && killed != held);
+  reach_push_killed :
+  cover property (@(posedge clk) rst_n && push && kill_valid && !kill_all && push_killed);
+  reach_push_kept :
+  cover property (@(posedge clk) rst_n && push && kill_valid && !kill_all && !push_killed &&
+                  held != '0);
+  reach_push_over_dead :
+  cover property (@(posedge clk) rst_n && push && dead[push_idx]);
+  reach_replay_after_kill :
+  cover property (@(posedge clk) rst_n && removed_q && replay_valid && held != '0);
+
+`endif
 
 `else
 
@@ -203,6 +263,19 @@ module lvf_rq_kill_checker
   replay_not_killed :
   assert property (replay_ok)
   else $error("request queue replays a killed request");
+
+  // Occupancy, stored pointers and their order
+  count_matches :
+  assert property (count_ok)
+  else $error("request queue count differs from the held and dead requests");
+
+  pointer_kept :
+  assert property (ptr_ok)
+  else $error("request queue changed the pointer of a held request");
+
+  held_in_ftq_order :
+  assert property (sorted_ok)
+  else $error("held requests out of FTQ order");
 
   // Neighbour protocol
   answer_oldest :

@@ -1,0 +1,2 @@
+rtl/ifu/lvf_ibuf.sv
+dv/formal/lvf_ibuf_formal.sv
