@@ -23,7 +23,7 @@ prep -top lvf_ibuf_formal
 
 # Count the properties, so that a lost define or bind cannot pass an empty
 # proof and an added assumption is seen
-prove: select -assert-count 9 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 10 t:$check r:FLAVOR=assert %i
 prove: select -assert-count 3 t:$check r:FLAVOR=assume %i
 cover: select -assert-count 4 t:$check r:FLAVOR=cover %i
 

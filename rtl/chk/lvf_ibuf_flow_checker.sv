@@ -151,19 +151,15 @@ module lvf_ibuf_flow_checker
   // pointers and count agree
   localparam int unsigned ROWS = IBUF_ENTRIES / IFU_OPS_MAX;
   localparam int unsigned LIN_W = $clog2(IBUF_ENTRIES);
-  localparam int unsigned SPOT_W = $clog2(IBUF_ENTRIES + DELIVER_LANES);
+  localparam int unsigned LANE_W = $clog2(DELIVER_LANES);
 
   typedef logic [LIN_W-1:0] lin_t;
-  typedef logic [SPOT_W-1:0] spot_t;
+  typedef logic [LANE_W-1:0] lane_t;
 
-  lin_t        rd_lin;
-  lin_t        wr_lin;
-  lin_t        wr_expected;
+  lin_t           rd_lin;
+  lin_t           wr_lin;
+  lin_t           wr_expected;
   logic [LIN_W:0] wr_sum;
-  logic [2:0]  a_count;
-  logic [2:0]  b_count;
-  spot_t       a_spot;
-  spot_t       b_spot;
 
   assign rd_lin = lin_t'(rd_row) * lin_t'(IFU_OPS_MAX) + lin_t'(rd_bank);
   assign wr_lin = lin_t'(wr_row) * lin_t'(IFU_OPS_MAX) + lin_t'(wr_bank);
@@ -171,56 +167,102 @@ module lvf_ibuf_flow_checker
   assign wr_expected = wr_sum >= (LIN_W + 1)'(IBUF_ENTRIES) ?
       lin_t'(wr_sum - (LIN_W + 1)'(IBUF_ENTRIES)) : lin_t'(wr_sum);
 
+  // Live entries: count entries from the read pointer, going round the end
+  logic [IBUF_ENTRIES-1:0] live;
+
   always_comb begin
-    a_count = '0;
-    b_count = '0;
-    a_spot  = '0;
-    b_spot  = '0;
-    for (int j = 0; j < DELIVER_LANES; j++) begin
-      if (dlv_valid_q[j] && dlv_op[j].raw[1:0] == MARK_A) begin
-        a_count = a_count + 3'd1;
-        a_spot  = a_spot | spot_t'(j);
-      end
-      if (dlv_valid_q[j] && dlv_op[j].raw[1:0] == MARK_B) begin
-        b_count = b_count + 3'd1;
-        b_spot  = b_spot | spot_t'(j);
-      end
-    end
     for (int e = 0; e < IBUF_ENTRIES; e++) begin
-      lin_t distance;
-      distance = lin_t'(e) >= rd_lin ? lin_t'(e) - rd_lin :
-          lin_t'((LIN_W + 1)'(e + IBUF_ENTRIES) - (LIN_W + 1)'(rd_lin));
-      if (distance < lin_t'(count)) begin
-        if (entries[e/IFU_OPS_MAX][e%IFU_OPS_MAX].raw[1:0] == MARK_A) begin
-          a_count = a_count + 3'd1;
-          a_spot  = a_spot | (spot_t'(distance) + spot_t'(DELIVER_LANES));
-        end
-        if (entries[e/IFU_OPS_MAX][e%IFU_OPS_MAX].raw[1:0] == MARK_B) begin
-          b_count = b_count + 3'd1;
-          b_spot  = b_spot | (spot_t'(distance) + spot_t'(DELIVER_LANES));
-        end
+      if (count == IBUF_ENTRIES) begin
+        live[e] = 1'b1;
+      end else if (rd_lin <= wr_lin) begin
+        live[e] = lin_t'(e) >= rd_lin && lin_t'(e) < wr_lin;
+      end else begin
+        live[e] = lin_t'(e) >= rd_lin || lin_t'(e) < wr_lin;
       end
     end
   end
+
+  // Find each mark held, and whether it is held twice
+  logic  a_lanes;
+  logic  b_lanes;
+  logic  a_entries;
+  logic  b_entries;
+  logic  a_twice;
+  logic  b_twice;
+  lane_t a_lane_at;
+  lane_t b_lane_at;
+  lin_t  a_entry_at;
+  lin_t  b_entry_at;
+
+  always_comb begin
+    a_lanes    = 1'b0;
+    b_lanes    = 1'b0;
+    a_entries  = 1'b0;
+    b_entries  = 1'b0;
+    a_twice    = 1'b0;
+    b_twice    = 1'b0;
+    a_lane_at  = '0;
+    b_lane_at  = '0;
+    a_entry_at = '0;
+    b_entry_at = '0;
+    for (int j = 0; j < DELIVER_LANES; j++) begin
+      if (dlv_valid_q[j] && dlv_op[j].raw[1:0] == MARK_A) begin
+        a_twice   = a_twice || a_lanes;
+        a_lanes   = 1'b1;
+        a_lane_at = a_lane_at | lane_t'(j);
+      end
+      if (dlv_valid_q[j] && dlv_op[j].raw[1:0] == MARK_B) begin
+        b_twice   = b_twice || b_lanes;
+        b_lanes   = 1'b1;
+        b_lane_at = b_lane_at | lane_t'(j);
+      end
+    end
+    for (int e = 0; e < IBUF_ENTRIES; e++) begin
+      if (live[e] && entries[e/IFU_OPS_MAX][e%IFU_OPS_MAX].raw[1:0] == MARK_A) begin
+        a_twice    = a_twice || a_lanes || a_entries;
+        a_entries  = 1'b1;
+        a_entry_at = a_entry_at | lin_t'(e);
+      end
+      if (live[e] && entries[e/IFU_OPS_MAX][e%IFU_OPS_MAX].raw[1:0] == MARK_B) begin
+        b_twice    = b_twice || b_lanes || b_entries;
+        b_entries  = 1'b1;
+        b_entry_at = b_entry_at | lin_t'(e);
+      end
+    end
+  end
+
+  // Distance of an entry from the read pointer
+  function automatic lin_t ahead(lin_t entry, lin_t from);
+    logic [LIN_W:0] gap;
+    gap = (LIN_W + 1)'(entry) + (LIN_W + 1)'(IBUF_ENTRIES) - (LIN_W + 1)'(from);
+    return gap >= (LIN_W + 1)'(IBUF_ENTRIES) ? lin_t'(gap - (LIN_W + 1)'(IBUF_ENTRIES)) :
+        lin_t'(gap);
+  endfunction
 
   logic held_once_ok;
   logic held_order_ok;
   logic pointers_ok;
   logic lanes_ok;
   logic done_ok;
+  logic flags_ok;
 
-  assign held_once_ok = a_count == 3'(a_in) && b_count == 3'(b_in);
-  assign held_order_ok = !(a_in && b_in) || a_spot < b_spot;
+  assign held_once_ok = (a_lanes || a_entries) == a_in && !a_twice &&
+      (b_lanes || b_entries) == b_in && !b_twice;
+  assign held_order_ok = !(a_in && b_in) || (a_lanes && b_lanes && a_lane_at < b_lane_at) ||
+      (a_lanes && b_entries) ||
+      (a_entries && b_entries && ahead(a_entry_at, rd_lin) < ahead(b_entry_at, rd_lin));
   assign pointers_ok = rd_row < ROWS && wr_row < ROWS && count <= IBUF_ENTRIES &&
       wr_lin == wr_expected;
   assign lanes_ok = (dlv_valid_q & (dlv_valid_q + 1'b1)) == '0;
-  assign done_ok = (!a_in || a_done) && (!b_in || b_done) && (!b_done || a_done);
+  assign done_ok = (!a_in || a_done) && (!b_in || b_done);
+  assign flags_ok = !b_done || a_done;
 
   assert property (@(posedge clk) !rst_n || held_once_ok);
   assert property (@(posedge clk) !rst_n || held_order_ok);
   assert property (@(posedge clk) !rst_n || pointers_ok);
   assert property (@(posedge clk) !rst_n || lanes_ok);
   assert property (@(posedge clk) !rst_n || done_ok);
+  assert property (@(posedge clk) flags_ok);
 
 `ifdef LVF_FORMAL_COVER
 
