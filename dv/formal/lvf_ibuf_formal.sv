@@ -7,7 +7,7 @@ module lvf_ibuf_formal
     input logic                              rst_n,
     input logic                              enq_valid,
     input logic [IFU_OPS_MAX-1:0]            enq_mask,
-    input logic [IFU_OPS_MAX-1:0][      1:0] enq_mark,
+    input logic [IFU_OPS_MAX-1:0][      6:0] enq_number,
     input logic                              dlv_hold,
     input logic                              dlv_ready,
     input logic                              flush_valid,
@@ -16,14 +16,14 @@ module lvf_ibuf_formal
 
   lvf_ifu_ibuf_if ibuf ();
 
-  // Drive the ops with nothing but the marks, so that the proof keeps two bits
-  // of each entry. The checker sets the rules for placing them.
+  // Drive the ops with nothing but their numbers, so that the proof keeps
+  // seven bits of each entry. The checker sets the numbering rule.
   fe_op_t [IFU_OPS_MAX-1:0] enq_ops;
 
   always_comb begin
     for (int i = 0; i < IFU_OPS_MAX; i++) begin
       enq_ops[i]          = '0;
-      enq_ops[i].raw[1:0] = enq_mark[i];
+      enq_ops[i].raw[6:0] = enq_number[i];
     end
   end
 

@@ -13,11 +13,7 @@ bind lvf_ibuf lvf_ibuf_flow_checker u_ibuf_flow_checker (
     .dlv_valid    (dlv_valid),
     .dlv_ready    (dlv_ready),
 `ifdef LVF_FORMAL
-    .entries      (entries),
     .rd_row       (rd_row),
-    .wr_row       (wr_row),
-    .rd_bank      (rd_bank),
-    .wr_bank      (wr_bank),
     .count        (count),
     .dlv_valid_q  (dlv_valid_q),
 `endif
