@@ -77,9 +77,13 @@ pins of the longest TAGE table, and every unit meets it alone
 (`make synth-UNIT`, from 3 ps for the IFU to 572 ps for the commit unit).
 The tables are in `doc/synthesis.rst`. Place and route has not been run.
 
-The FTQ's pointer order, no reuse of an entry before commit and
-exactly-once commit are proved unbounded at eight entries (`make formal`,
-`doc/formal.rst`). Of the 41 rows of the mutant table, 37 are
+The FTQ's pointer order, no reuse of an entry before commit,
+exactly-once commit, its send within the cycle and its BPU restart in the
+next cycle are proved unbounded at eight entries. The MSHRs (one MSHR per
+line, each beat to its owner, done within a cycle of the last beat) and the
+request queue's deferred kills are proved unbounded at their full size, and
+the instruction buffer (nothing lost, copied or reordered) at its full size
+for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 41 rows of the mutant table, 37 are
 killed by their tests, two are proved equivalent and two are waived with
 reasons (`make mutants`, `doc/mutants.rst`).
 
@@ -100,7 +104,7 @@ make -k -j$(nproc) lint test elab mutants-ci vl-smoke formal
 | `make test-NAME` | one test, all its seeds (`make list-tests` lists them) |
 | `make elab` | the synthesis tool's check for latches, loops and bad drivers |
 | `make mutants`, `make mutants-ci` | the mutant table (`doc/mutants.rst`) |
-| `make formal` | the FTQ proofs at eight entries (`doc/formal.rst`) |
+| `make formal` | the proofs of the FTQ, the instruction buffer, the MSHRs and the request queue (`doc/formal.rst`) |
 | `make vl-smoke`, `make vl-test-NAME` | top-level tests under Verilator (`doc/verification.rst`) |
 | `make synth`, `make synth-UNIT` | synthesis and timing at the slow corner |
 
@@ -131,10 +135,17 @@ Checks not built yet:
 - The `coverage` target, and place and route (`make pnr`) with the
   equivalence check of the routed netlist. The top-level tests run under
   Verilator (`make vl-test`), which is the step that coverage needs.
-- Formal proofs of progress within a bound, and of completion by op, are not
-  written (`doc/formal.rst`, What is not proved). No proof covers the
-  return stack, the micro-op cache, the prefetcher or the request queue's
-  deferred kills.
+- No formal proof covers completion by op, the return stack, the micro-op
+  cache or the prefetcher, and the progress proofs bound only the FTQ's send
+  and its BPU restart (`doc/formal.rst`, What is not proved).
+- The instruction buffer proof is bounded at 7 cycles from reset, so the
+  read pointer going round the end after a full buffer is checked only in
+  simulation. No unbounded proof of it was obtained.
+- A read data beat that arrives after reset for a read made before it is
+  dropped only until an MSHR uses its ID again. A later one would be taken
+  as data of the new read. The MSHR proof assumes that the L2 sends none
+  (`doc/formal.rst`, MSHRs), so the L2 must finish a read cut by reset
+  before the block reads again on its ID.
 
 Misses and weaknesses:
 
