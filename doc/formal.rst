@@ -430,4 +430,48 @@ pointer proof are in ``lvf_ftq_cover`` and those of the MSHR proof in
 Run time
 --------
 
-Each job runs on one core.
+Each job runs on one core. One run of ``make -j3 formal`` on an eight-core
+machine shared with other work (load average about 45) took 15 min 19 s of
+wall time. The table gives the wall time of each job from its log in that
+run, and the processor time that SymbiYosys reports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Job
+     - Wall time
+     - Processor time
+   * - ``ftq_prove``
+     - 13 min 6 s
+     - 295 s
+   * - ``ftq_cover``
+     - 14 min 30 s
+     - 360 s
+   * - ``ftq_progress_prove``
+     - 9 min 52 s
+     - 200 s
+   * - ``ftq_progress_cover``
+     - 21 s
+     - 11 s
+   * - ``ibuf_prove``
+     - 4 min 0 s
+     - 126 s
+   * - ``ibuf_cover``
+     - 2 min 9 s
+     - 90 s
+   * - ``mshr_prove``
+     - 30 s
+     - 22 s
+   * - ``mshr_cover``
+     - 3 s
+     - 2 s
+   * - ``rq_prove``
+     - 21 s
+     - 13 s
+   * - ``rq_cover``
+     - 3 s
+     - 2 s
+
+The time of ``ftq_prove`` and ``ftq_progress_prove`` changes with the FTQ's
+control logic, and that of ``ibuf_prove`` grows quickly with its depth, so
+measure them again after a change to ``lvf_ftq_control`` or ``lvf_ibuf``.
