@@ -100,7 +100,7 @@ Verible, plus `gcc-riscv64-unknown-elf` and `qemu-system-misc` from Debian.
 `.ci/run` installs the Debian packages and runs the test command:
 
 ```
-make -k -j$(nproc) lint test elab mutants-ci vl-smoke formal
+make -k -j$(nproc) lint test elab coverage formal mutants
 ```
 
 | Target | What it does |
