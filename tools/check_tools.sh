@@ -3,7 +3,7 @@
 set -u
 
 missing=0
-for tool in poppy gatesyn verilator slang verible-verilog-format sby yosys \
+for tool in poppy gatesyn verilator verilator_coverage slang verible-verilog-format sby yosys \
   riscv64-unknown-elf-gcc qemu-system-riscv64; do
   if path=$(command -v "$tool"); then
     echo "found $tool at $path"
