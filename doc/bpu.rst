@@ -182,7 +182,8 @@ full. The block's FTB entry is ``new_entry`` with ``ftb_write``, else
 * FTB: ``ftb_write`` writes ``new_entry`` at ``start_pc``, in way
   ``meta.ftb_way`` with ``old_hit``, else by `Repeated misses`_, and
   touches it after an s2 hit's touch.
-* Bimodal: each ``br_valid`` counter steps toward ``br_taken`` (0 to 3).
+* Bimodal: each ``br_valid`` counter steps toward ``br_taken`` (0 to 3),
+  and back-to-back packets both count.
 * uBTB: a tag hit steps its ``br_valid`` counters likewise and takes the
   block's FTB entry if any. Else, when the NLP asks (or ``cfg.nlp`` is off
   and the block ended taken) and the FTB entry's slot 1 region is not far,
@@ -664,7 +665,7 @@ Timing
 Each FTB way has its own read address mux (``sram_addr``, ``dont_touch``,
 from ``rd_index`` and ``bank_read`` under ``keep``), and each TAGE bank XORs
 ``s0_pc_term`` and ``s0_hist_row`` (``keep``) into its own ``raddr``
-(``dont_touch``), so no gate ending the s1 loop drives two ways or banks.
+(``dont_touch``).
 
 Checks
 ------
