@@ -38,6 +38,9 @@ of `Write buffers`_, `Full speculative stack`_ and `Snapshot and stall`_. A
 waiting block keeps its start and snapshot, but its prediction follows
 training writes to its NLP or uBTB entry.
 
+Overrides
+~~~~~~~~~
+
 s2 overrides (``s2_override``) when its ``taken``, ``next_pc``,
 ``taken_offset`` (if taken) or shifted history bits differ from s1's,
 dropping the s1 block and restarting s0 at its ``next_pc`` with the history
