@@ -9,7 +9,10 @@ picked by shuf as well, seeded by the file and line. Rows are only appended.
 
 Usage:
   draw_mutants.py --unit UNIT --count N --test TEST [--file-test FILE=TEST ...]
-                  [--files FILE ...] [--table dv/mutants/mutants.tsv]
+                  [--files FILE ...] [--changed-since REF] [--table dv/mutants/mutants.tsv]
+
+--changed-since limits the candidates to lines that git shows as added or
+changed since REF, whitespace aside, so that new RTL gets rows of its own.
 """
 
 import argparse
@@ -249,6 +252,36 @@ def read_table(path):
     return rows
 
 
+def changed_lines(path, ref):
+    """Numbers of the lines of path that are added or changed since the git ref."""
+    diff = subprocess.run(["git", "diff", "--no-color", "--ignore-all-space", "-U0", ref, "--", path],
+                          stdout=subprocess.PIPE, stderr=subprocess.PIPE, text=True)
+    if diff.returncode != 0:
+        sys.exit(f"draw_mutants: git diff {ref} failed for {path}: {diff.stderr.strip()}")
+    numbers = set()
+    for hunk in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff.stdout, re.MULTILINE):
+        start = int(hunk.group(1))
+        length = 1 if hunk.group(2) is None else int(hunk.group(2))
+        numbers.update(range(start, start + length))
+    return numbers
+
+
+def current_place(row):
+    """Where a row applies now, found by its text when edits above have moved it."""
+    try:
+        with open(row["file"]) as source:
+            lines = source.read().split("\n")
+    except OSError:
+        return (row["file"], row["line"])
+    number = int(row["line"])
+    if number <= len(lines) and lines[number - 1] == row["old"]:
+        return (row["file"], row["line"])
+    matches = [index for index, line in enumerate(lines, start=1) if line == row["old"]]
+    if len(matches) == 1:
+        return (row["file"], str(matches[0]))
+    return (row["file"], row["line"])
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__,
                                      formatter_class=argparse.RawDescriptionHelpFormatter)
@@ -258,6 +291,8 @@ def main():
     parser.add_argument("--file-test", action="append", default=[],
                         help="FILE=TEST, the test for one file of the unit")
     parser.add_argument("--files", nargs="*", help="draw only from these files of the unit")
+    parser.add_argument("--changed-since", metavar="REF",
+                        help="draw only lines added or changed since this git ref")
     parser.add_argument("--table", default="dv/mutants/mutants.tsv")
     args = parser.parse_args()
 
@@ -267,7 +302,7 @@ def main():
     file_tests = dict(pair.split("=", 1) for pair in args.file_test)
 
     rows = read_table(args.table)
-    taken = {(row["file"], row["line"]) for row in rows}
+    taken = {current_place(row) for row in rows}
 
     # Collect the candidate lines of the unit
     names = sorted(name for name in os.listdir(unit_dir) if name.endswith(".sv"))
@@ -279,7 +314,10 @@ def main():
         with open(path) as source:
             lines = source.read().split("\n")
         skipped = elaboration_lines(lines)
+        changed = changed_lines(path, args.changed_since) if args.changed_since else None
         for number, line in enumerate(lines, start=1):
+            if changed is not None and number not in changed:
+                continue
             if number in skipped or (path, str(number)) in taken or not mutations(line):
                 continue
             candidates[kind_of(line)].append(f"{path}:{number}")
