@@ -658,6 +658,22 @@
     if (ar_total - reads_before != 1)
       env.fail($sformatf("blocks 1 to 9 entries ahead of the demand fetch made %0d reads, expected 1", ar_total - reads_before));
 
+    // Each block crosses from a line that was not the last one handled, so
+    // the prefetcher reads its own line first and then the next one
+    $display("%s: crossing blocks in cold lines apart", test_name);
+    reads_before  = ar_total;
+    events_before = pf_events;
+    for (int pair = 0; pair < 4; pair++) prefetch(base + vaddr_t'(16'h7000 + pair * 16'h100 + 32));
+    prefetch_drain();
+    if (ar_total - reads_before != 8) env.fail($sformatf("four crossing blocks apart made %0d reads, expected 8", ar_total - reads_before));
+    if (pf_events - events_before != 8) env.fail($sformatf("four crossing blocks apart made %0d prefetch events, expected 8", pf_events - events_before));
+    for (int pair = 0; pair < 4; pair++) begin
+      issue(base + vaddr_t'(16'h7000 + pair * 16'h100 + 4), 1'b1);
+      issue(base + vaddr_t'(16'h7000 + pair * 16'h100 + LINE_BYTES + 4), 1'b1);
+    end
+    drain();
+    if (ar_total - reads_before != 8) env.fail("lines of crossing blocks missed on the demand fetch");
+
     $display("%s: prefetch of resident lines", test_name);
     reads_before  = ar_total;
     events_before = pf_events;
