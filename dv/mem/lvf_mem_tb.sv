@@ -212,6 +212,8 @@ module lvf_mem_tb;
   int unsigned      cover_mode_return;
   int unsigned      cover_wait_cycles;
   longint unsigned  last_response_cycle;
+  longint unsigned  response_cycles[$];
+  bit               record_responses;
   longint unsigned  rst_release_cycle;
   longint unsigned  last_axi_activity;
   bit               in_reset;
@@ -423,6 +425,7 @@ module lvf_mem_tb;
             end
             responses++;
             last_response_cycle = env.cycle;
+            if (record_responses) response_cycles.push_back(env.cycle);
           end
         end
         resp_hold_check = ifu.resp_valid && !ifu.resp_ready && !kill.valid;

@@ -581,6 +581,28 @@
         env.fail($sformatf("cold line at %h answered %0d cycles after its last beat, at least 4 expected", vaddr,
                            last_response_cycle - last_beat));
     end
+
+    // Requests behind the oldest one wait on the same fill and replay right after it
+    for (int round = 0; round < 4; round++) begin
+      vaddr_t line;
+      line = vaddr_t'(CODE_PA) + vaddr_t'(32'h3_8000 + round * 32'h400);
+      env.read_latency_min = 60;
+      env.read_latency_max = 60;
+      response_cycles.delete();
+      record_responses = 1'b1;
+      for (int block = 0; block < 4; block++) issue(line + vaddr_t'(block * 8));
+      drain();
+      record_responses = 1'b0;
+      if (response_cycles.size() != 4) begin
+        env.fail($sformatf("four requests on the cold line at %h got %0d responses", line, response_cycles.size()));
+      end else begin
+        for (int k = 1; k < 4; k++) begin
+          if (response_cycles[k] != response_cycles[k-1] + 1)
+            env.fail($sformatf("request %0d on the cold line at %h answered %0d cycles after the one before it, expected 1",
+                               k, line, response_cycles[k] - response_cycles[k-1]));
+        end
+      end
+    end
     env.read_latency_min = 4;
     env.read_latency_max = 40;
 
