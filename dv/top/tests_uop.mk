@@ -52,6 +52,10 @@ $(eval $(call lvf_uop_parity_test,top_uop_parity_tag,1 2,+uop_parity=tag +uop_pa
 # hit after their first passes whatever their length
 $(call lvf_top_test,top_uop_loops,uop_loops,1 2 3,+uop_window_min=20 +uop_windows_min=8 +commit_full=1 $(LVF_UOP_ARGS))
 
+# A fence.i right before a hot loop of three blocks whose branches are
+# trained, so that nothing but the fence.i redirects ahead of its refill
+$(call lvf_top_test,top_uop_fence_loop,uop_fence_loop,1 2,+uop_window_min=20 +uop_window_warmup=1 +uop_windows_min=8 $(LVF_UOP_ARGS))
+
 # The hot loop's instruction cache lines evicted on every other pass while
 # the micro-op cache holds them, with the prefetcher off so that every read
 # is a miss. Each pass must hit at least 140 times in its 160 blocks.
