@@ -16,6 +16,12 @@ module lvf_uop_checker
     input asid_t                                      sfence_asid,
     input logic                                       u1_valid,
     input logic     [UOP_WAYS-1:0]                    u1_written,
+    input logic                                       u1_take,
+    input vaddr_t                                     u1_vaddr,
+    input uop_set_t                                   tag_read_set,
+    input logic                                       write_valid,
+    input uop_set_t                                   write_set,
+    input uop_way_t                                   write_way,
     input logic     [         1:0][1:0][UOP_WAYS-1:0] match,
     input logic                                       u1_found,
     input logic                                       u1_two_lines,
@@ -55,6 +61,21 @@ module lvf_uop_checker
   a_uop_written_unused :
   assert property (@(posedge clk) disable iff (!rst_n)
     u1_valid && u1_found |-> !u1_written[u1_way0] && !(u1_two_lines && u1_written[u1_way1]));
+
+  // Record the ways written in or after the tag read of the lookup in U1, so that the
+  // design's own record is checked both ways: no stale way is used, no other way is left out
+  logic [UOP_WAYS-1:0] written_since_read;
+
+  always_ff @(posedge clk) begin
+    if (u1_take) begin
+      written_since_read <= (write_valid && write_set == tag_read_set) ? UOP_WAYS'(1) << write_way : '0;
+    end else if (write_valid && write_set == uop_set(u1_vaddr)) begin
+      written_since_read <= written_since_read | (UOP_WAYS'(1) << write_way);
+    end
+  end
+
+  a_uop_written_exact :
+  assert property (@(posedge clk) disable iff (!rst_n) u1_valid |-> u1_written == written_since_read);
 
   // Fills keep the keys of the valid ways of a set distinct
   logic [UOP_SETS-1:0] keys_unique;
