@@ -34,8 +34,9 @@ The table is committed before its rows are run. A row leaves it only when
 its copy does not build or when its line is gone from the source. A later
 draw only appends rows, with new numbers, so a number is never reused. The
 draw script keeps the last number it gave in ``dv/mutants/last_drawn.txt``
-for that reason. M007 left the table because its copy did not build, and
-M004, M017, M021, M031 and M033 left it because later RTL removed their lines.
+for that reason. M007 and M052 left the table because their copies did not
+build, and M004, M017, M021, M031 and M033 left it because later RTL removed
+their lines.
 
 A line that edits above it have moved is still found. When the line number no
 longer holds ``old``, but ``old`` occurs exactly once in the file, the row is
@@ -44,7 +45,7 @@ occurs more than once, the row fails as stale.
 
 When later edits leave ``old`` on more than one line of its file, the row's
 line number is moved by hand to the line that holds the same statement, so
-that the row applies there (M009, M011 and M020).
+that the row applies there (M009, M011, M020 and M043).
 
 Drawing rows
 ------------
@@ -193,9 +194,8 @@ row.
 Results
 -------
 
-The outcomes below are from one ``make -j6 mutants-ci`` run, which runs every
-row, on the tree of this landing, with M042 decided by its own run after its
-waiver was entered.
+The outcomes below are from one ``make -j3 mutants`` run on the tree of this
+landing.
 
 .. list-table::
    :header-rows: 1
@@ -406,8 +406,63 @@ waiver was entered.
      - data
      - killed
      - ``top_perf_counters``
+   * - M047
+     - bpu
+     - control
+     - killed
+     - ``local_alias``
+   * - M048
+     - bpu
+     - control
+     - killed
+     - ``local_random``
+   * - M049
+     - bpu
+     - data
+     - killed
+     - ``tage_random``
+   * - M050
+     - bpu
+     - data
+     - killed
+     - ``local_random``
+   * - M051
+     - ifu
+     - control
+     - killed
+     - ``top_uop_fusion``
+   * - M053
+     - uop
+     - control
+     - killed
+     - ``top_uop_fence_loop``
+   * - M054
+     - uop
+     - data
+     - killed
+     - ``top_uop_fence_fill``
+   * - M055
+     - mem
+     - control
+     - killed
+     - ``mem_fill_wait``
+   * - M056
+     - mem
+     - data
+     - killed
+     - ``mem_prefetch``
+   * - M057
+     - regs
+     - control
+     - killed
+     - ``top_registers``
+   * - M058
+     - regs
+     - data
+     - killed
+     - ``top_direction``
 
-Of the 40 rows, 37 are killed, 2 are proved equivalent and 1 is waived.
+Of the 51 rows, 48 are killed, 2 are proved equivalent and 1 is waived.
 
 M009 survives ``mem_random`` and is proved equivalent by the job
 ``lvf_fetch_rq``. The flag that it inverts, written when a request is pushed,
