@@ -13,9 +13,12 @@ The columns are ``id`` (``M`` and three digits), ``unit`` (the folder under
 ``rtl``), ``file``, ``line``, ``old`` and ``new`` (whole lines), ``kind``
 (``control`` or ``data``) and ``test``. Rows are committed before they run
 and only appended, so a number is never reused (``last_drawn.txt`` keeps the
-last). A row leaves only when its copy does not build or its line is gone.
+last). A row leaves only when its copy does not build (M007, M052) or its line is
+gone (M004, M017, M021, M031, M033).
 When ``line`` no longer holds ``old`` but ``old`` occurs once in the file,
-the row applies there. Otherwise it fails as stale.
+the row applies there. Otherwise it fails as stale, and its line number
+is moved by hand to the line that holds the same statement (M009, M011,
+M018, M020, M043).
 
 Drawing rows
 ------------
@@ -27,7 +30,8 @@ block keywords, loop and case headers, assertions, functions and generate
 blocks. A line with a condition, comparison, ``?``, ``&&``, ``||``, or a name
 such as ``valid``, ``ready``, ``ptr`` or ``redirect`` is control, and half
 the rows (rounded up) are control. Seeds from the unit name, file and line
-make a draw repeatable.
+make a draw repeatable. ``--files`` limits a draw to given files and
+``--changed-since REF`` to lines changed since a git revision.
 
 =====================  ==================================================
 Operator               Fault
@@ -72,8 +76,8 @@ one row.
 Results
 -------
 
-In ``make mutants-ci``, with M042 decided by its own run, 37 of the 40 rows
-are killed, 2 are proved equivalent and 1 is waived.
+In ``make mutants``, 48 of the 51 rows are killed, 2 are proved equivalent
+and 1 is waived.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read. The same job reports M005 as not equivalent.

@@ -581,6 +581,28 @@
         env.fail($sformatf("cold line at %h answered %0d cycles after its last beat, at least 4 expected", vaddr,
                            last_response_cycle - last_beat));
     end
+
+    // Requests behind the oldest one wait on the same fill and replay right after it
+    for (int round = 0; round < 4; round++) begin
+      vaddr_t line;
+      line = vaddr_t'(CODE_PA) + vaddr_t'(32'h3_8000 + round * 32'h400);
+      env.read_latency_min = 60;
+      env.read_latency_max = 60;
+      response_cycles.delete();
+      record_responses = 1'b1;
+      for (int block = 0; block < 4; block++) issue(line + vaddr_t'(block * 8));
+      drain();
+      record_responses = 1'b0;
+      if (response_cycles.size() != 4) begin
+        env.fail($sformatf("four requests on the cold line at %h got %0d responses", line, response_cycles.size()));
+      end else begin
+        for (int k = 1; k < 4; k++) begin
+          if (response_cycles[k] != response_cycles[k-1] + 1)
+            env.fail($sformatf("request %0d on the cold line at %h answered %0d cycles after the one before it, expected 1",
+                               k, line, response_cycles[k] - response_cycles[k-1]));
+        end
+      end
+    end
     env.read_latency_min = 4;
     env.read_latency_max = 40;
 
@@ -657,6 +679,22 @@
     prefetch_drain();
     if (ar_total - reads_before != 1)
       env.fail($sformatf("blocks 1 to 9 entries ahead of the demand fetch made %0d reads, expected 1", ar_total - reads_before));
+
+    // Each block crosses from a line that was not the last one handled, so
+    // the prefetcher reads its own line first and then the next one
+    $display("%s: crossing blocks in cold lines apart", test_name);
+    reads_before  = ar_total;
+    events_before = pf_events;
+    for (int pair = 0; pair < 4; pair++) prefetch(base + vaddr_t'(16'h7000 + pair * 16'h100 + 32));
+    prefetch_drain();
+    if (ar_total - reads_before != 8) env.fail($sformatf("four crossing blocks apart made %0d reads, expected 8", ar_total - reads_before));
+    if (pf_events - events_before != 8) env.fail($sformatf("four crossing blocks apart made %0d prefetch events, expected 8", pf_events - events_before));
+    for (int pair = 0; pair < 4; pair++) begin
+      issue(base + vaddr_t'(16'h7000 + pair * 16'h100 + 4), 1'b1);
+      issue(base + vaddr_t'(16'h7000 + pair * 16'h100 + LINE_BYTES + 4), 1'b1);
+    end
+    drain();
+    if (ar_total - reads_before != 8) env.fail("lines of crossing blocks missed on the demand fetch");
 
     $display("%s: prefetch of resident lines", test_name);
     reads_before  = ar_total;
