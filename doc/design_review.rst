@@ -199,10 +199,10 @@ U10   The prefetcher reads lines of   minor     None. The prefetcher has no     
                                                 The memory side's
                                                 specification states it.
 
-U11   ``pf_req_ready`` can take the   minor     ``pf_req_ready`` stays low      ``mem_prefetch``,
-      next block while a crossing               until the second line has left  ``top_pf_cold``; no test
-      block's second line still                 P1.                             checks the second line
-      needs P1.
+U11   ``pf_req_ready`` can take the   minor     ``pf_req_ready`` stays low      ``mem_prefetch`` (crossing
+      next block while a crossing               until the second line has left  blocks in cold lines,
+      block's second line still                 P1.                             both lines read),
+      needs P1.                                                                 ``top_pf_cold``
 ====  ==============================  ========  ==============================  ==========================
 
 Local history review
