@@ -199,8 +199,9 @@ Tests                                                     Reach
                                                           and 2^64, reset
 ``top_uop_paths``, ``_toggle``, ``_fusion``, ``_loops``   spill (R3), lost lines (R4), enable and fusion
                                                           changes (U1), loops
-``top_uop_smc``, ``_sfence``, ``_pmp``, ``_fence_fill*``  invalidation (U5, R8, R12), ``fence.i``
-                                                          between a fill's line writes
+``top_uop_smc``, ``_sfence``, ``_pmp``, ``_fence_*``      invalidation (U5, R8, R12), ``fence.i``
+                                                          between a fill's line writes and right
+                                                          before a trained loop
 ``top_uop_reset``, ``_full_stall``, ``_collide``          reset, full queue (U6), a replay as U3 decides
 ``top_uop_evict``, ``_parity_*``                          eviction, a parity drop and refill
 the other ``top_*`` tests                                 see Measurements and Local history
