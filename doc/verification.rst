@@ -631,7 +631,8 @@ Tests
      - sequential override of the first block after a redirect (S2)
    * - ``top_review_s3``
      - two address spaces mapping one page to different code, the page
-       fetched ahead of each ``satp`` switch, slow walker
+       fetched ahead of each ``satp`` switch, slow walker, flush after the
+       switch held up to 30 cycles
      - walk in flight across an ASID switch (S3)
    * - ``top_review_s4``
      - straight code with commit held from a fixed PC until the queue is

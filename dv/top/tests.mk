@@ -83,7 +83,9 @@ $(call lvf_top_test,top_collide,random_3,1 2,+resolve_min=0 +resolve_max=2 +repl
 # Directed cases from the second design review, each printing what it reached
 $(call lvf_top_test,top_review_s1,stale_fall_through,1,+reach=stale_fall_through)
 $(call lvf_top_test,top_review_s2,spill_override,1,+reach=spill_override +ctrl=3F7)
-$(call lvf_top_test,top_review_s3,walk_asid_switch,1,+reach=asid_walk +ptw_ready_pct=10 +ptw_latency_min=100 +ptw_latency_max=200)
+# A fetch that misses both caches waits for the micro-op cache before it walks,
+# so the satp flush is held up to 30 cycles to let the walk of the old ASID start
+$(call lvf_top_test,top_review_s3,walk_asid_switch,1,+reach=asid_walk +ptw_ready_pct=5 +ptw_latency_min=100 +ptw_latency_max=200 +flush_after_delay_max=30)
 $(call lvf_top_test,top_review_s4,full_queue_redirect,1,+reach=full_second +full_queue_at=straight_run)
 $(call lvf_top_test,top_review_s4_ifu,full_queue_redirect,1,+reach=full_ifu +full_queue_at=jump_units +full_queue_quiet=30 +full_queue_mid=1 +full_queue_second=0)
 $(call lvf_top_test,top_review_s5,noncanonical_jump,1,+reach=noncanonical)
