@@ -1370,6 +1370,9 @@ package lvf_bpu_tb_pkg;
 
     function new();
       s2_seen = 0;
+      tage_at_s2 = 0;
+      s3_seen = 0;
+      s3_overrode = 0;
       ftb_hit = 0;
       ftb_entry = '0;
       meta = '0;

@@ -196,12 +196,8 @@ Misses and weaknesses:
   cycles in which the demand path leaves the tag arrays idle, and
   prefetches of blocks that an IFU redirect or an override removes still
   read their lines (`doc/memory.rst`, Prefetcher).
-- Under Verilator, `bpu_random_init` seed 5 fails its first check after an
-  s3 override: the next entry starts at 0x8004322c, where the testbench
-  expects the override's next PC 0x275628b5ce830. There `@random-init`
-  starts every variable of the design and the testbench from random values.
-  The cause is not found. `top_uop_paths` seed 2 fails its window bound
-  there as seed 1 does in the simulator. `make coverage` lists both in
+- Under Verilator, `top_uop_paths` seed 2 fails its window bound as seed 1
+  does in the simulator. `make coverage` lists it in
   `dv/coverage/known_issues.txt`.
 - `plru`, `fifo` and `fifo_random_init` do not run under Verilator 5.052
   (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
