@@ -11,6 +11,7 @@
   stage_t          s3_stage;
   logic            s2_driven;
   logic            s3_driven;
+  logic            older_driven;
   logic            s1_held;
   block_pred_t     s1_pred;
   bpu_snapshot_t   s1_snapshot;
@@ -47,6 +48,7 @@
     s3_stage       = '{default: '0};
     s2_driven      = 1'b0;
     s3_driven      = 1'b0;
+    older_driven   = 1'b0;
     s1_held        = 1'b0;
     bpu_next_pc    = random_pc();
     bpu_resume     = 0;
@@ -106,8 +108,28 @@
       in.s3_meta      = bpu_meta_t'(random_bits());
     end
 
+    // s3 override of an older block that the IFU request and the prefetcher
+    // have passed, in a cycle when neither moves. A real BPU overrides only
+    // the block enqueued two cycles before, so this reaches the pull-back of a
+    // pointer that holds, which the FTQ section allows for any live entry.
+    older_driven = 1'b0;
+    if (!in.s2_override && !in.s3_override && rng.chance(older_override_percent)) begin
+      ftq_ptr_t older;
+      older = model.from_seq(model.seq(model.ifu_ptr) - 2);
+      if (model.distance(model.ifu_ptr, model.commit_ptr) >= 2 && model.is_live(older)
+          && !model.written_back(older)) begin
+        older_driven    = 1'b1;
+        in.s3_valid     = 1'b1;
+        in.s3_ptr       = older;
+        in.s3_override  = 1'b1;
+        in.s3_pred      = override_pred(model.pred[model.slot(older)]);
+        in.s3_ftb_entry = ftb_entry_t'(random_bits());
+        in.s3_meta      = bpu_meta_t'(random_bits());
+      end
+    end
+
     // IFU request, check read and writeback
-    in.req_ready = rng.chance(req_ready_percent);
+    in.req_ready = !older_driven && rng.chance(req_ready_percent);
     in.chk_ptr   = fetches.size() > 0 ? fetches[0].ptr : model.from_seq(model.seq(model.commit_ptr) + rng.below(2 * ENTRIES));
     wb_driven    = 1'b0;
     if (fetches.size() > 0) begin
@@ -203,7 +225,7 @@
         in.pcr_idx[port] = 6'(model.slot(model.from_seq(model.seq(model.commit_ptr) + rng.below(model.live_count()))));
       else in.pcr_idx[port] = 6'(rng.below(ENTRIES));
     end
-    in.pf_ready = rng.chance(pf_ready_percent);
+    in.pf_ready = !older_driven && rng.chance(pf_ready_percent);
 
     if (!rst_n) in = '{default: '0};
     in_now = in;
@@ -252,6 +274,9 @@
   function automatic void agents_update(events_t ev, ftq_ptr_t old_bpu, ftq_ptr_t old_ifu);
     stage_t next_s2;
     stage_t next_s3;
+
+    // Count the older overrides that took effect
+    if (older_driven && ev.s3_override) cover_older_override++;
 
     // BPU pipeline
     next_s2 = '{default: '0};

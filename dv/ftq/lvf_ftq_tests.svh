@@ -100,6 +100,16 @@
     require("s3 override with an s2 result", cover_s3_over_s2, 5);
   endtask
 
+  // Overrides of older blocks while the IFU and prefetch pointers hold
+  task automatic test_older_override();
+    older_override_percent = 10;
+    req_ready_percent      = 60;
+    wb_percent             = 40;
+    progress(10000);
+    drain();
+    require("s3 override of a passed block while the pointers hold", cover_older_override, 50);
+  endtask
+
   // A full queue with a stalled back end when a redirect arrives, then a second one with 64 live
   task automatic full_queue_round(bit use_ifu);
     int unsigned waited;
@@ -285,6 +295,7 @@
       "ftq_random":       test_random(30000);
       "ftq_random_init":  test_random(8000);
       "ftq_overrides":    test_overrides();
+      "ftq_older_override": test_older_override();
       "ftq_full_queue":   test_full_queue();
       "ftq_priority":     test_priority();
       "ftq_early_send":   test_early_send();

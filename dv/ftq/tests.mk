@@ -5,6 +5,7 @@ LVF_FTQ8_TB_LISTS  := rtl/common/common.f rtl/ftq/ftq.f rtl/chk/ftq_chk.f dv/ftq
 
 $(call lvf_sim_test,ftq_random,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2 3,+test=ftq_random)
 $(call lvf_sim_test,ftq_overrides,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_overrides)
+$(call lvf_sim_test,ftq_older_override,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_older_override)
 $(call lvf_sim_test,ftq_full_queue,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_full_queue)
 $(call lvf_sim_test,ftq_priority,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_priority)
 $(call lvf_sim_test,ftq_early_send,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1,+test=ftq_early_send)
