@@ -113,7 +113,7 @@
     // the block enqueued two cycles before, so this reaches the pull-back of a
     // pointer that holds, which the FTQ section allows for any live entry.
     older_driven = 1'b0;
-    if (!in.s2_override && !in.s3_override && rng.chance(older_override_percent)) begin
+    if (older_override_percent != 0 && !in.s2_override && !in.s3_override && rng.chance(older_override_percent)) begin
       ftq_ptr_t older;
       older = model.from_seq(model.seq(model.ifu_ptr) - 2);
       if (model.distance(model.ifu_ptr, model.commit_ptr) >= 2 && model.is_live(older)
@@ -129,7 +129,7 @@
     end
 
     // IFU request, check read and writeback
-    in.req_ready = !older_driven && rng.chance(req_ready_percent);
+    in.req_ready = rng.chance(req_ready_percent) && !older_driven;
     in.chk_ptr   = fetches.size() > 0 ? fetches[0].ptr : model.from_seq(model.seq(model.commit_ptr) + rng.below(2 * ENTRIES));
     wb_driven    = 1'b0;
     if (fetches.size() > 0) begin
@@ -225,7 +225,7 @@
         in.pcr_idx[port] = 6'(model.slot(model.from_seq(model.seq(model.commit_ptr) + rng.below(model.live_count()))));
       else in.pcr_idx[port] = 6'(rng.below(ENTRIES));
     end
-    in.pf_ready = !older_driven && rng.chance(pf_ready_percent);
+    in.pf_ready = rng.chance(pf_ready_percent) && !older_driven;
 
     if (!rst_n) in = '{default: '0};
     in_now = in;
