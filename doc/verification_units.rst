@@ -29,9 +29,9 @@ written again. IFU redirects never name a fused jump's first offset, and no
 writeback passes a redirect or override.
 
 The BPU agent overrides only blocks that are not written back. In
-``ftq_older_override`` it also drives s3 overrides of the block two before
-``ifu_ptr``, which a real BPU never does because s3 always holds the block
-enqueued two cycles earlier. These are the only overrides that pull back a
+``ftq_older_override`` it also drives s2 and s3 overrides of the block two
+before ``ifu_ptr``, which a real BPU never does because s2 and s3 always hold
+the blocks enqueued one and two cycles earlier. These are the only overrides that pull back a
 request or prefetch pointer that holds in that cycle. Overrides that pull back
 ``ifu_wb_ptr`` are not driven.
 
@@ -64,9 +64,9 @@ Test                    Seeds    Reaches
 ======================  =======  =====================================
 ``ftq_random``          1-3      every redirect kind, 63 entries live
 ``ftq_overrides``       1-2      s3 overrides meeting s2 results
-``ftq_older_override``  1-2      50 s3 overrides of an older block
-                                 that ``ifu_ptr`` and ``pf_ptr`` passed,
-                                 with both holding
+``ftq_older_override``  1-2      50 s2 and 50 s3 overrides of an older
+                                 block that ``ifu_ptr`` and ``pf_ptr``
+                                 passed, with both holding
 ``ftq_full_queue``      1-2      reserve takes, redirects with 64 live
 ``ftq_priority``        1-2      three redirect sources in one cycle
 ``ftq_early_send``      1        100 early-sent s1 writes

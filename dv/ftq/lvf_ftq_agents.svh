@@ -108,23 +108,34 @@
       in.s3_meta      = bpu_meta_t'(random_bits());
     end
 
-    // s3 override of an older block that the IFU request and the prefetcher
-    // have passed, in a cycle when neither moves. A real BPU overrides only
-    // the block enqueued two cycles before, so this reaches the pull-back of a
-    // pointer that holds, which the FTQ section allows for any live entry.
+    // Override an older block that the IFU request and the prefetcher have
+    // passed, in a cycle when neither moves. A real BPU overrides only the
+    // block of its own stage, so this is the only way to reach the pull-back
+    // of a pointer that holds, which the FTQ section allows for any live entry.
+    // An s2 override drops the s3 result of its cycle, and s3 then writes the
+    // block in the next cycle as after any s2 override.
     older_driven = 1'b0;
     if (older_override_percent != 0 && !in.s2_override && !in.s3_override && rng.chance(older_override_percent)) begin
       ftq_ptr_t older;
       older = model.from_seq(model.seq(model.ifu_ptr) - 2);
       if (model.distance(model.ifu_ptr, model.commit_ptr) >= 2 && model.is_live(older)
           && !model.written_back(older)) begin
-        older_driven    = 1'b1;
-        in.s3_valid     = 1'b1;
-        in.s3_ptr       = older;
-        in.s3_override  = 1'b1;
-        in.s3_pred      = override_pred(model.pred[model.slot(older)]);
-        in.s3_ftb_entry = ftb_entry_t'(random_bits());
-        in.s3_meta      = bpu_meta_t'(random_bits());
+        older_driven = 1'b1;
+        if (rng.chance(50)) begin
+          in.s3_valid     = 1'b1;
+          in.s3_ptr       = older;
+          in.s3_override  = 1'b1;
+          in.s3_pred      = override_pred(model.pred[model.slot(older)]);
+          in.s3_ftb_entry = ftb_entry_t'(random_bits());
+          in.s3_meta      = bpu_meta_t'(random_bits());
+        end else begin
+          in.s3_valid     = 1'b0;
+          in.s2_valid     = 1'b1;
+          in.s2_ptr       = older;
+          in.s2_override  = 1'b1;
+          in.s2_pred      = override_pred(model.pred[model.slot(older)]);
+          in.s2_ftb_entry = ftb_entry_t'(random_bits());
+        end
       end
     end
 
@@ -276,7 +287,8 @@
     stage_t next_s3;
 
     // Count the older overrides that took effect
-    if (older_driven && ev.s3_override) cover_older_override++;
+    if (older_driven && ev.s3_override) cover_older_s3_override++;
+    if (older_driven && ev.s2_override) cover_older_s2_override++;
 
     // BPU pipeline
     next_s2 = '{default: '0};

@@ -107,7 +107,8 @@
     wb_percent             = 40;
     progress(10000);
     drain();
-    require("s3 override of a passed block while the pointers hold", cover_older_override, 50);
+    require("s2 override of a passed block while the pointers hold", cover_older_s2_override, 50);
+    require("s3 override of a passed block while the pointers hold", cover_older_s3_override, 50);
   endtask
 
   // A full queue with a stalled back end when a redirect arrives, then a second one with 64 live
