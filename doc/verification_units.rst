@@ -28,12 +28,12 @@ entry the final flag, of an entry whose result met a redirect, until it is
 written again. IFU redirects never name a fused jump's first offset, and no
 writeback passes a redirect or override.
 
-The BPU agent overrides only blocks that are not written back. In
-``ftq_older_override`` it also drives s2 and s3 overrides of the block two
-before ``ifu_ptr``, which a real BPU never does because s2 and s3 always hold
-the blocks enqueued one and two cycles earlier. These are the only overrides that pull back a
-request or prefetch pointer that holds in that cycle. Overrides that pull back
-``ifu_wb_ptr`` are not driven.
+The BPU agent overrides only the block of its s2 or s3 stage and only
+before its writeback, as a real BPU does. ``ftq_older_override`` also drives
+s2 and s3 overrides of the block two before ``ifu_ptr`` or, one time in
+three, two before ``ifu_wb_ptr``, in cycles when those pointers hold. Only
+these overrides pull back a pointer that holds. When the block is written
+back, the back end drops the ops of the younger blocks with the override.
 
 Memory-side testbench
 ---------------------
@@ -66,7 +66,9 @@ Test                    Seeds    Reaches
 ``ftq_overrides``       1-2      s3 overrides meeting s2 results
 ``ftq_older_override``  1-2      50 s2 and 50 s3 overrides of an older
                                  block that ``ifu_ptr`` and ``pf_ptr``
-                                 passed, with both holding
+                                 passed, with both holding, and 20 of a
+                                 written-back block while ``ifu_wb_ptr``
+                                 holds
 ``ftq_full_queue``      1-2      reserve takes, redirects with 64 live
 ``ftq_priority``        1-2      three redirect sources in one cycle
 ``ftq_early_send``      1        100 early-sent s1 writes

@@ -12,6 +12,7 @@
   logic            s2_driven;
   logic            s3_driven;
   logic            older_driven;
+  logic            older_written;
   logic            s1_held;
   block_pred_t     s1_pred;
   bpu_snapshot_t   s1_snapshot;
@@ -49,6 +50,7 @@
     s2_driven      = 1'b0;
     s3_driven      = 1'b0;
     older_driven   = 1'b0;
+    older_written  = 1'b0;
     s1_held        = 1'b0;
     bpu_next_pc    = random_pc();
     bpu_resume     = 0;
@@ -113,13 +115,19 @@
     // block of its own stage, so this is the only way to reach the pull-back
     // of a pointer that holds, which the FTQ section allows for any live entry.
     // An s2 override drops the s3 result of its cycle, and s3 then writes the
-    // block in the next cycle as after any s2 override.
-    older_driven = 1'b0;
+    // block in the next cycle as after any s2 override. One block in three is
+    // written back already, and then no writeback or back-end redirect is
+    // driven in that cycle, commit stops before the younger blocks, and their
+    // ops leave the back end with the override. The head is never chosen,
+    // because it may be consumed in the same cycle.
+    older_driven  = 1'b0;
+    older_written = 1'b0;
     if (older_override_percent != 0 && !in.s2_override && !in.s3_override && rng.chance(older_override_percent)) begin
       ftq_ptr_t older;
-      older = model.from_seq(model.seq(model.ifu_ptr) - 2);
+      older_written = rng.chance(33) && model.distance(model.wb_ptr, model.commit_ptr) >= 3;
+      older = model.from_seq(model.seq(older_written ? model.wb_ptr : model.ifu_ptr) - 2);
       if (model.distance(model.ifu_ptr, model.commit_ptr) >= 2 && model.is_live(older)
-          && !model.written_back(older)) begin
+          && model.written_back(older) == older_written) begin
         older_driven = 1'b1;
         if (rng.chance(50)) begin
           in.s3_valid     = 1'b1;
@@ -149,7 +157,7 @@
       head  = fetches[0];
       index = model.slot(head.ptr);
       if (model.chk_written(head.ptr) && cycle >= head.sent + head.latency
-          && (head.fast || model.final_flag[index]) && rng.chance(wb_percent)) begin
+          && (head.fast || model.final_flag[index]) && rng.chance(wb_percent) && !older_written) begin
         block_pred_t pred;
         int unsigned last;
         pred = model.pred[index];
@@ -187,7 +195,7 @@
 
     // Back-end redirect and commit lanes
     redirect_index = -1;
-    if (ops.size() > 0 && (force_be_youngest || rng.chance(be_redirect_percent))) begin
+    if (!older_written && ops.size() > 0 && (force_be_youngest || rng.chance(be_redirect_percent))) begin
       op_t op;
       pd_block_t pd;
       logic may_mispredict;
@@ -216,6 +224,11 @@
       int unsigned limit;
       limit = ops.size();
       if (redirect_index >= 0) limit = redirect_index + (in.be.kind == REDIRECT_MISPREDICT ? 1 : 0);
+      if (older_written) begin
+        limit = 0;
+        while (limit < ops.size() && !model_younger_than(ops[limit].ptr, in.s2_override ? in.s2_ptr : in.s3_ptr))
+          limit++;
+      end
       lanes_driven = rng.range(1, 8);
       if (lanes_driven > limit) lanes_driven = limit;
     end
@@ -289,6 +302,7 @@
     // Count the older overrides that took effect
     if (older_driven && ev.s3_override) cover_older_s3_override++;
     if (older_driven && ev.s2_override) cover_older_s2_override++;
+    if (older_written && ev.override) cover_older_written_override++;
 
     // BPU pipeline
     next_s2 = '{default: '0};
@@ -345,6 +359,11 @@
     if (lanes_driven > 0) begin
       repeat (lanes_driven) void'(ops.pop_front());
       if (redirect_index >= 0) redirect_index -= lanes_driven;
+    end
+    if (ev.override) begin
+      for (int index = ops.size() - 1; index >= 0; index--) begin
+        if (model_younger_than(ops[index].ptr, ev.override_ptr)) ops.delete(index);
+      end
     end
     if (ev.be) begin
       int keep;

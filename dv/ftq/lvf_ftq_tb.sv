@@ -114,6 +114,7 @@ module lvf_ftq_tb;
   int unsigned cover_override;
   int unsigned cover_older_s2_override;
   int unsigned cover_older_s3_override;
+  int unsigned cover_older_written_override;
   int unsigned cover_ifu_redirect;
   int unsigned cover_be_redirect;
   int unsigned cover_first_cycle_enq;

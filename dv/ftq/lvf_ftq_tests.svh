@@ -109,6 +109,7 @@
     drain();
     require("s2 override of a passed block while the pointers hold", cover_older_s2_override, 50);
     require("s3 override of a passed block while the pointers hold", cover_older_s3_override, 50);
+    require("override of a written-back block while ifu_wb_ptr holds", cover_older_written_override, 20);
   endtask
 
   // A full queue with a stalled back end when a redirect arrives, then a second one with 64 live
