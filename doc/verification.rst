@@ -1299,11 +1299,16 @@ three that failed are known issues, two of which wrote coverage data. All
 The 20 lines and 20 branches that no run reached are listed in
 ``build/coverage/holes.txt``. Twelve of the lines are in ``lvf_ftq_control``:
 an override that moves the IFU, prefetch or writeback pointer back in a cycle
-in which that pointer does not advance. The others are the saturation of
-``PARITY_ERRORS``, which needs 2^32 errors, a micro-op branch target that
-carries forward into the upper PC bits, the ``END_FALSE_HIT`` case of the
-check stage, and one line each of the BPU's s1 valid bit and the IFU's
-pending request. No test aims at them yet, and none is excluded.
+in which that pointer does not advance. A real BPU never gives this case,
+because s2 and s3 override only the blocks enqueued one and two cycles
+earlier. ``ftq_older_override`` drives it, and was added after these
+figures were taken. Its two seeds alone, run by the coverage target's rules
+for that test, reach all twelve lines and their six branches. The others are
+the saturation of ``PARITY_ERRORS``, which needs 2^32 errors, a micro-op
+branch target that carries forward into the upper PC bits, the
+``END_FALSE_HIT`` case of the check stage, and one line each of the BPU's s1
+valid bit and the IFU's pending request. No test aims at them yet, and none
+is excluded.
 
 From an empty ``build/coverage`` folder, with the test programs already
 built, ``make -j3 COV_JOBS=2 coverage`` took 32 min 44 s on the 8-core

@@ -204,7 +204,9 @@ Misses and weaknesses:
   them out. The top-level tests reach both pieces.
 - `make coverage` leaves 20 lines and 20 branches unreached, 12 of the
   lines in the FTQ's pointer moves on an override while a pointer holds
-  (`doc/verification.rst`, Coverage). It took 32 min 44 s at `-j3` on the
+  (`doc/verification.rst`, Coverage). `ftq_older_override`, added since,
+  reaches those 12 in its own coverage runs, which `make coverage` has not
+  been rerun to count. It took 32 min 44 s at `-j3` on the
   shared machine, which is over the 15 minutes aimed at, and it has not been
   timed at `-j8`.
 - The counter tests check the instruction cache, ITLB, micro-op and
