@@ -28,6 +28,13 @@ entry the final flag, of an entry whose result met a redirect, until it is
 written again. IFU redirects never name a fused jump's first offset, and no
 writeback passes a redirect or override.
 
+The BPU agent overrides only the block of its s2 or s3 stage and only
+before its writeback, as a real BPU does. ``ftq_older_override`` also drives
+s2 and s3 overrides of the block two before ``ifu_ptr`` or, one time in
+three, two before ``ifu_wb_ptr``, in cycles when those pointers hold. Only
+these overrides pull back a pointer that holds. When the block is written
+back, the back end drops the ops of the younger blocks with the override.
+
 Memory-side testbench
 ---------------------
 
@@ -57,6 +64,11 @@ Test                    Seeds    Reaches
 ======================  =======  =====================================
 ``ftq_random``          1-3      every redirect kind, 63 entries live
 ``ftq_overrides``       1-2      s3 overrides meeting s2 results
+``ftq_older_override``  1-2      50 s2 and 50 s3 overrides of an older
+                                 block that ``ifu_ptr`` and ``pf_ptr``
+                                 passed, with both holding, and 20 of a
+                                 written-back block while ``ifu_wb_ptr``
+                                 holds
 ``ftq_full_queue``      1-2      reserve takes, redirects with 64 live
 ``ftq_priority``        1-2      three redirect sources in one cycle
 ``ftq_early_send``      1        100 early-sent s1 writes

@@ -11,6 +11,8 @@
   stage_t          s3_stage;
   logic            s2_driven;
   logic            s3_driven;
+  logic            older_driven;
+  logic            older_written;
   logic            s1_held;
   block_pred_t     s1_pred;
   bpu_snapshot_t   s1_snapshot;
@@ -47,6 +49,8 @@
     s3_stage       = '{default: '0};
     s2_driven      = 1'b0;
     s3_driven      = 1'b0;
+    older_driven   = 1'b0;
+    older_written  = 1'b0;
     s1_held        = 1'b0;
     bpu_next_pc    = random_pc();
     bpu_resume     = 0;
@@ -106,8 +110,45 @@
       in.s3_meta      = bpu_meta_t'(random_bits());
     end
 
+    // Override an older block that the IFU request and the prefetcher have
+    // passed, in a cycle when neither moves. A real BPU overrides only the
+    // block of its own stage, so this is the only way to reach the pull-back
+    // of a pointer that holds, which the FTQ section allows for any live entry.
+    // An s2 override drops the s3 result of its cycle, and s3 then writes the
+    // block in the next cycle as after any s2 override. One block in three is
+    // written back already, and then no writeback or back-end redirect is
+    // driven in that cycle, commit stops before the younger blocks, and their
+    // ops leave the back end with the override. The head is never chosen,
+    // because it may be consumed in the same cycle.
+    older_driven  = 1'b0;
+    older_written = 1'b0;
+    if (older_override_percent != 0 && !in.s2_override && !in.s3_override && rng.chance(older_override_percent)) begin
+      ftq_ptr_t older;
+      older_written = rng.chance(33) && model.distance(model.wb_ptr, model.commit_ptr) >= 3;
+      older = model.from_seq(model.seq(older_written ? model.wb_ptr : model.ifu_ptr) - 2);
+      if (model.distance(model.ifu_ptr, model.commit_ptr) >= 2 && model.is_live(older)
+          && model.written_back(older) == older_written) begin
+        older_driven = 1'b1;
+        if (rng.chance(50)) begin
+          in.s3_valid     = 1'b1;
+          in.s3_ptr       = older;
+          in.s3_override  = 1'b1;
+          in.s3_pred      = override_pred(model.pred[model.slot(older)]);
+          in.s3_ftb_entry = ftb_entry_t'(random_bits());
+          in.s3_meta      = bpu_meta_t'(random_bits());
+        end else begin
+          in.s3_valid     = 1'b0;
+          in.s2_valid     = 1'b1;
+          in.s2_ptr       = older;
+          in.s2_override  = 1'b1;
+          in.s2_pred      = override_pred(model.pred[model.slot(older)]);
+          in.s2_ftb_entry = ftb_entry_t'(random_bits());
+        end
+      end
+    end
+
     // IFU request, check read and writeback
-    in.req_ready = rng.chance(req_ready_percent);
+    in.req_ready = rng.chance(req_ready_percent) && !older_driven;
     in.chk_ptr   = fetches.size() > 0 ? fetches[0].ptr : model.from_seq(model.seq(model.commit_ptr) + rng.below(2 * ENTRIES));
     wb_driven    = 1'b0;
     if (fetches.size() > 0) begin
@@ -116,7 +157,7 @@
       head  = fetches[0];
       index = model.slot(head.ptr);
       if (model.chk_written(head.ptr) && cycle >= head.sent + head.latency
-          && (head.fast || model.final_flag[index]) && rng.chance(wb_percent)) begin
+          && (head.fast || model.final_flag[index]) && rng.chance(wb_percent) && !older_written) begin
         block_pred_t pred;
         int unsigned last;
         pred = model.pred[index];
@@ -154,7 +195,7 @@
 
     // Back-end redirect and commit lanes
     redirect_index = -1;
-    if (ops.size() > 0 && (force_be_youngest || rng.chance(be_redirect_percent))) begin
+    if (!older_written && ops.size() > 0 && (force_be_youngest || rng.chance(be_redirect_percent))) begin
       op_t op;
       pd_block_t pd;
       logic may_mispredict;
@@ -183,6 +224,11 @@
       int unsigned limit;
       limit = ops.size();
       if (redirect_index >= 0) limit = redirect_index + (in.be.kind == REDIRECT_MISPREDICT ? 1 : 0);
+      if (older_written) begin
+        limit = 0;
+        while (limit < ops.size() && !model_younger_than(ops[limit].ptr, in.s2_override ? in.s2_ptr : in.s3_ptr))
+          limit++;
+      end
       lanes_driven = rng.range(1, 8);
       if (lanes_driven > limit) lanes_driven = limit;
     end
@@ -203,7 +249,7 @@
         in.pcr_idx[port] = 6'(model.slot(model.from_seq(model.seq(model.commit_ptr) + rng.below(model.live_count()))));
       else in.pcr_idx[port] = 6'(rng.below(ENTRIES));
     end
-    in.pf_ready = rng.chance(pf_ready_percent);
+    in.pf_ready = rng.chance(pf_ready_percent) && !older_driven;
 
     if (!rst_n) in = '{default: '0};
     in_now = in;
@@ -252,6 +298,11 @@
   function automatic void agents_update(events_t ev, ftq_ptr_t old_bpu, ftq_ptr_t old_ifu);
     stage_t next_s2;
     stage_t next_s3;
+
+    // Count the older overrides that took effect
+    if (older_driven && ev.s3_override) cover_older_s3_override++;
+    if (older_driven && ev.s2_override) cover_older_s2_override++;
+    if (older_written && ev.override) cover_older_written_override++;
 
     // BPU pipeline
     next_s2 = '{default: '0};
@@ -308,6 +359,11 @@
     if (lanes_driven > 0) begin
       repeat (lanes_driven) void'(ops.pop_front());
       if (redirect_index >= 0) redirect_index -= lanes_driven;
+    end
+    if (ev.override) begin
+      for (int index = ops.size() - 1; index >= 0; index--) begin
+        if (model_younger_than(ops[index].ptr, ev.override_ptr)) ops.delete(index);
+      end
     end
     if (ev.be) begin
       int keep;
