@@ -675,6 +675,11 @@ next one whichever path serves either.
 
 When both copies of ``next_ptr`` are ready in one cycle, U3's is taken.
 
+The F5 data registers capture the candidate whenever it has its turn. Only
+the valid bit and ``next_ptr`` wait for the kills of the cycle (a back-end
+flush, an IFU redirect or an override), which arrive late, so a killed
+candidate leaves its data in an empty F5.
+
 Early release
 ~~~~~~~~~~~~~
 

@@ -52,6 +52,7 @@ module lvf_fetch_merge
     // Next block in FTQ order, and the F5 read
     output ftq_ptr_t next_ptr,
     output logic     f5_load,
+    output logic     f5_capture,
     output ftq_ptr_t chk_ptr
 );
 
@@ -114,6 +115,11 @@ module lvf_fetch_merge
   assign f4_move   = f4_valid && !f4_killed && !f4_dead && f4_ptr == next_ptr_q &&
       can_load && !u3_take;
   assign f5_load = f4_move || u3_take;
+
+  // Capture the F5 data whenever a candidate has its turn. The kills wait for the s3 override
+  // and gate only f5_load, so they stay off the enables of the wide F5 registers. A killed
+  // block leaves F5 empty, and nothing reads the data of an empty F5.
+  assign f5_capture = u3_pick || f4_leave;
 
   // F4 empties when its block enters F5, when U3's copy does, or when a kill removes it, so
   // F3 waits neither for the choice between the copies nor for the kills

@@ -32,6 +32,7 @@ module lvf_ifu
 
   // Merge of the two paths into F5
   logic     f5_load;
+  logic     f5_capture;
   logic     u3_take;
   logic     u3_pick;
   ftq_ptr_t next_ptr;
@@ -673,6 +674,7 @@ module lvf_ifu
       .u3_pick     (u3_pick),
       .next_ptr    (next_ptr),
       .f5_load     (f5_load),
+      .f5_capture  (f5_capture),
       .chk_ptr     (ftq.chk_ptr)
   );
 
@@ -736,9 +738,9 @@ module lvf_ifu
     end
   end
 
-  // The path is chosen without the kills, which only gate the load
+  // Neither the path nor the capture waits for the kills, which gate only f5_load
   always_ff @(posedge clk) begin
-    if (f5_load && u3_pick) begin
+    if (f5_capture && u3_pick) begin
       f5_block      <= u3_info;
       f5_skip       <= u3_skip;
       f5_chk        <= u3_chk;
@@ -747,7 +749,7 @@ module lvf_ifu
       f5_lane_count <= u3_lane_count;
       f5_pred       <= ftq.chk_pred;
       f5_ras_top    <= ftq.chk_ras_top;
-    end else if (f5_load) begin
+    end else if (f5_capture) begin
       f5_block      <= f4_block;
       f5_skip       <= f4_skip;
       f5_chk        <= f4_chk;
