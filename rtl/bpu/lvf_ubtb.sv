@@ -41,7 +41,6 @@ module lvf_ubtb
   logic         [      PLRU_W-1:0] plru_q;
 
   logic         [UBTB_ENTRIES-1:0] s1_match;
-  logic         [  UBTB_WAY_W-1:0] s1_way;
   ftb_payload_t                    s1_payload;
   ctr2_t        [             1:0] s1_ctr;
   ftb_entry_t                      s1_entry;
@@ -69,13 +68,11 @@ module lvf_ubtb
 
   // Look up every entry. Tags are unique, so the select is an AND-OR.
   always_comb begin
-    s1_way = '0;
     s1_payload = '0;
     s1_ctr = '0;
     for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
       s1_match[way] = valid_q[way] && tag_q[way] == ubtb_tag(s1_pc);
       if (s1_match[way]) begin
-        s1_way = s1_way | UBTB_WAY_W'(way);
         s1_payload = s1_payload | payload_q[way];
         s1_ctr = s1_ctr | ctr_q[way];
       end
@@ -126,18 +123,54 @@ module lvf_ubtb
   // Replacement: the s1 touch first, then the training write. Both outcomes
   // of the s1 touch are built and the late touch picks one at the end,
   // because it waits for the FTQ and the s2 override.
-  lvf_plru #(
-      .WAYS(UBTB_ENTRIES)
-  ) u_plru_lookup (
-      .state      (plru_q),
-      .touch_valid(s1_hit),
-      .touch_way  (s1_way),
-      .next_state (plru_mid),
-      // verilator lint_off PINCONNECTEMPTY
-      // The victim is taken after the touch, from the touched instance.
-      .victim     ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+  if (UBTB_ENTRIES != 2 ** UBTB_WAY_W) begin : gen_ways_check
+    $error("lvf_ubtb: the replacement tree needs a power-of-two entry count");
+  end
+
+  // Return the victim of one half of the tree, walked from its top node
+  function automatic logic [UBTB_WAY_W-1:0] half_victim(logic [PLRU_W-1:0] state, logic right);
+    logic [UBTB_WAY_W:0] node;
+    node = (UBTB_WAY_W + 1)'({1'b1, right});
+    for (int unsigned level = 1; level < UBTB_WAY_W; level++) begin
+      node = {node[UBTB_WAY_W-1:0], state[node-1]};
+    end
+    return node[UBTB_WAY_W-1:0];
+  endfunction
+
+  // Touch the s1 hit from the one-hot match, without encoding the way. Node n
+  // points right when the hit lies in its left half.
+  logic s1_hit_left;
+
+  always_comb begin
+    plru_mid = plru_q;
+    for (int unsigned node = 1; node <= PLRU_W; node++) begin
+      int unsigned level;
+      int unsigned span;
+      int unsigned first;
+      logic        below;
+      logic        left;
+      level = $clog2(node + 1) - 1;
+      span  = UBTB_ENTRIES >> level;
+      first = (node - (1 << level)) * span;
+      below = 1'b0;
+      left  = 1'b0;
+      for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
+        if (way >= first && way < first + span) below = below | s1_match[way];
+        if (way >= first && way < first + span / 2) left = left | s1_match[way];
+      end
+      if (below) plru_mid[node-1] = left;
+    end
+    s1_hit_left = |s1_match[UBTB_ENTRIES/2-1:0];
+  end
+
+  // The victim after the touch lies in the half away from the hit, whose
+  // nodes the touch leaves alone, so both halves are walked from plru_q
+  logic [UBTB_WAY_W-1:0] left_victim;
+  logic [UBTB_WAY_W-1:0] right_victim;
+
+  assign left_victim    = half_victim(plru_q, 1'b0);
+  assign right_victim   = half_victim(plru_q, 1'b1);
+  assign touched_victim = !s1_hit ? idle_victim : s1_hit_left ? right_victim : left_victim;
 
   lvf_plru #(
       .WAYS(UBTB_ENTRIES)
@@ -146,7 +179,10 @@ module lvf_ubtb
       .touch_valid(train_write_hit || train_write_new),
       .touch_way  (touched_way),
       .next_state (touched_next),
-      .victim     (touched_victim)
+      // verilator lint_off PINCONNECTEMPTY
+      // The victim after the touch comes from the halves above.
+      .victim     ()
+      // verilator lint_on PINCONNECTEMPTY
   );
 
   lvf_plru #(
