@@ -245,13 +245,22 @@ module lvf_ftq_redirect
     end
   end
 
+  // Look up the branch kind at both candidate offsets, as for the end of the
+  // prediction, so that the fused flag picks at the end
+  cfi_kind_e cfi_kind;
+  logic      cfi_is_call;
+  logic      cfi_is_ret;
+  logic      cfi_valid;
+
+  assign cfi_kind    = fused ? pd_cfi_kind[jump_offset] : pd_cfi_kind[op_offset];
+  assign cfi_is_call = fused ? pd_is_call[jump_offset] : pd_is_call[op_offset];
+  assign cfi_is_ret  = fused ? pd_is_ret[jump_offset] : pd_is_ret[op_offset];
+  assign cfi_valid   = is_mispredict && cfi_kind != CFI_NONE;
+
   // Register the restart
   bpu_restart_t restart_next;
   bpu_restart_t restart_data;
   logic         restart_valid;
-  logic         cfi_valid;
-
-  assign cfi_valid = is_mispredict && pd_cfi_kind[cfi_offset] != CFI_NONE;
 
   always_comb begin
     restart_next             = '0;
@@ -264,9 +273,9 @@ module lvf_ftq_redirect
     restart_next.cfi_offset  = redirect_pred.taken_offset;
     restart_next.cfi_valid   = cfi_valid;
     restart_next.cfi_taken   = taken;
-    restart_next.cfi_kind    = pd_cfi_kind[cfi_offset];
-    restart_next.cfi_is_call = pd_is_call[cfi_offset];
-    restart_next.cfi_is_ret  = pd_is_ret[cfi_offset];
+    restart_next.cfi_kind    = cfi_kind;
+    restart_next.cfi_is_call = cfi_is_call;
+    restart_next.cfi_is_ret  = cfi_is_ret;
     restart_next.cfi_is_rvc  = cfi_is_rvc;
     restart_next.cfi_pc      = cfi_pc;
   end
