@@ -148,18 +148,29 @@ module lvf_regs
     end
   end
 
-  // Count the parity events of both caches, saturating
-  logic [1:0] parity_events;
+  // Count the parity events of both caches, saturating. Every saturated sum is built from the
+  // register alone and the late events pick one, because the cache's event comes at the end of
+  // its valid bit read.
+  logic [       1:0] parity_events;
+  logic [DATA_W-1:0] parity_sum    [4];
 
   assign parity_events = 2'(mem_events.parity_error) + 2'(uop_events.parity_error);
+
+  always_comb begin
+    for (int step = 0; step < 4; step++) begin
+      if (parity_errors_q > ~DATA_W'(step)) begin
+        parity_sum[step] = '1;
+      end else begin
+        parity_sum[step] = parity_errors_q + DATA_W'(step);
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       parity_errors_q <= '0;
-    end else if (parity_errors_q > ~DATA_W'(parity_events)) begin
-      parity_errors_q <= '1;
     end else begin
-      parity_errors_q <= parity_errors_q + DATA_W'(parity_events);
+      parity_errors_q <= parity_sum[parity_events];
     end
   end
 
