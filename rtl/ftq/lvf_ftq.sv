@@ -175,12 +175,14 @@ module lvf_ftq #(
       .consume           (consume)
   );
 
-  // Write s1's block into the free slot at bpu_ptr even when a redirect or an
-  // override drops the enqueue, which keeps those late events off the write
-  // enables. bpu_ptr does not advance then, so the slot stays dead.
+  // Write s1's block into the free slot at bpu_ptr whenever there is room,
+  // also when s1 is empty or a redirect or an override drops the enqueue. The
+  // BPU's enq_valid waits for the kill and both overrides, so it stays off the
+  // write enables. bpu_ptr does not advance without the enqueue, so the slot
+  // stays dead.
   logic enq_write;
 
-  assign enq_write = bpu.enq_valid && bpu.enq_ready;
+  assign enq_write = bpu.enq_ready;
 
   // Read the rows of the redirected entry. The same index writes the entry,
   // because an IFU redirect never fires beside a back-end one, and it does
