@@ -1579,7 +1579,11 @@ only once the s2 override and ``enq_ready`` have settled. The uBTB therefore
 builds the next pseudo-LRU state and the victim both with and without the s1
 touch, and the touch selects between them. Because the write is registered
 (see `uBTB write`_), the touch reaches 36 flops rather than the write enables
-of all 32 entries.
+of all 32 entries. The lookup's own touch is applied from the one-hot match,
+without encoding the way. The victim after that touch always lies in the
+half of the tree away from the hit, which the touch leaves alone, so the
+victims of both halves are walked from the registered state and the hit
+picks one.
 
 The FTB read address of a bank goes to the twelve macros of its four ways.
 Each way has its own address mux, so that no gate at the end of the s1 loop
