@@ -58,10 +58,8 @@ module lvf_ubtb
   ctr2_t        [             1:0] train_old_ctr;
   ctr2_t        [             1:0] train_ctr;
   logic         [      PLRU_W-1:0] plru_mid;
-  logic         [  UBTB_WAY_W-1:0] touched_way;
   logic         [  UBTB_WAY_W-1:0] touched_victim;
   logic         [      PLRU_W-1:0] touched_next;
-  logic         [  UBTB_WAY_W-1:0] idle_way;
   logic         [  UBTB_WAY_W-1:0] idle_victim;
   logic         [      PLRU_W-1:0] idle_next;
   logic         [      PLRU_W-1:0] plru_next;
@@ -122,7 +120,9 @@ module lvf_ubtb
 
   // Replacement: the s1 touch first, then the training write. Both outcomes
   // of the s1 touch are built and the late touch picks one at the end,
-  // because it waits for the FTQ and the s2 override.
+  // because it waits for the FTQ and the s2 override. Both touches take a
+  // one-hot way, so no way is encoded and decoded again on the way to the
+  // tree.
   if (UBTB_ENTRIES != 2 ** UBTB_WAY_W) begin : gen_ways_check
     $error("lvf_ubtb: the replacement tree needs a power-of-two entry count");
   end
@@ -137,12 +137,12 @@ module lvf_ubtb
     return node[UBTB_WAY_W-1:0];
   endfunction
 
-  // Touch the s1 hit from the one-hot match, without encoding the way. Node n
-  // points right when the hit lies in its left half.
-  logic s1_hit_left;
-
-  always_comb begin
-    plru_mid = plru_q;
+  // Point every node above a one-hot way away from it. Node n points right
+  // when the way lies in its left half.
+  function automatic logic [PLRU_W-1:0] touch_hot(logic [PLRU_W-1:0] state,
+                                                  logic [UBTB_ENTRIES-1:0] hot);
+    logic [PLRU_W-1:0] next_state;
+    next_state = state;
     for (int unsigned node = 1; node <= PLRU_W; node++) begin
       int unsigned level;
       int unsigned span;
@@ -155,50 +155,53 @@ module lvf_ubtb
       below = 1'b0;
       left  = 1'b0;
       for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
-        if (way >= first && way < first + span) below = below | s1_match[way];
-        if (way >= first && way < first + span / 2) left = left | s1_match[way];
+        if (way >= first && way < first + span) below = below | hot[way];
+        if (way >= first && way < first + span / 2) left = left | hot[way];
       end
-      if (below) plru_mid[node-1] = left;
+      if (below) next_state[node-1] = left;
     end
-    s1_hit_left = |s1_match[UBTB_ENTRIES/2-1:0];
-  end
+    return next_state;
+  endfunction
 
-  // The victim after the touch lies in the half away from the hit, whose
+  // Touch the s1 hit from its match
+  logic s1_hit_left;
+
+  assign plru_mid    = touch_hot(plru_q, s1_match);
+  assign s1_hit_left = |s1_match[UBTB_ENTRIES/2-1:0];
+
+  // The victim after the s1 touch lies in the half away from the hit, whose
   // nodes the touch leaves alone, so both halves are walked from plru_q
   logic [UBTB_WAY_W-1:0] left_victim;
   logic [UBTB_WAY_W-1:0] right_victim;
 
   assign left_victim    = half_victim(plru_q, 1'b0);
   assign right_victim   = half_victim(plru_q, 1'b1);
+  assign idle_victim    = plru_q[0] ? right_victim : left_victim;
   assign touched_victim = !s1_hit ? idle_victim : s1_hit_left ? right_victim : left_victim;
 
-  lvf_plru #(
-      .WAYS(UBTB_ENTRIES)
-  ) u_plru_touched (
-      .state      (plru_mid),
-      .touch_valid(train_write_hit || train_write_new),
-      .touch_way  (touched_way),
-      .next_state (touched_next),
-      // verilator lint_off PINCONNECTEMPTY
-      // The victim after the touch comes from the halves above.
-      .victim     ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+  // Touch the training way: the hit's match, or the victim's decode
+  logic                    train_touch;
+  logic [UBTB_ENTRIES-1:0] touched_hot;
+  logic [UBTB_ENTRIES-1:0] idle_hot;
 
-  lvf_plru #(
-      .WAYS(UBTB_ENTRIES)
-  ) u_plru_idle (
-      .state      (plru_q),
-      .touch_valid(train_write_hit || train_write_new),
-      .touch_way  (idle_way),
-      .next_state (idle_next),
-      .victim     (idle_victim)
-  );
+  assign train_touch = train_write_hit || train_write_new;
 
-  assign touched_way = train_hit ? train_way : touched_victim;
-  assign idle_way    = train_hit ? train_way : idle_victim;
-  assign victim      = s1_touch ? touched_victim : idle_victim;
-  assign plru_next   = s1_touch ? touched_next : idle_next;
+  always_comb begin
+    touched_hot = '0;
+    idle_hot    = '0;
+    if (train_touch && train_hit) begin
+      touched_hot = train_match;
+      idle_hot    = train_match;
+    end else if (train_touch) begin
+      touched_hot[touched_victim] = 1'b1;
+      idle_hot[idle_victim]       = 1'b1;
+    end
+  end
+
+  assign touched_next = touch_hot(plru_mid, touched_hot);
+  assign idle_next    = touch_hot(plru_q, idle_hot);
+  assign victim       = s1_touch ? touched_victim : idle_victim;
+  assign plru_next    = s1_touch ? touched_next : idle_next;
 
   // Register the write. The victim still depends on the late s1 touch, so
   // the array is written one cycle later to keep that path off the enables
