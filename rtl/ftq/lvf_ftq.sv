@@ -55,6 +55,7 @@ module lvf_ftq #(
   logic                     prefetch_pending;
 
   logic                     be_fire;
+  logic                     be_flush_fire;
   logic                     ifu_redirect_fire;
   logic                     redirect_fire;
   ftq_ptr_t                 redirect_ptr;
@@ -159,6 +160,7 @@ module lvf_ftq #(
       .enq_fire          (enq_fire),
       .early_send_consume(early_send_consume),
       .be_fire           (be_fire),
+      .be_flush_fire     (be_flush_fire),
       .ifu_redirect_fire (ifu_redirect_fire),
       .redirect_fire     (redirect_fire),
       .redirect_ptr      (redirect_ptr),
@@ -388,6 +390,7 @@ module lvf_ftq #(
       .be_satp_mode     (be_redirect.ctx.satp_mode),
       .be_valid         (be_redirect.valid),
       .be_fire          (be_fire),
+      .be_flush_fire    (be_flush_fire),
       .ifu_redirect_fire(ifu_redirect_fire),
       .redirect_ptr     (redirect_ptr),
       .wb_offset        (ifu.wb_offset),

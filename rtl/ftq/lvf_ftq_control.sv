@@ -53,6 +53,7 @@ module lvf_ftq_control
     output logic     enq_fire,
     output logic     early_send_consume,
     output logic     be_fire,
+    output logic     be_flush_fire,
     output logic     ifu_redirect_fire,
     output logic     redirect_fire,
     output ftq_ptr_t redirect_ptr,
@@ -195,6 +196,15 @@ module lvf_ftq_control
 
   // Back-end redirect, for a live entry
   assign be_fire = rst_n && be_valid && in_slots(be_ptr, slot_live_q, commit_ptr_q);
+
+  // Give the fetch flush its own copy of the back-end fire, so that the FTQ's
+  // pointer, slot and restart updates do not load the path to the IFU and the
+  // memory side. The attribute stops synthesis from merging the two copies.
+  (* dont_touch = "true" *)
+  logic be_fire_copy;
+
+  assign be_fire_copy  = rst_n && be_valid && in_slots(be_ptr, slot_live_q, commit_ptr_q);
+  assign be_flush_fire = be_fire_copy;
 
   // Writeback of a sent entry that the back-end redirect does not kill
   logic wb_sent;

@@ -17,6 +17,7 @@ module lvf_ftq_redirect
     input satp_mode_e                be_satp_mode,
     input logic                      be_valid,
     input logic                      be_fire,
+    input logic                      be_flush_fire,
     input logic                      ifu_redirect_fire,
     input ftq_ptr_t                  redirect_ptr,
 
@@ -175,7 +176,7 @@ module lvf_ftq_redirect
   always_comb begin
     flush              = '0;
     flush.target_cause = EXC_INST_ACCESS;
-    if (be_fire) begin
+    if (be_flush_fire) begin
       flush.valid        = 1'b1;
       flush.backend      = 1'b1;
       flush.ptr          = be_ptr;
