@@ -54,8 +54,8 @@ ASAP7 platform holds the libraries. The settings that do not depend on the
 tool, such as the file list of each top, the libraries, the macros and the
 flop-array limit, are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2) sets the
 threads of one run and ``SYN_TIMEOUT`` (1,800 s) its time limit. With three
-threads (``SYN_THREADS=3``) on a busy machine, ``make synth-lvf_bpu`` took
-54 s and ``make synth`` 461 s. The other units take up to about a minute.
+threads (``SYN_THREADS=3``) on a busy machine, ``make synth-lvf_ifu`` took
+71 s and ``make synth`` 291 s. The other units take up to about a minute.
 
 Unit tops
 ~~~~~~~~~
@@ -117,13 +117,9 @@ Results
 -------
 
 The table lists the results per top, and each row names the target that
-produced it. The rows of ``lvf_top``, ``lvf_bpu``, ``lvf_ftq`` and
-``lvf_commit`` come from ``make synth`` and ``make synth-TOP`` started
-between 20:36 and 20:48 UTC on the RTL of this landing. The other unit rows,
-and the rows of ``lvf_ifu`` among the worst paths, come from ``make -j4
-synth-units`` started at 18:56 UTC, on RTL that differs from this landing
-only in files those units do not read. ``make synth-table`` printed these
-tables, from which they were copied.
+produced it. Every row comes from ``make synth`` and ``make synth-TOP``
+started between 21:48 and 22:02 UTC on the RTL of this landing, one run at a
+time. ``make synth-table`` printed these tables, from which they were copied.
 
 * Cells, flops and macros are instance counts. Area is the cell and macro area
   in square micrometres.
@@ -152,37 +148,37 @@ tables, from which they were copied.
      - Measured (UTC)
    * - lvf_top
      - ``make synth``
-     - missed
-     - 692898
-     - 129939
+     - met
+     - 681339
+     - 129938
      - 142
-     - 147343.3
-     - -135
-     - 11
-     - ``u_bpu.s3_ftb_entry_q[64]/CLK`` to ``u_ifu.f5_chk[143]/D``
-     - 2026-12-20T20:36:50Z (461 s)
+     - 146290.5
+     - 85
+     - 14
+     - ``u_regs.u_counters.count[64]/CLK`` to ``u_regs.u_counters.count[125]/D``
+     - 2026-12-20T21:48:18Z (291 s)
    * - lvf_bpu
      - ``make synth-lvf_bpu``
      - met
-     - 176329
+     - 173503
      - 37481
      - 46
-     - 39683.5
-     - 42
+     - 39547.4
+     - 3
      - 5
-     - ``ftq.restart[236]`` to ``u_ras.state_q[8]/D``
-     - 2026-12-20T20:46:15Z (54 s)
+     - ``ftq.restart[236]`` to ``u_ras.state_q[39]/D``
+     - 2026-12-20T21:56:08Z (70 s)
    * - lvf_ftq
      - ``make synth-lvf_ftq``
      - missed
-     - 193428
+     - 193762
      - 38562
      - 10
-     - 29276.5
-     - -26
-     - 32
-     - ``be_redirect[1211]`` to ``u_redirect.restart_data[56]/D``
-     - 2026-12-20T20:47:10Z (56 s)
+     - 29278.4
+     - -113
+     - 19
+     - ``be_redirect[1211]`` to ``u_redirect.restart_data[48]/D``
+     - 2026-12-20T21:57:20Z (59 s)
    * - lvf_commit
      - ``make synth-lvf_commit``
      - met
@@ -193,18 +189,18 @@ tables, from which they were copied.
      - 703
      - 741
      - ``head_q[55]/CLK`` to ``decoded_q[3]/D``
-     - 2026-12-20T20:48:07Z (1 s)
+     - 2026-12-20T21:59:35Z (2 s)
    * - lvf_regs
      - ``make synth-lvf_regs``
      - met
-     - 8810
+     - 8853
      - 1710
      - 0
-     - 1121.2
-     - 319
-     - 402
-     - ``u_counters.count[1152]/CLK`` to ``u_counters.count[1213]/D``
-     - 2026-12-20T18:56:20Z (2 s)
+     - 1133.8
+     - 381
+     - 475
+     - ``u_counters.count[1088]/CLK`` to ``u_counters.count[1148]/D``
+     - 2026-12-20T21:59:31Z (2 s)
    * - lvf_fetch_mem
      - ``make synth-lvf_fetch_mem``
      - met
@@ -215,18 +211,18 @@ tables, from which they were copied.
      - 121
      - 25
      - ``f1_vaddr_q[13]/CLK`` to ``f2_tlb_q[54]/D``
-     - 2026-12-20T18:56:22Z (35 s)
+     - 2026-12-20T22:02:03Z (29 s)
    * - lvf_ifu
      - ``make synth-lvf_ifu``
      - met
-     - 122080
+     - 121078
      - 19950
      - 46
-     - 27212.5
-     - 3
-     - 49
-     - ``f5_pred[19]/CLK`` to ``f5_target[533]/D``
-     - 2026-12-20T18:56:23Z (66 s)
+     - 27157.5
+     - 172
+     - 1
+     - ``f5_pred[17]/CLK`` to ``u_uop_cache.skid_vaddr[0]/D``
+     - 2026-12-20T21:58:20Z (71 s)
    * - lvf_ibuf
      - ``make synth-lvf_ibuf``
      - met
@@ -237,7 +233,7 @@ tables, from which they were copied.
      - 456
      - 94
      - ``rd_bank[2]/CLK`` to ``dlv_pc[76]/D``
-     - 2026-12-20T18:56:57Z (15 s)
+     - 2026-12-20T21:59:38Z (17 s)
    * - lvf_uop_cache
      - ``make synth-lvf_uop_cache``
      - met
@@ -248,7 +244,7 @@ tables, from which they were copied.
      - 525
      - 452
      - ``w_set[3]/CLK`` to ``u1_spoiled/D``
-     - 2026-12-20T18:57:12Z (12 s)
+     - 2026-12-20T21:59:56Z (18 s)
 
 .. list-table:: Worst setup paths
    :header-rows: 1
@@ -258,56 +254,56 @@ tables, from which they were copied.
      - Start
      - End
      - Endpoints
-   * - -135
-     - lvf_top
-     - ``u_bpu.s3_ftb_entry_q[64]/CLK``
-     - ``u_ifu.f5_chk[143]/D``
-     - 73
-   * - -76
-     - lvf_top
-     - ``u_ifu.u_uop_cache.u3_block[46]/CLK``
-     - ``u_ifu.f5_target[599]/D``
-     - 280
-   * - -26
+   * - -113
      - lvf_ftq
      - ``be_redirect[1211]``
-     - ``u_redirect.restart_data[56]/D``
-     - 13
+     - ``u_redirect.restart_data[48]/D``
+     - 49
+   * - -5
+     - lvf_ftq
+     - ``bpu.s3_ptr[2]``
+     - ``u_control.slot_live_q[4]/D``
+     - 40
    * - 3
-     - lvf_ifu
-     - ``f5_pred[19]/CLK``
-     - ``f5_target[533]/D``
-     - 360
-   * - 17
-     - lvf_top
-     - ``u_bpu.s1_pc_q[8]/CLK``
-     - ``u_bpu.u_ubtb.plru_q[19]/D``
-     - 16
-   * - 28
-     - lvf_ifu
-     - ``u_uop_cache.u3_block[48]/CLK``
-     - ``f5_target[449]/D``
-     - 48
-   * - 42
      - lvf_bpu
      - ``ftq.restart[236]``
-     - ``u_ras.state_q[8]/D``
+     - ``u_ras.state_q[39]/D``
      - 49
-   * - 87
-     - lvf_ftq
-     - ``u_control.ifu_ptr_q[5]/CLK``
-     - ``u_targets.entries[6230]/D``
-     - 701
-   * - 127
-     - lvf_ftq
-     - ``be_redirect[1219]``
-     - ``u_targets.entries[7578]/D``
-     - 245
-   * - 136
+   * - 85
      - lvf_top
-     - ``u_bpu.train_q[208]/CLK``
-     - ``u_bpu.u_ubtb.write_q[39]/D``
+     - ``u_regs.u_counters.count[64]/CLK``
+     - ``u_regs.u_counters.count[125]/D``
+     - 10
+   * - 94
+     - lvf_bpu
+     - ``train_q[218]/CLK``
+     - ``u_nlp.useful_q[34]/D``
+     - 111
+   * - 121
+     - lvf_fetch_mem
+     - ``f1_vaddr_q[13]/CLK``
+     - ``f2_tlb_q[54]/D``
+     - 38
+   * - 130
+     - lvf_top
+     - ``u_bpu.train_q[210]/CLK``
+     - ``u_bpu.u_ubtb.write_q[40]/D``
      - 2
+   * - 131
+     - lvf_top
+     - ``u_ifu.f5_pred[18]/CLK``
+     - ``u_fetch_mem.f1_vaddr_q[36]/D``
+     - 50
+   * - 131
+     - lvf_top
+     - ``u_fetch_mem.f1_vaddr_q[14]/CLK``
+     - ``u_fetch_mem.f2_tlb_q[51]/D``
+     - 30
+   * - 145
+     - lvf_top
+     - ``u_ifu.f5_pred[18]/CLK``
+     - ``u_ifu.u_uop_cache.skid_vaddr[0]/D``
+     - 50
 
 Start and end points are registers unless they are named as ports. The
 warnings of the run follow.
@@ -324,12 +320,15 @@ warnings of the run follow.
    * - lvf_bpu
      - FLOW-082
      - module lvf_bpu: copies under dont_touch share gates, as some of what they read is not copied: u_ftb.g_bank[0].g_way[1].sram_addr and 5 more
+   * - lvf_ftq
+     - OUT-027
+     - the kept wire u_control.be_fire_copy of lvf_ftq is one net with the port ifu.flush[63], and its name goes
 
 The s1 loop ends at the address pins of the FTB and TAGE macros. Each TAGE
 bank is one 128 x 64 macro with its own copy of the last XOR of its read
 address, as the Timing section of the branch prediction unit's document
 describes. No TAGE address pin is among the thousand worst endpoints of
-``make synth``, the last of which has 282 ps of slack.
+``make synth``, the last of which has 349 ps of slack.
 
 Known issues
 ------------
@@ -337,15 +336,13 @@ Known issues
 The issues below were found by the runs of the results table, unless an
 issue names another run.
 
-1. ``make synth`` misses the clock by 135 ps on 73 endpoints, from the
-   BPU's s3 FTB entry (``u_bpu.s3_ftb_entry_q``) through the FTQ to the
-   IFU's ``f5_chk``, and by 76 ps inside the IFU, from the micro-op cache's
-   ``u3_block`` to ``f5_target``. In a run of ``make synth`` on the RTL
-   before the TAGE useful counters moved into RAM, the same endpoints had
-   26 ps and 106 ps, and their own RTL has not changed since (see issue 2). Most of the first path's delay is in the FTQ
-   and the IFU, in a select with a fan-out of 154 and a chain of AND gates
-   behind it. The next worst path of the block, the uBTB replacement state
-   from ``u_bpu.s1_pc_q``, has 17 ps.
+1. ``make synth`` meets the clock by 85 ps. The worst endpoints are the
+   64-bit increments of the performance counters (``u_regs.u_counters``),
+   which synthesis builds as a ripple chain to save area, although the RTL
+   spreads the carry by a prefix. Every other endpoint group has 130 ps or
+   more. The s3 path from the BPU through the FTQ into the IFU's ``f5_chk``
+   has 273 ps, the micro-op cache's path to ``f5_target`` 274 ps and the
+   uBTB replacement state 249 ps.
 
 2. The slack of a path can change by about 200 ps with edits elsewhere in the
    block, because synthesis trades the spare time of every path for area
@@ -355,17 +352,28 @@ issue names another run.
    ``u_mshr`` ranged from -24 ps to 168 ps in runs of ``make synth`` whose
    RTL differed only in the FTQ and the BPU.
 
-3. ``make synth-lvf_ftq`` misses the clock by 26 ps, from the back-end
+3. ``make synth-lvf_ftq`` misses the clock by 113 ps, from the back-end
    redirect port through the start PC read and the PC adder to the
-   registered restart (``u_redirect.restart_data``). The unit run gives the
-   port 600 ps of input delay. In the whole block the same endpoint has
-   180 ps, from the IFU's ``f5_chk``.
+   registered restart (``u_redirect.restart_data``), and by 5 ps from the s3
+   pointer port to the live slots (``u_control.slot_live_q``). The unit run
+   gives both ports 600 ps of input delay. In ``make synth`` the back-end
+   redirect port has the same budget and the restart register still has
+   150 ps. The s3 pointer comes from a BPU register there, and the live
+   slots are not among the thousand worst endpoints.
 
-4. Synthesis warns that the address muxes of the FTB ways share gates. They
+4. ``make synth-lvf_bpu`` meets the clock by 3 ps, from the restart port to
+   the return stack's state (``u_ras.state_q``). In ``make synth`` the
+   restart comes from an FTQ register and the same endpoints have 336 ps.
+
+5. Synthesis warns that the address muxes of the FTB ways share gates. They
    share the read of the head entry of their bank's write buffer, which
    synthesis does not copy. That input is not on the s1 loop, and each way's
    final mux stays its own, so the warning is expected.
 
-5. In the whole block every macro of the units is kept (142). The FTQ
+6. In ``make synth-lvf_ftq`` the flush's copy of the back-end fire
+   (``u_control.be_fire_copy``) drives the flush port alone, so synthesis
+   warns that the kept wire takes the port's name. The warning is expected.
+
+7. In the whole block every macro of the units is kept (142). The FTQ
    predictor meta RAM holds the 32-bit TAGE meta and is 8 macros of 32 x 46,
    so ``make synth-lvf_ftq`` places 10 macros.
