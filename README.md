@@ -71,14 +71,14 @@ named beside it, on the RTL of this commit.
 | Cold code, prefetcher on against off | fewer miss stalls | 16.6% fewer empty cycles, 15.3% fewer cycles | `make test-top_pf_cold` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
-corner by 135 ps before layout (`make synth`), from the BPU's s3 FTB entry
-through the FTQ into the IFU, and by 76 ps inside the IFU. The TAGE address
-pins at the end of the s1 loop are not among its thousand worst endpoints
-(282 ps and more). Every unit meets it alone (`make synth-UNIT`, from 3 ps
-for the IFU to 703 ps for the commit unit) but the FTQ, which misses by
-26 ps from its back-end redirect port. The tables are in
-`doc/synthesis.rst`. Place and route has not been run.
+Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
+corner by 85 ps before layout (`make synth`), and the s3 path from the BPU
+through the FTQ into the IFU has 273 ps. The TAGE address pins at the end of
+the s1 loop are not among its thousand worst endpoints (349 ps and more).
+Every unit meets it alone (`make synth-UNIT`, from 3 ps for the BPU to
+703 ps for the commit unit) but the FTQ, which misses by 113 ps from its
+back-end redirect port. The tables are in `doc/synthesis.rst`. Place and
+route has not been run.
 
 The FTQ's pointer order, no reuse of an entry before commit and
 exactly-once commit are proved unbounded at eight entries (`make formal`,
@@ -141,13 +141,11 @@ Checks not built yet:
 
 Misses and weaknesses:
 
-- `make synth` misses 333 MHz by 135 ps from the BPU's s3 FTB entry through
-  the FTQ into the IFU's `f5_chk`, and by 76 ps inside the IFU, and
-  `make synth-lvf_ftq` misses by 26 ps from the back-end redirect port
-  (`doc/synthesis.rst`, Known issues). These paths met the clock before the
-  TAGE useful counters moved into RAM, though their RTL did not change.
-  Synthesis slack moves by tens of picoseconds, and on some paths by more
-  than 100 ps, between runs that differ only in unrelated RTL.
+- `make synth-lvf_ftq` misses 333 MHz by 113 ps from the back-end redirect
+  port to the restart register, which has 150 ps in `make synth`
+  (`doc/synthesis.rst`, Known issues). Synthesis slack moves by tens of
+  picoseconds, and on some paths by more than 100 ps, between runs that
+  differ only in unrelated RTL.
 - `top_direction` fails with 10.56% direction mispredictions against under
   2%. Its loop holds one branch for every period from 1 to 16 and three
   correlated branches, so the global history before a branch repeats only
