@@ -207,6 +207,10 @@ s1 writes the entry at ``bpu_ptr`` with ``enq_pred`` and ``enq_snapshot`` when
 taken in the same cycle. The write clears the entry's state: every offset
 empty, hit state miss, not sent (or sent, when ``early_sent`` is set), not
 final, no mispredict and no resolution. ``enq_ready`` depends on flops only.
+The free slot at ``bpu_ptr`` is in fact written in every cycle in which
+``enq_ready`` is high, to keep the late ``enq_valid`` off the write enables.
+It becomes an entry only with the enqueue, so the writes of other cycles are
+never seen.
 
 s2 and s3 results
 ~~~~~~~~~~~~~~~~~
