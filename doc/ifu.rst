@@ -295,6 +295,11 @@ found, not its turn                                  waits, with U1 and U2
 
 The skip handed on is worked out as in F4.
 
+The F5 data registers capture the candidate whenever it has its turn. Only
+the valid bit and ``next_ptr`` wait for the kills of the cycle (a back-end
+flush, an IFU redirect or an override), which arrive late, so a killed
+candidate leaves its data in an empty F5.
+
 Early release
 ~~~~~~~~~~~~~
 

@@ -41,7 +41,6 @@ module lvf_ubtb
   logic         [      PLRU_W-1:0] plru_q;
 
   logic         [UBTB_ENTRIES-1:0] s1_match;
-  logic         [  UBTB_WAY_W-1:0] s1_way;
   ftb_payload_t                    s1_payload;
   ctr2_t        [             1:0] s1_ctr;
   ftb_entry_t                      s1_entry;
@@ -59,23 +58,19 @@ module lvf_ubtb
   ctr2_t        [             1:0] train_old_ctr;
   ctr2_t        [             1:0] train_ctr;
   logic         [      PLRU_W-1:0] plru_mid;
-  logic         [  UBTB_WAY_W-1:0] touched_way;
   logic         [  UBTB_WAY_W-1:0] touched_victim;
   logic         [      PLRU_W-1:0] touched_next;
-  logic         [  UBTB_WAY_W-1:0] idle_way;
   logic         [  UBTB_WAY_W-1:0] idle_victim;
   logic         [      PLRU_W-1:0] idle_next;
   logic         [      PLRU_W-1:0] plru_next;
 
   // Look up every entry. Tags are unique, so the select is an AND-OR.
   always_comb begin
-    s1_way = '0;
     s1_payload = '0;
     s1_ctr = '0;
     for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
       s1_match[way] = valid_q[way] && tag_q[way] == ubtb_tag(s1_pc);
       if (s1_match[way]) begin
-        s1_way = s1_way | UBTB_WAY_W'(way);
         s1_payload = s1_payload | payload_q[way];
         s1_ctr = s1_ctr | ctr_q[way];
       end
@@ -125,44 +120,88 @@ module lvf_ubtb
 
   // Replacement: the s1 touch first, then the training write. Both outcomes
   // of the s1 touch are built and the late touch picks one at the end,
-  // because it waits for the FTQ and the s2 override.
-  lvf_plru #(
-      .WAYS(UBTB_ENTRIES)
-  ) u_plru_lookup (
-      .state      (plru_q),
-      .touch_valid(s1_hit),
-      .touch_way  (s1_way),
-      .next_state (plru_mid),
-      // verilator lint_off PINCONNECTEMPTY
-      // The victim is taken after the touch, from the touched instance.
-      .victim     ()
-      // verilator lint_on PINCONNECTEMPTY
-  );
+  // because it waits for the FTQ and the s2 override. Both touches take a
+  // one-hot way, so no way is encoded and decoded again on the way to the
+  // tree.
+  if (UBTB_ENTRIES != 2 ** UBTB_WAY_W) begin : gen_ways_check
+    $error("lvf_ubtb: the replacement tree needs a power-of-two entry count");
+  end
 
-  lvf_plru #(
-      .WAYS(UBTB_ENTRIES)
-  ) u_plru_touched (
-      .state      (plru_mid),
-      .touch_valid(train_write_hit || train_write_new),
-      .touch_way  (touched_way),
-      .next_state (touched_next),
-      .victim     (touched_victim)
-  );
+  // Return the victim of one half of the tree, walked from its top node
+  function automatic logic [UBTB_WAY_W-1:0] half_victim(logic [PLRU_W-1:0] state, logic right);
+    logic [UBTB_WAY_W:0] node;
+    node = (UBTB_WAY_W + 1)'({1'b1, right});
+    for (int unsigned level = 1; level < UBTB_WAY_W; level++) begin
+      node = {node[UBTB_WAY_W-1:0], state[node-1]};
+    end
+    return node[UBTB_WAY_W-1:0];
+  endfunction
 
-  lvf_plru #(
-      .WAYS(UBTB_ENTRIES)
-  ) u_plru_idle (
-      .state      (plru_q),
-      .touch_valid(train_write_hit || train_write_new),
-      .touch_way  (idle_way),
-      .next_state (idle_next),
-      .victim     (idle_victim)
-  );
+  // Point every node above a one-hot way away from it. Node n points right
+  // when the way lies in its left half.
+  function automatic logic [PLRU_W-1:0] touch_hot(logic [PLRU_W-1:0] state,
+                                                  logic [UBTB_ENTRIES-1:0] hot);
+    logic [PLRU_W-1:0] next_state;
+    next_state = state;
+    for (int unsigned node = 1; node <= PLRU_W; node++) begin
+      int unsigned level;
+      int unsigned span;
+      int unsigned first;
+      logic        below;
+      logic        left;
+      level = $clog2(node + 1) - 1;
+      span  = UBTB_ENTRIES >> level;
+      first = (node - (1 << level)) * span;
+      below = 1'b0;
+      left  = 1'b0;
+      for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
+        if (way >= first && way < first + span) below = below | hot[way];
+        if (way >= first && way < first + span / 2) left = left | hot[way];
+      end
+      if (below) next_state[node-1] = left;
+    end
+    return next_state;
+  endfunction
 
-  assign touched_way = train_hit ? train_way : touched_victim;
-  assign idle_way    = train_hit ? train_way : idle_victim;
-  assign victim      = s1_touch ? touched_victim : idle_victim;
-  assign plru_next   = s1_touch ? touched_next : idle_next;
+  // Touch the s1 hit from its match
+  logic s1_hit_left;
+
+  assign plru_mid    = touch_hot(plru_q, s1_match);
+  assign s1_hit_left = |s1_match[UBTB_ENTRIES/2-1:0];
+
+  // The victim after the s1 touch lies in the half away from the hit, whose
+  // nodes the touch leaves alone, so both halves are walked from plru_q
+  logic [UBTB_WAY_W-1:0] left_victim;
+  logic [UBTB_WAY_W-1:0] right_victim;
+
+  assign left_victim    = half_victim(plru_q, 1'b0);
+  assign right_victim   = half_victim(plru_q, 1'b1);
+  assign idle_victim    = plru_q[0] ? right_victim : left_victim;
+  assign touched_victim = !s1_hit ? idle_victim : s1_hit_left ? right_victim : left_victim;
+
+  // Touch the training way: the hit's match, or the victim's decode
+  logic                    train_touch;
+  logic [UBTB_ENTRIES-1:0] touched_hot;
+  logic [UBTB_ENTRIES-1:0] idle_hot;
+
+  assign train_touch = train_write_hit || train_write_new;
+
+  always_comb begin
+    touched_hot = '0;
+    idle_hot    = '0;
+    if (train_touch && train_hit) begin
+      touched_hot = train_match;
+      idle_hot    = train_match;
+    end else if (train_touch) begin
+      touched_hot[touched_victim] = 1'b1;
+      idle_hot[idle_victim]       = 1'b1;
+    end
+  end
+
+  assign touched_next = touch_hot(plru_mid, touched_hot);
+  assign idle_next    = touch_hot(plru_q, idle_hot);
+  assign victim       = s1_touch ? touched_victim : idle_victim;
+  assign plru_next    = s1_touch ? touched_next : idle_next;
 
   // Register the write. The victim still depends on the late s1 touch, so
   // the array is written one cycle later to keep that path off the enables

@@ -55,6 +55,7 @@ module lvf_ftq #(
   logic                     prefetch_pending;
 
   logic                     be_fire;
+  logic                     be_flush_fire;
   logic                     ifu_redirect_fire;
   logic                     redirect_fire;
   ftq_ptr_t                 redirect_ptr;
@@ -159,6 +160,7 @@ module lvf_ftq #(
       .enq_fire          (enq_fire),
       .early_send_consume(early_send_consume),
       .be_fire           (be_fire),
+      .be_flush_fire     (be_flush_fire),
       .ifu_redirect_fire (ifu_redirect_fire),
       .redirect_fire     (redirect_fire),
       .redirect_ptr      (redirect_ptr),
@@ -175,12 +177,14 @@ module lvf_ftq #(
       .consume           (consume)
   );
 
-  // Write s1's block into the free slot at bpu_ptr even when a redirect or an
-  // override drops the enqueue, which keeps those late events off the write
-  // enables. bpu_ptr does not advance then, so the slot stays dead.
+  // Write s1's block into the free slot at bpu_ptr whenever there is room,
+  // also when s1 is empty or a redirect or an override drops the enqueue. The
+  // BPU's enq_valid waits for the kill and both overrides, so it stays off the
+  // write enables. bpu_ptr does not advance without the enqueue, so the slot
+  // stays dead.
   logic enq_write;
 
-  assign enq_write = bpu.enq_valid && bpu.enq_ready;
+  assign enq_write = bpu.enq_ready;
 
   // Read the rows of the redirected entry. The same index writes the entry,
   // because an IFU redirect never fires beside a back-end one, and it does
@@ -386,6 +390,7 @@ module lvf_ftq #(
       .be_satp_mode     (be_redirect.ctx.satp_mode),
       .be_valid         (be_redirect.valid),
       .be_fire          (be_fire),
+      .be_flush_fire    (be_flush_fire),
       .ifu_redirect_fire(ifu_redirect_fire),
       .redirect_ptr     (redirect_ptr),
       .wb_offset        (ifu.wb_offset),

@@ -74,14 +74,14 @@ named beside it, on the RTL of this commit.
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
-corner by 135 ps before layout (`make synth`), from the BPU's s3 FTB entry
-through the FTQ into the IFU, and by 76 ps inside the IFU. The TAGE address
-pins at the end of the s1 loop are not among its thousand worst endpoints
-(282 ps and more). Every unit meets it alone (`make synth-UNIT`, from 3 ps
-for the IFU to 703 ps for the commit unit) but the FTQ, which misses by
-26 ps from its back-end redirect port. The tables are in
-`doc/synthesis.rst`. Place and route has not been run.
+Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
+corner by 85 ps before layout (`make synth`), and the s3 path from the BPU
+through the FTQ into the IFU has 273 ps. The TAGE address pins at the end of
+the s1 loop are not among its thousand worst endpoints (349 ps and more).
+Every unit meets it alone (`make synth-UNIT`, from 3 ps for the BPU to
+703 ps for the commit unit) but the FTQ, which misses by 113 ps from its
+back-end redirect port. The tables are in `doc/synthesis.rst`. Place and
+route has not been run.
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
