@@ -45,14 +45,14 @@ commits real programs, with every port of its final interface.
 
 | Unit | Content |
 |---|---|
-| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, TAGE-SC at s3 (four tagged tables of 1,024 two-slot rows with histories of 8 to 144 bits, a four-table statistical corrector with an adaptive threshold), a local history predictor beside it (32 branches with 16-outcome histories, repaired in one cycle from the FTQ snapshot), ITTAGE with three tagged tables of full targets, 32-entry return stack with a committed part and a speculative linked-list part, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
+| BPU | s0 to s3, one block per cycle, 128-entry next-line predictor with 8 MiB region state, 32-entry micro-BTB, 2,048-entry 4-way FTB in SRAM with write buffers, bimodal base, TAGE-SC at s3 (four tagged tables of 1,024 two-slot rows with histories of 8 to 144 bits and useful counters in the table RAMs, aged by a walk through idle write ports, a four-table statistical corrector with an adaptive threshold), a local history predictor beside it (32 branches with 16-outcome histories, repaired in one cycle from the FTQ snapshot), ITTAGE with three tagged tables of full targets, 32-entry return stack with a committed part and a speculative linked-list part, 512-bit global history, path history and folded histories with a snapshot per FTQ entry and one-cycle restore |
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block for every predictor and the committed return stack |
-| Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master, fetch-directed prefetcher |
+| Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master, fetch-directed prefetcher that reads both lines of a block that crosses one |
 | IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, merge of the two fetch paths in FTQ order, check stage with IFU redirects (missed returns to the return stack's top included) |
-| Micro-op cache | 2,048 ops in 32 sets of 8 ways and 8-op lines, tags and ops in SRAM (data in two banks), valid, G and ASID bits in flops, pseudo-LRU, fill from the cache path, early release of a hit's first op, `fence.i`, `sfence.vma` and PMP invalidation, tag and data parity |
+| Micro-op cache | 2,048 ops in 32 sets of 8 ways and 8-op lines, tags and ops in SRAM (data in two banks), valid, G and ASID bits in flops, pseudo-LRU, fill from the cache path, a hit's first op at the port 5 cycles after a redirect in every case (fused pairs treated as one op at block ends), a lookup verdict that parks an instruction cache miss until the micro-op cache decides, so a hit never starts or waits on a miss, `fence.i`, `sfence.vma` and PMP invalidation, tag and data parity |
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
-| Registers | APB slave with ID, version, enables, status, a parity error counter and 25 64-bit performance counters with a consistent two-word read, freeze and clear; C header in `include/lvf_regs.h` |
+| Registers | APB slave with ID, version, enables, status, a parity error counter and 25 writable 64-bit performance counters with a consistent two-word read, freeze and clear; C header in `include/lvf_regs.h` |
 
 ## Measured results
 
@@ -191,7 +191,9 @@ Misses and weaknesses:
   mispredicted.
 - TAGE-SC trains from the counters read at prediction, so a second packet
   for an entry that was looked up before the first one was written
-  overwrites that step. Its useful counters are 16,384 flops.
+  overwrites that step. Training prefers the useful counters of the last 8
+  rows it wrote per table to the meta, and a stale counter of an older row
+  can undo an aging clear (`doc/bpu.rst`, TAGE-SC).
 - Prefetches may hold only two of the four MSHRs, the tag probe runs only in
   cycles in which the demand path leaves the tag arrays idle, and
   prefetches of blocks that an IFU redirect or an override removes still
