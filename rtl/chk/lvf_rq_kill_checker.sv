@@ -4,26 +4,41 @@ module lvf_rq_kill_checker
   import lvf_pkg::*;
   import lvf_mem_pkg::*;
 (
-    input logic                   clk,
-    input logic                   rst_n,
-    input logic                   push,
-    input ftq_ptr_t               push_ptr,
-    input rq_idx_t                push_idx,
-    input logic                   space,
-    input rq_idx_t                head,
-    input logic                   replay_valid,
-    input rq_idx_t                replay_idx,
-    input logic                   replay_take,
-    input rq_idx_t                f2_idx,
-    input logic                   f2_answer,
-    input logic                   f2_wait,
-    input logic                   kill_valid,
-    input logic                   kill_all,
-    input ftq_ptr_t               kill_ptr,
-    input logic     [  RQ_DEPTH-1:0] valid,
-    input logic     [  RQ_DEPTH-1:0] dead,
-    input logic     [RQ_COUNT_W-1:0] count,
-    input ftq_ptr_t [  RQ_DEPTH-1:0] ptr
+    input logic                        clk,
+    input logic                        rst_n,
+    input logic                        push,
+    input ftq_ptr_t                    push_ptr,
+    input logic                        push_lookup,
+    input rq_idx_t                     push_idx,
+    input logic                        space,
+    input rq_idx_t                     head,
+    input logic                        replay_valid,
+    input rq_idx_t                     replay_idx,
+    input logic                        replay_take,
+    input rq_idx_t                     f2_idx,
+    input logic                        f2_answer,
+    input logic                        f2_wait,
+    input line_wait_t [     LINES-1:0] f2_line_wait,
+    input logic                        f2_retry,
+    input logic                        f2_park,
+    input logic                        walk_issue,
+    input logic                        kill_valid,
+    input logic                        kill_all,
+    input ftq_ptr_t                    kill_ptr,
+    input logic                        uop_enable,
+    input logic                        uop_valid,
+    input ftq_ptr_t                    uop_ptr,
+    input logic                        uop_hit,
+    input logic                        uop_miss_valid,
+    input ftq_ptr_t                    uop_miss_ptr,
+    input logic       [  RQ_DEPTH-1:0] valid,
+    input logic       [  RQ_DEPTH-1:0] waiting,
+    input logic       [  RQ_DEPTH-1:0] pending,
+    input logic       [  RQ_DEPTH-1:0] parked,
+    input logic       [  RQ_DEPTH-1:0] served,
+    input logic       [  RQ_DEPTH-1:0] dead,
+    input logic       [RQ_COUNT_W-1:0] count,
+    input ftq_ptr_t   [  RQ_DEPTH-1:0] ptr
 );
 
   typedef logic [RQ_DEPTH-1:0] rq_mask_t;
@@ -41,14 +56,14 @@ module lvf_rq_kill_checker
     return mask;
   endfunction
 
-  // Requests held: pushed and neither answered nor killed
-  rq_mask_t                 held;
-  ftq_ptr_t [RQ_DEPTH-1:0]  held_ptr;
-  rq_idx_t                  oldest;
-  logic     [RQ_IDX_W:0]    held_count;
-  logic     [RQ_IDX_W:0]    dead_count;
-  rq_mask_t                 killed;
-  logic                     push_killed;
+  // Requests held: pushed and neither answered, dropped nor killed
+  rq_mask_t                held;
+  ftq_ptr_t [RQ_DEPTH-1:0] held_ptr;
+  rq_idx_t                 oldest;
+  logic     [  RQ_IDX_W:0] held_count;
+  logic     [  RQ_IDX_W:0] dead_count;
+  rq_mask_t                killed;
+  logic                    push_killed;
 
   always_comb begin
     held_count = '0;
@@ -62,6 +77,34 @@ module lvf_rq_kill_checker
 
   assign push_killed = hit(push_ptr, kill_all, kill_valid, kill_ptr);
 
+  // Micro-op verdict of each held request: undecided from a marked push until
+  // the first report or a disabled cycle, served by a hit report, and waiting
+  // and parked as F2 left it
+  rq_mask_t undecided;
+  rq_mask_t served_record;
+  rq_mask_t waiting_record;
+  rq_mask_t parked_record;
+  rq_mask_t reported;
+  rq_mask_t hit_reported;
+  logic     push_reported;
+  logic     push_hit_reported;
+  logic     drop;
+
+  always_comb begin
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      reported[i] = (uop_valid && uop_ptr == held_ptr[i]) ||
+          (uop_miss_valid && uop_miss_ptr == held_ptr[i]);
+      hit_reported[i] = uop_valid && uop_hit && uop_ptr == held_ptr[i];
+    end
+  end
+
+  assign push_reported = (uop_valid && uop_ptr == push_ptr) ||
+      (uop_miss_valid && uop_miss_ptr == push_ptr);
+  assign push_hit_reported = uop_valid && uop_hit && uop_ptr == push_ptr;
+
+  // Drop a served request that waits at the head
+  assign drop = held[oldest] && waiting_record[oldest] && served_record[oldest];
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       held   <= '0;
@@ -70,11 +113,12 @@ module lvf_rq_kill_checker
       for (int i = 0; i < RQ_DEPTH; i++) begin
         if (push && push_idx == rq_idx_t'(i)) begin
           held[i] <= !push_killed;
-        end else if (killed[i] || (f2_answer && f2_idx == rq_idx_t'(i))) begin
+        end else if (killed[i] || (f2_answer && f2_idx == rq_idx_t'(i)) ||
+                     (drop && oldest == rq_idx_t'(i))) begin
           held[i] <= 1'b0;
         end
       end
-      oldest <= oldest + rq_idx_t'(f2_answer);
+      oldest <= oldest + rq_idx_t'(f2_answer) + rq_idx_t'(drop);
     end
   end
 
@@ -82,6 +126,32 @@ module lvf_rq_kill_checker
     for (int i = 0; i < RQ_DEPTH; i++) begin
       if (push && push_idx == rq_idx_t'(i)) begin
         held_ptr[i] <= push_ptr;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int i = 0; i < RQ_DEPTH; i++) begin
+      if (push && push_idx == rq_idx_t'(i)) begin
+        undecided[i]      <= push_lookup && uop_enable && !push_reported;
+        served_record[i]  <= push_hit_reported;
+        waiting_record[i] <= 1'b0;
+        parked_record[i]  <= 1'b0;
+      end else begin
+        if (reported[i]) begin
+          undecided[i]     <= 1'b0;
+          served_record[i] <= hit_reported[i];
+        end else if (!uop_enable) begin
+          undecided[i] <= 1'b0;
+        end
+        if (replay_take && replay_idx == rq_idx_t'(i)) begin
+          waiting_record[i] <= 1'b0;
+        end else if (f2_wait && f2_idx == rq_idx_t'(i)) begin
+          waiting_record[i] <= 1'b1;
+        end
+        if (f2_wait && f2_idx == rq_idx_t'(i)) begin
+          parked_record[i] <= f2_park;
+        end
       end
     end
   end
@@ -100,6 +170,10 @@ module lvf_rq_kill_checker
   end
 
   logic live_ok;
+  logic verdict_ok;
+  logic served_replay_ok;
+  logic parked_replay_ok;
+  logic drop_ok;
   logic removed_ok;
   logic order_ok;
   logic push_ok;
@@ -124,25 +198,53 @@ module lvf_rq_kill_checker
     for (int k = 1; k < RQ_DEPTH; k++) begin
       rq_idx_t slot;
       slot = oldest + rq_idx_t'(k);
-      if ((RQ_IDX_W + 1)'(k) < held_count && (!ftq_younger(held_ptr[slot], held_ptr[slot-1'b1]) ||
-          !ftq_younger(held_ptr[slot], held_ptr[oldest]))) begin
+      if ((RQ_IDX_W + 1)'(k) < held_count && (!ftq_younger(
+              held_ptr[slot], held_ptr[slot-1'b1]
+          ) || !ftq_younger(
+              held_ptr[slot], held_ptr[oldest]
+          ))) begin
         sorted_ok = 1'b0;
       end
     end
   end
 
   assign live_ok = (valid & ~dead) == held;
+
+  // The queue's flags of each held request follow the record, a served or an
+  // undecided parked request is never offered for replay, and a served head
+  // that waits is gone in the next cycle
+  logic    dropped_q;
+  rq_idx_t dropped_slot_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      dropped_q <= 1'b0;
+    end else begin
+      dropped_q <= drop;
+    end
+    dropped_slot_q <= oldest;
+  end
+
+  assign verdict_ok = ((pending ^ undecided) & held) == '0 && ((served ^ served_record) & held) == '0 &&
+      ((waiting ^ waiting_record) & held) == '0 && ((parked ^ parked_record) & held) == '0;
+  assign served_replay_ok = !replay_valid || !served_record[replay_idx];
+  assign parked_replay_ok = !replay_valid || !(parked_record[replay_idx] && undecided[replay_idx]);
+  assign drop_ok = !dropped_q || head == dropped_slot_q + 1'b1;
   assign removed_ok = (dead_q & valid) == '0;
-  assign order_ok = head == oldest && held == run(oldest, held_count) &&
-      dead == run(oldest + rq_idx_t'(held_count), dead_count);
+  assign order_ok = head == oldest && held == run(
+      oldest, held_count
+  ) && dead == run(
+      oldest + rq_idx_t'(held_count), dead_count
+  );
   assign push_ok = !push || (held_count < (RQ_IDX_W + 1)'(RQ_DEPTH) &&
       push_idx == oldest + rq_idx_t'(held_count));
   assign replay_ok = !replay_valid || (held[replay_idx] && !killed[replay_idx]);
 
   // Neighbour protocol: F2 answers only the oldest held request and parks
-  // only held ones, a push follows an accept with space, requests come in
-  // FTQ order, a pointer kill lies within one FTQ length of the requests,
-  // and only an offered replay is taken
+  // only held ones, never one that waits in the queue, and starts no miss or
+  // walk for a parked or served one. A push follows an accept with space,
+  // requests come in FTQ order, a pointer kill lies within one FTQ length of
+  // the requests, and only an offered replay is taken.
   localparam int unsigned POS_W = FTQ_IDX_W + 1;
 
   typedef logic [POS_W-1:0] pos_t;
@@ -156,6 +258,7 @@ module lvf_rq_kill_checker
   rq_mask_t younger_than_held;
   logic     answer_ok;
   logic     wait_ok;
+  logic     act_ok;
   logic     accept_ok;
   logic     push_order_ok;
   logic     take_ok;
@@ -181,8 +284,13 @@ module lvf_rq_kill_checker
   assign kill_window_ok = !kill_valid || kill_all || (held_count == '0 && !push) ||
       kill_ahead < pos_t'(FTQ_ENTRIES) || kill_behind < pos_t'(FTQ_ENTRIES);
 
-  assign answer_ok = !f2_answer || (held[f2_idx] && f2_idx == oldest);
-  assign wait_ok = !f2_wait || (held[f2_idx] && !f2_answer);
+  logic f2_starts;
+
+  assign answer_ok = !f2_answer || (held[f2_idx] && f2_idx == oldest && !waiting_record[f2_idx]);
+  assign wait_ok = !f2_wait || (held[f2_idx] && !f2_answer && !waiting_record[f2_idx]);
+  assign f2_starts = walk_issue ||
+      (f2_wait && (f2_line_wait[0].valid || f2_line_wait[1].valid || f2_retry));
+  assign act_ok = !f2_starts || !(f2_park || (held[f2_idx] && served_record[f2_idx]));
   assign accept_ok = !push || space_q;
   assign push_order_ok = !push || younger_than_held == '1;
   assign take_ok = !replay_take || replay_valid;
@@ -197,6 +305,10 @@ module lvf_rq_kill_checker
   assert property (@(posedge clk) !rst_n || count_ok);
   assert property (@(posedge clk) !rst_n || ptr_ok);
   assert property (@(posedge clk) !rst_n || sorted_ok);
+  assert property (@(posedge clk) !rst_n || verdict_ok);
+  assert property (@(posedge clk) !rst_n || served_replay_ok);
+  assert property (@(posedge clk) !rst_n || parked_replay_ok);
+  assert property (@(posedge clk) !rst_n || drop_ok);
 
   assume property (@(posedge clk) !rst_n || answer_ok);
   assume property (@(posedge clk) !rst_n || wait_ok);
@@ -218,7 +330,9 @@ module lvf_rq_kill_checker
   end
 
   // A pointer kill of part of a full queue, a push killed and a push kept in
-  // a kill cycle, a push over a dead slot, and a replay after a kill
+  // a kill cycle, a push over a dead slot, a replay after a kill, a served
+  // head dropped behind other requests, and a decided parked request replayed
+  // ahead of the head
   reach_partial_kill_full :
   cover property (@(posedge clk) rst_n && kill_valid && !kill_all && held == '1 &&
                   killed != '0 && killed != held);
@@ -231,6 +345,11 @@ module lvf_rq_kill_checker
   cover property (@(posedge clk) rst_n && push && dead[push_idx]);
   reach_replay_after_kill :
   cover property (@(posedge clk) rst_n && removed_q && replay_valid && held != '0);
+  reach_served_drop :
+  cover property (@(posedge clk) rst_n && drop && push && held_count > (RQ_IDX_W + 1)'(1));
+  reach_parked_replay_ahead :
+  cover property (@(posedge clk) rst_n && replay_valid && parked_record[replay_idx] &&
+                  replay_idx != oldest);
 
 `endif
 
@@ -277,14 +396,36 @@ module lvf_rq_kill_checker
   assert property (sorted_ok)
   else $error("held requests out of FTQ order");
 
+  // Micro-op verdicts
+  verdict_flags_match :
+  assert property (verdict_ok)
+  else $error("request queue pending, served, waiting or parked flag differs from the record");
+
+  served_not_replayed :
+  assert property (served_replay_ok)
+  else $error("request queue replays a request that the micro-op cache served");
+
+  parked_replay_after_decision :
+  assert property (parked_replay_ok)
+  else $error("request queue replays a parked request before its micro-op verdict");
+
+  served_head_dropped :
+  assert property (drop_ok)
+  else $error("served request waiting at the head did not leave the request queue");
+
   // Neighbour protocol
   answer_oldest :
   assert property (answer_ok)
-  else $error("F2 answered a request other than the oldest held one");
+  else $error("F2 answered a request other than the oldest held one, or one that waits");
 
   wait_held :
   assert property (wait_ok)
-  else $error("F2 parked a request that is not held");
+  else $error("F2 sent a request to wait that is not held or already waits");
+
+  // F2 is outside the proof, so this rule is checked in simulation only
+  served_parked_start_nothing :
+  assert property (act_ok)
+  else $error("F2 started a miss or walk for a parked or served request");
 
   push_after_space :
   assert property (accept_ok)
