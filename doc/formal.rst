@@ -282,13 +282,22 @@ Request queue
 The proof reads ``lvf_fetch_rq`` at its full size. The harness
 ``lvf_rq_formal`` pushes a request in the cycle after an accept, and accepts
 only while ``space`` is high and no replay is offered, as ``lvf_fetch_mem``
-does. The pointers, the F2 outcome, the kills and the MSHR and walker inputs
+does. The pointers, the F2 outcome (``f2_park`` included), the kills, the MSHR
+and walker inputs, ``push_lookup``, ``uop_enable`` and the micro-op reports
 are free. The checker ``rtl/chk/lvf_rq_kill_checker.sv`` keeps its own record
-of the held requests (pushed, and neither answered nor killed), their
+of the held requests (pushed, and neither answered, dropped nor killed), their
 pointers and the oldest slot. A kill in cycle t removes from the record every
 held request that its pointer or ``kill_all`` covers and that is not
 answered in cycle t, and a push in cycle t that the kill covers is not
 recorded.
+
+The record also holds the micro-op verdict of each request, as the memory
+side guide gives it under Lookup verdict. A request pushed with
+``push_lookup`` and ``uop_enable`` is undecided until a report names it or a
+cycle has ``uop_enable`` low, and it is served after a hit report. It waits
+from an F2 wait until its replay is taken, and it is parked when F2 sent it
+to wait with ``f2_park``. A served request that waits at the oldest slot is
+dropped from the record in that cycle.
 
 .. list-table::
    :header-rows: 1
@@ -315,15 +324,28 @@ recorded.
    * - A held request keeps its pointer, and the held pointers run in FTQ
        order from the oldest.
      - ``pointer_kept``, ``held_in_ftq_order``
+   * - The pending, served, waiting and parked flags of every held request
+       equal the record.
+     - ``verdict_flags_match``
+   * - A served request is never offered for replay, so the queue never sends
+       it back to start a miss or a walk.
+     - ``served_not_replayed``
+   * - A parked request is offered for replay only after its verdict.
+     - ``parked_replay_after_decision``
+   * - A served request that waits at the head leaves the queue, and
+       ``head`` moves past it in the next cycle.
+     - ``served_head_dropped``
 
 .. list-table::
    :header-rows: 1
 
    * - Assumption
      - Checked in simulation by
-   * - F2 answers only the oldest held request.
+   * - F2 answers only the oldest held request, and never one that waits in
+       the queue.
      - ``answer_oldest``
-   * - F2 parks only a held request, and not in a cycle it answers.
+   * - F2 sends to wait only a held request that does not wait already, and
+       not in a cycle it answers.
      - ``wait_held``
    * - A push follows a cycle in which ``space`` was high.
      - ``push_after_space``
@@ -334,6 +356,14 @@ recorded.
      - ``kill_within_ftq``
    * - A replay is taken only when one is offered.
      - ``replay_taken_when_offered``
+
+The micro-op reports are not limited, so the rules hold for reports that
+name any pointer at any time. F2 itself is outside the proof, so its side of
+the rule on served requests is asserted in simulation only:
+``served_parked_start_nothing`` fires when F2 issues a walk, or sends a
+request to wait on an MSHR or for a retry, while the request is parked or
+served. The ``mem_*`` testbenches send no micro-op reports, so the verdict
+rules run with reports only in the top-level tests.
 
 What is not proved
 ------------------
@@ -365,8 +395,14 @@ What is not proved
   the beats. The cache arrays, F2 and the prefetcher are outside the proof.
 * Request-queue replay order, line waits, retries, recorded faults and the
   walk owner. F1 and F2 of ``lvf_fetch_mem`` are replaced by the assumptions
-  above, so the response suppression in the kill cycle and the F1 and F2
-  valid flags are not proved.
+  above, so the response suppression in the kill cycle, the F1 and F2 valid
+  flags and the parking of an undecided request at F2 are not proved.
+* Note that the queue keeps the walk owner when it drops a served head, so a
+  walker fault of that walk would be recorded for the next request pushed
+  into the slot. This is safe only while a served request never owns a walk,
+  which rests on F2 parking every undecided request and on the micro-op cache
+  never reporting a hit for a block it reported as a miss. Neither is
+  proved.
 * Behaviour outside the assumptions, such as a back-end redirect for an FTQ
   entry that is not live, which the FTQ specification says is ignored.
 
@@ -408,11 +444,12 @@ SymbiYosys log in ``check.log`` and its work folder in ``work``.
        for a dropped MSHR and a prefetch beside a demand allocation are
        reached within 20 cycles.
    * - ``rq_prove``
-     - Every one of the 8 assertions is proved.
+     - Every one of the 12 assertions is proved.
    * - ``rq_cover``
      - A pointer kill of part of a full queue, a push killed and a push kept
-       in a kill cycle, a push over a dead slot and a replay after a kill are
-       reached within 20 cycles.
+       in a kill cycle, a push over a dead slot, a replay after a kill, a
+       served head dropped beside a push, and a decided parked request
+       replayed ahead of the head are reached within 20 cycles.
 
 A job fails on a counterexample, an undecided or timed-out proof, an
 unreached cover point, or a tool error. It also fails when the number of

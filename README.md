@@ -87,7 +87,9 @@ The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
 next cycle are proved unbounded at eight entries. The MSHRs (one MSHR per
 line, each beat to its owner, done within a cycle of the last beat) and the
-request queue's deferred kills are proved unbounded at their full size, and
+request queue's deferred kills and micro-op verdicts (a served request is
+never replayed and leaves from the head, a parked one replays only after its
+verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
 for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 40 rows of the mutant table, 37 are
 killed by their tests, two are proved equivalent and one is waived with
@@ -173,6 +175,10 @@ Misses and weaknesses:
   cold and evict sets 0 and 1 of the micro-op cache by design, and it holds
   a mispredict flush. Set 0 also receives at least ten hot lines in every
   pass, more than its 8 ways, so those blocks miss in every pass.
+- The request queue keeps the demand walk owner when it drops a served head.
+  This is safe only while a served request never owns a walk, which F2 and
+  the micro-op cache ensure but no proof covers (`doc/formal.rst`, What is
+  not proved).
 - When both skip forms of a start PC are cached and the block ahead was not
   found in the micro-op cache, the lookup expects skip 0, so a block that
   needs skip 1 then takes the cache path.
