@@ -130,27 +130,35 @@ module lvf_rq_kill_checker
     end
   end
 
+  // Record the verdict, wait and park of each request
   always_ff @(posedge clk) begin
-    for (int i = 0; i < RQ_DEPTH; i++) begin
-      if (push && push_idx == rq_idx_t'(i)) begin
-        undecided[i]      <= push_lookup && uop_enable && !push_reported;
-        served_record[i]  <= push_hit_reported;
-        waiting_record[i] <= 1'b0;
-        parked_record[i]  <= 1'b0;
-      end else begin
-        if (reported[i]) begin
-          undecided[i]     <= 1'b0;
-          served_record[i] <= hit_reported[i];
-        end else if (!uop_enable) begin
-          undecided[i] <= 1'b0;
-        end
-        if (replay_take && replay_idx == rq_idx_t'(i)) begin
+    if (!rst_n) begin
+      undecided      <= '0;
+      served_record  <= '0;
+      waiting_record <= '0;
+      parked_record  <= '0;
+    end else begin
+      for (int i = 0; i < RQ_DEPTH; i++) begin
+        if (push && push_idx == rq_idx_t'(i)) begin
+          undecided[i]      <= push_lookup && uop_enable && !push_reported;
+          served_record[i]  <= push_hit_reported;
           waiting_record[i] <= 1'b0;
-        end else if (f2_wait && f2_idx == rq_idx_t'(i)) begin
-          waiting_record[i] <= 1'b1;
-        end
-        if (f2_wait && f2_idx == rq_idx_t'(i)) begin
-          parked_record[i] <= f2_park;
+          parked_record[i]  <= 1'b0;
+        end else begin
+          if (reported[i]) begin
+            undecided[i]     <= 1'b0;
+            served_record[i] <= hit_reported[i];
+          end else if (!uop_enable) begin
+            undecided[i] <= 1'b0;
+          end
+          if (replay_take && replay_idx == rq_idx_t'(i)) begin
+            waiting_record[i] <= 1'b0;
+          end else if (f2_wait && f2_idx == rq_idx_t'(i)) begin
+            waiting_record[i] <= 1'b1;
+          end
+          if (f2_wait && f2_idx == rq_idx_t'(i)) begin
+            parked_record[i] <= f2_park;
+          end
         end
       end
     end
