@@ -291,8 +291,8 @@ held request that its pointer or ``kill_all`` covers and that is not
 answered in cycle t, and a push in cycle t that the kill covers is not
 recorded.
 
-The record also holds the micro-op verdict of each request, as the memory
-side guide gives it under Lookup verdict. A request pushed with
+The record also holds the micro-op verdict of each request, as the Memory
+side guide describes it (Lookup verdict). A request pushed with
 ``push_lookup`` and ``uop_enable`` is undecided until a report names it or a
 cycle has ``uop_enable`` low, and it is served after a hit report. It waits
 from an F2 wait until its replay is taken, and it is parked when F2 sent it
@@ -401,8 +401,8 @@ What is not proved
   walker fault of that walk would be recorded for the next request pushed
   into the slot. This is safe only while a served request never owns a walk,
   which rests on F2 parking every undecided request and on the micro-op cache
-  never reporting a hit for a block it reported as a miss. Neither is
-  proved.
+  reporting only marked requests and never a hit after a miss for the same
+  block. Neither is proved.
 * Behaviour outside the assumptions, such as a back-end redirect for an FTQ
   entry that is not live, which the FTQ specification says is ignored.
 
