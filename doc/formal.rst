@@ -468,7 +468,7 @@ Run time
 --------
 
 Each job runs on one core. One run of ``make -j3 formal`` on an eight-core
-machine shared with other work (load average about 45) took 15 min 19 s of
+machine shared with other work (load average about 55) took 16 min 23 s of
 wall time. The table gives the wall time of each job from its log in that
 run, and the processor time that SymbiYosys reports.
 
@@ -479,35 +479,35 @@ run, and the processor time that SymbiYosys reports.
      - Wall time
      - Processor time
    * - ``ftq_prove``
-     - 13 min 6 s
-     - 295 s
+     - 14 min 6 s
+     - 308 s
    * - ``ftq_cover``
-     - 14 min 30 s
-     - 360 s
+     - 15 min 3 s
+     - 348 s
    * - ``ftq_progress_prove``
-     - 9 min 52 s
-     - 200 s
+     - 10 min 58 s
+     - 227 s
    * - ``ftq_progress_cover``
-     - 21 s
-     - 11 s
+     - 24 s
+     - 13 s
    * - ``ibuf_prove``
-     - 4 min 0 s
-     - 126 s
+     - 4 min 25 s
+     - 135 s
    * - ``ibuf_cover``
-     - 2 min 9 s
-     - 90 s
+     - 2 min 15 s
+     - 93 s
    * - ``mshr_prove``
-     - 30 s
-     - 22 s
+     - 29 s
+     - 19 s
    * - ``mshr_cover``
-     - 3 s
+     - 2 s
      - 2 s
    * - ``rq_prove``
-     - 21 s
-     - 13 s
+     - 16 s
+     - 12 s
    * - ``rq_cover``
      - 3 s
-     - 2 s
+     - 3 s
 
 The time of ``ftq_prove`` and ``ftq_progress_prove`` changes with the FTQ's
 control logic, and that of ``ibuf_prove`` grows quickly with its depth, so
