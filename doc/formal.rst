@@ -49,13 +49,16 @@ neighbour is also a concurrent assertion in simulation.
    * - ``rq``
      - ``lvf_fetch_rq``, 4 requests
      - ``smtbmc yices``, k-induction (k = 6), unbounded
-     - 8: live requests equal held ones, dead ones removed next cycle,
+     - 12: live requests equal held ones, dead ones removed next cycle,
        order, pushes behind held ones, no replay of a killed request, count,
-       pointers kept in FTQ order
-     - 6: F2 answers only the oldest held request and parks only a held
-       one, a push follows ``space``, pushed pointers are youngest, a
-       pointer kill lies within one FTQ length, a replay is taken only when
-       offered
+       pointers kept in FTQ order, the micro-op verdict flags match the
+       reports, a served request is never replayed, a parked one replays
+       only after its verdict, a served head leaves the queue
+     - 7: F2 answers only the oldest held request, never one that waits in
+       the queue, and parks only a held one, a push follows ``space``,
+       pushed pointers are youngest, a pointer kill lies within one FTQ
+       length, a replay is taken only when offered. The micro-op reports
+       are free
 
 MSHRs
 -----
@@ -82,7 +85,11 @@ What is not proved
 * MSHR lines other than the drawn ones, the grant fields, the fill data,
   merges, the prefetch reserve and L2 latency.
 * Request-queue replay order, line waits, retries, faults, the walk owner,
-  and F1 and F2 of ``lvf_fetch_mem``, which the assumptions replace.
+  and F1 and F2 of ``lvf_fetch_mem``, which the assumptions replace, so
+  F2's parking of every undecided request is checked only in simulation
+  (``served_parked_start_nothing``). A served head that is dropped stays
+  the demand walk's owner until ``walk_done`` or a kill, which is safe only
+  while no served request owns a walk.
 * Behaviour outside the assumptions.
 
 Running the proofs
