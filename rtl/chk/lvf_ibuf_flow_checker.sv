@@ -3,24 +3,24 @@
 module lvf_ibuf_flow_checker
   import lvf_pkg::*;
 (
-    input logic                                  clk,
-    input logic                                  rst_n,
-    input logic                                  flush_valid,
-    input logic                                  flush_backend,
-    input logic                                  enq_valid,
-    input logic                                  enq_ready,
-    input logic   [  IFU_OPS_MAX-1:0]            enq_mask,
-    input fe_op_t [  IFU_OPS_MAX-1:0]            enq_ops,
-    input logic                                  empty,
-    input logic   [DELIVER_LANES-1:0]            dlv_valid,
-    input logic                                  dlv_ready,
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic                                          flush_valid,
+    input logic                                          flush_backend,
+    input logic                                          enq_valid,
+    input logic                                          enq_ready,
+    input logic   [                     IFU_OPS_MAX-1:0] enq_mask,
+    input fe_op_t [                     IFU_OPS_MAX-1:0] enq_ops,
+    input logic                                          empty,
+    input logic   [                   DELIVER_LANES-1:0] dlv_valid,
+    input logic                                          dlv_ready,
 `ifdef LVF_FORMAL
     // Buffer state, read only by the cover points of the proof
     input logic   [$clog2(IBUF_ENTRIES/IFU_OPS_MAX)-1:0] rd_row,
-    input logic   [$clog2(IBUF_ENTRIES+1)-1:0]   count,
-    input logic   [DELIVER_LANES-1:0]            dlv_valid_q,
+    input logic   [          $clog2(IBUF_ENTRIES+1)-1:0] count,
+    input logic   [                   DELIVER_LANES-1:0] dlv_valid_q,
 `endif
-    input fe_op_t [DELIVER_LANES-1:0]            dlv_op
+    input fe_op_t [                   DELIVER_LANES-1:0] dlv_op
 );
 
   logic flush_now;
@@ -146,12 +146,12 @@ module lvf_ibuf_flow_checker
 
   typedef logic [SHADOW_W-1:0] shadow_idx_t;
 
-  fe_op_t      shadow      [SHADOW];
-  shadow_idx_t shadow_head;
-  logic        [SHADOW_W:0] shadow_count;
+  fe_op_t                                    shadow       [SHADOW];
+  shadow_idx_t                               shadow_head;
+  logic        [                 SHADOW_W:0] shadow_count;
 
-  logic [$clog2(IFU_OPS_MAX+1)-1:0] push_count;
-  logic [$clog2(DELIVER_LANES+1)-1:0] take_count;
+  logic        [  $clog2(IFU_OPS_MAX+1)-1:0] push_count;
+  logic        [$clog2(DELIVER_LANES+1)-1:0] take_count;
 
   always_comb begin
     push_count = '0;
@@ -170,8 +170,7 @@ module lvf_ibuf_flow_checker
       shadow_count <= '0;
     end else begin
       shadow_head  <= shadow_head + SHADOW_W'(take_count);
-      shadow_count <= shadow_count + (SHADOW_W + 1)'(push_count) -
-          (SHADOW_W + 1)'(take_count);
+      shadow_count <= shadow_count + (SHADOW_W + 1)'(push_count) - (SHADOW_W + 1)'(take_count);
     end
   end
 

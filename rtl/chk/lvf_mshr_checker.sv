@@ -7,20 +7,20 @@ module lvf_mshr_checker
     // Cycles a line may wait to be filled after its last beat
     parameter int unsigned FILL_BOUND = 1
 ) (
-    input logic                                   clk,
-    input logic                                   rst_n,
-    input logic          [LINES-1:0]              dm_valid,
-    input logic          [LINES-1:0]              dm_pending,
-    input mshr_key_t     [LINES-1:0]              dm_key,
-    input logic          [  LINES:0][MSHRS-1:0]   alloc,
-    input mshr_state_e   [MSHRS-1:0]              state,
-    input mshr_key_t     [MSHRS-1:0]              key,
-    input logic          [MSHRS-1:0]              drop,
-    input logic                                   ar_done,
-    input mshr_id_t                               ar_done_id,
-    input logic                                   beat_valid,
-    input mshr_id_t                               beat_id,
-    input logic          [MSHRS-1:0]              done
+    input logic                               clk,
+    input logic                               rst_n,
+    input logic        [LINES-1:0]            dm_valid,
+    input logic        [LINES-1:0]            dm_pending,
+    input mshr_key_t   [LINES-1:0]            dm_key,
+    input logic        [  LINES:0][MSHRS-1:0] alloc,
+    input mshr_state_e [MSHRS-1:0]            state,
+    input mshr_key_t   [MSHRS-1:0]            key,
+    input logic        [MSHRS-1:0]            drop,
+    input logic                               ar_done,
+    input mshr_id_t                           ar_done_id,
+    input logic                               beat_valid,
+    input mshr_id_t                           beat_id,
+    input logic        [MSHRS-1:0]            done
 );
 
   // Reads accepted on AR and their beats, kept per ID. A read still in

@@ -96,20 +96,20 @@ package lvf_pkg;
 
   // Translation and protection context, changed only with a redirect
   typedef struct packed {
-    priv_e                                     priv;
-    satp_mode_e                                satp_mode;
-    asid_t                                     satp_asid;
-    logic [SATP_PPN_W-1:0]                     satp_ppn;
-    logic [PMP_ENTRIES-1:0][7:0]               pmpcfg;
-    logic [PMP_ENTRIES-1:0][PMP_ADDR_W-1:0]    pmpaddr;
+    priv_e                                  priv;
+    satp_mode_e                             satp_mode;
+    asid_t                                  satp_asid;
+    logic [SATP_PPN_W-1:0]                  satp_ppn;
+    logic [PMP_ENTRIES-1:0][7:0]            pmpcfg;
+    logic [PMP_ENTRIES-1:0][PMP_ADDR_W-1:0] pmpaddr;
   } fetch_ctx_t;
 
   typedef struct packed {
-    logic        valid;
-    logic        addr_valid;
-    logic        asid_valid;
+    logic            valid;
+    logic            addr_valid;
+    logic            asid_valid;
     logic [XLEN-1:0] addr;
-    asid_t       asid;
+    asid_t           asid;
   } sfence_t;
 
   // Back-end redirect as received at the port
@@ -139,35 +139,35 @@ package lvf_pkg;
 
   // FTB entry as the predictors and the commit unit see it
   typedef struct packed {
-    logic                 valid;
-    ftb_slot_t [1:0]      slot;
-    block_end_t           fall_through;
+    logic            valid;
+    ftb_slot_t [1:0] slot;
+    block_end_t      fall_through;
   } ftb_entry_t;
 
   // A block's prediction: taken cfi, or fall-through when none is taken
   typedef struct packed {
-    vaddr_t     start_pc;
-    vaddr_t     next_pc;
-    logic       taken;
-    offset_t    taken_offset;
-    logic       taken_is_rvc;
-    block_end_t fall_through;
-    logic       ftb_hit;
-    logic [1:0] slot_valid;
+    vaddr_t        start_pc;
+    vaddr_t        next_pc;
+    logic          taken;
+    offset_t       taken_offset;
+    logic          taken_is_rvc;
+    block_end_t    fall_through;
+    logic          ftb_hit;
+    logic [1:0]    slot_valid;
     offset_t [1:0] slot_offset;
   } block_pred_t;
 
   // Predecode results of one block, written back by the check stage
   typedef struct packed {
-    logic [BLOCK_PARCELS-1:0]            op_start;
-    logic [BLOCK_PARCELS-1:0]            is_rvc;
-    cfi_kind_e [BLOCK_PARCELS-1:0]       cfi_kind;
-    logic [BLOCK_PARCELS-1:0]            is_call;
-    logic [BLOCK_PARCELS-1:0]            is_ret;
-    logic [BLOCK_PARCELS-1:0]            fused_jump;
-    logic                                jal_valid;
-    offset_t                             jal_offset;
-    vaddr_t                              jal_target;
+    logic [BLOCK_PARCELS-1:0]      op_start;
+    logic [BLOCK_PARCELS-1:0]      is_rvc;
+    cfi_kind_e [BLOCK_PARCELS-1:0] cfi_kind;
+    logic [BLOCK_PARCELS-1:0]      is_call;
+    logic [BLOCK_PARCELS-1:0]      is_ret;
+    logic [BLOCK_PARCELS-1:0]      fused_jump;
+    logic                          jal_valid;
+    offset_t                       jal_offset;
+    vaddr_t                        jal_target;
   } pd_block_t;
 
   // Reasons for an IFU redirect
@@ -182,20 +182,20 @@ package lvf_pkg;
 
   // One op on its way to delivery
   typedef struct packed {
-    vaddr_t         pc;
-    logic [31:0]    inst;
-    logic [31:0]    raw;
-    logic           is_rvc;
-    fusion_e        fusion;
-    logic [31:0]    inst2;
-    logic [31:0]    raw2;
-    logic           is_rvc2;
-    ftq_ptr_t       ftq_ptr;
-    offset_t        ftq_offset;
-    logic           exc_valid;
-    exc_cause_e     exc_cause;
-    logic           exc_second_half;
-    logic           pc_from_redirect;
+    vaddr_t      pc;
+    logic [31:0] inst;
+    logic [31:0] raw;
+    logic        is_rvc;
+    fusion_e     fusion;
+    logic [31:0] inst2;
+    logic [31:0] raw2;
+    logic        is_rvc2;
+    ftq_ptr_t    ftq_ptr;
+    offset_t     ftq_offset;
+    logic        exc_valid;
+    exc_cause_e  exc_cause;
+    logic        exc_second_half;
+    logic        pc_from_redirect;
   } fe_op_t;
 
   // Kill sent from the FTQ to the fetch side

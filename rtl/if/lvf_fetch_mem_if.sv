@@ -5,33 +5,33 @@ interface lvf_fetch_mem_if;
   import lvf_pkg::*;
 
   // Window request at F0
-  logic                   req_valid;
-  logic                   req_ready;
-  ftq_ptr_t               req_ptr;
-  vaddr_t                 req_vaddr;
-  logic                   req_lookup;
+  logic                         req_valid;
+  logic                         req_ready;
+  ftq_ptr_t                     req_ptr;
+  vaddr_t                       req_vaddr;
+  logic                         req_lookup;
 
   // Window response at the end of F2, in request order
-  logic                   resp_valid;
-  logic                   resp_ready;
-  ftq_ptr_t               resp_ptr;
-  vaddr_t                 resp_vaddr;
-  logic [WINDOW_BITS-1:0] resp_data;
-  logic [1:0]             resp_exc_valid;
-  exc_cause_e [1:0]       resp_exc_cause;
-  logic                   resp_global;
+  logic                         resp_valid;
+  logic                         resp_ready;
+  ftq_ptr_t                     resp_ptr;
+  vaddr_t                       resp_vaddr;
+  logic       [WINDOW_BITS-1:0] resp_data;
+  logic       [            1:0] resp_exc_valid;
+  exc_cause_e [            1:0] resp_exc_cause;
+  logic                         resp_global;
 
   // Kill of requests not yet answered
-  logic                   kill_valid;
-  logic                   kill_all;
-  ftq_ptr_t               kill_ptr;
+  logic                         kill_valid;
+  logic                         kill_all;
+  ftq_ptr_t                     kill_ptr;
 
   // Micro-op cache decision of a looked-up block
-  logic                   uop_valid;
-  ftq_ptr_t               uop_ptr;
-  logic                   uop_hit;
-  logic                   uop_miss_valid;
-  ftq_ptr_t               uop_miss_ptr;
+  logic                         uop_valid;
+  ftq_ptr_t                     uop_ptr;
+  logic                         uop_hit;
+  logic                         uop_miss_valid;
+  ftq_ptr_t                     uop_miss_ptr;
 
   modport ifu(
       output req_valid,

@@ -53,7 +53,7 @@ module lvf_fetch_mem
     input  logic         axi_rlast
 );
 
-  logic parity_error;
+  logic       parity_error;
 
   // Context, loaded with every redirect
   fetch_ctx_t ctx_q;
@@ -186,8 +186,7 @@ module lvf_fetch_mem
   logic f2_hold;
   logic f2_stall;
 
-  assign f2_killed = f2_valid_q &&
-      kill_now(f2_ptr_q, ifu.kill_all, ifu.kill_valid, ifu.kill_ptr);
+  assign f2_killed = f2_valid_q && kill_now(f2_ptr_q, ifu.kill_all, ifu.kill_valid, ifu.kill_ptr);
   // A request that the micro-op cache served leaves F2 without an answer, so it is never held
   logic f2_served;
 
