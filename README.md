@@ -74,14 +74,12 @@ named beside it, on the RTL of this commit.
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size meets 333 MHz at the ASAP7 slow
-corner by 85 ps before layout (`make synth`), and the s3 path from the BPU
-through the FTQ into the IFU has 273 ps. The TAGE address pins at the end of
-the s1 loop are not among its thousand worst endpoints (349 ps and more).
-Every unit meets it alone (`make synth-UNIT`, from 3 ps for the BPU to
-703 ps for the commit unit) but the FTQ, which misses by 113 ps from its
-back-end redirect port. The tables are in `doc/synthesis.rst`. Place and
-route has not been run.
+Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
+corner by 653 ps before layout (`make synth`): the micro-op cache's data
+read address, the counter write from the APB and the local predictor's s2
+lookup are each longer than a cycle. The commit unit, fetch memory side and
+instruction buffer meet it alone (`make synth-UNIT`). The tables are in
+`doc/synthesis.rst`.
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -157,12 +155,11 @@ Checks not built yet:
 
 Misses and weaknesses:
 
-- `make synth` misses 333 MHz by 135 ps from the BPU's s3 FTB entry through
-  the FTQ into the IFU's `f5_chk`, and by 76 ps inside the IFU, and
-  `make synth-lvf_ftq` misses by 26 ps from the back-end redirect port
-  (`doc/synthesis.rst`, Known issues). Synthesis slack moves by tens of
-  picoseconds, and on some paths by more than 100 ps, between runs that
-  differ only in unrelated RTL.
+- `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
+  issues). Before the micro-op release rule, the lookup verdict, the counter
+  writes and the local predictor were merged, the block met it by 85 ps.
+  The micro-op cache's U1 stage, the counter write and the local
+  predictor's s2 lookup must each be split over two cycles.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
