@@ -63,7 +63,11 @@ set_thread_count $threads
 # Constraints, synthesis
 read_sdc $sdc
 puts "synth $top: synthesizing"
-synthesize -effort [setting SYN_EFFORT]
+set stage_options {}
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) eq "1"} {
+  set stage_options [list -stages $out/stages]
+}
+synthesize -effort [setting SYN_EFFORT] {*}$stage_options
 
 # Reports
 puts "synth $top: writing reports"
@@ -75,3 +79,9 @@ report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
 write_netlist $out/netlist.v
+
+# Write the reference for the equivalence checker
+if {[info exists ::env(SYN_STAGES)] && $::env(SYN_STAGES) eq "1"} {
+  puts "synth $top: writing the reference"
+  write_reference -findings $out/findings.txt $out/reference.v
+}

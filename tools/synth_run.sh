@@ -17,7 +17,7 @@ start_ns=$(date +%s%N)
 
 mkdir -p "$dir"
 dir=$(cd "$dir" && pwd)
-rm -f "$dir"/run.txt "$dir"/*.txt "$dir"/netlist.v "$dir"/synth.log
+rm -rf "$dir"/run.txt "$dir"/*.txt "$dir"/netlist.v "$dir"/synth.log "$dir"/stages "$dir"/reference.v*
 
 # Write the outcome: status, exit code and reason
 finish() {

@@ -1,0 +1,82 @@
+#!/usr/bin/env bash
+# Equivalence of a routed netlist
+#
+# Usage: pnr_equiv.sh TOP SYN_DIR NETLIST DIR TIMEOUT_S
+#
+# Proves the routed NETLIST against the gatesyn reference of the RTL in
+# SYN_DIR (written with --stages, whose files guide the search) by one eqcheck
+# run in reset mode, and writes DIR/verdict. Only eqcheck's exit 0 counts as
+# equivalent.
+set -uo pipefail
+
+top=$1 syn_dir=$2 netlist=$3 dir=$4 limit=$5
+
+mkdir -p "$dir"
+dir=$(cd "$dir" && realpath .)
+rm -rf "$dir/verdict" "$dir/in" "$dir"/eqcheck.work.* "$dir/report.json" "$dir/eqcheck.log"
+mkdir -p "$dir/in"
+
+# Write the verdict: outcome and detail
+verdict() {
+  printf '%s\t%s\n' "$1" "$2" >"$dir/verdict"
+  echo "equivalence $top: $1${2:+ ($2)}"
+  exit 0
+}
+
+# Check the tool, the libraries and the inputs
+command -v eqcheck >/dev/null || verdict error "eqcheck not found"
+[[ -n ${SYN_CELL_LIBS:-} && -n ${SYN_MACRO_LIBS:-} ]] ||
+  verdict error "SYN_CELL_LIBS and SYN_MACRO_LIBS are not set; run through make"
+libs=($SYN_CELL_LIBS $SYN_MACRO_LIBS)
+for file in "${libs[@]}" "$syn_dir/reference.v" "$syn_dir/reference.v.boxes" "$netlist"; do
+  [[ -f $file ]] || verdict error "missing $file"
+done
+[[ -d $syn_dir/stages ]] || verdict error "missing $syn_dir/stages"
+
+# Copy the inputs below the working folder
+# The checker refuses inputs in its working folder and paths through links.
+cp "$syn_dir/reference.v" "$syn_dir/reference.v.boxes" "$dir/in/"
+cp -r "$syn_dir/stages" "$dir/in/stages"
+
+# The flow writes the routed netlist without its tap and filler cells
+cp "$netlist" "$dir/in/routed.v"
+
+# Write the job
+{
+  echo "input_paths:"
+  echo "  - ['in/reference.v', 'in/reference.v.boxes']"
+  echo "  - ['in/routed.v', 'in/reference.v.boxes']"
+  echo "verilog_design1_top: '$top'"
+  echo "verilog_design2_top: '$top'"
+  printf "liberty_files: ["
+  separator=""
+  for file in "${libs[@]}"; do
+    printf "%s'%s'" "$separator" "$file"
+    separator=", "
+  done
+  echo "]"
+  echo "mode: reset"
+  echo "reset: {${SYN_RESET:-rst_n}: 0}"
+  echo "reset_cycles: 1"
+  echo "golden_x: free"
+  echo "coarse_cells: true"
+  echo "clock: ['clk']"
+  echo "hints: ['in/stages']"
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+  echo "budget_wall_s: $limit"
+  echo "threads: ${SYN_THREADS:-2}"
+} >"$dir/job.yaml"
+
+# Prove it
+echo "equivalence $top: proving the routed netlist against the RTL"
+(cd "$dir" && timeout --kill-after=30 "$((limit + 120))" eqcheck --config job.yaml) >"$dir/eqcheck.out" 2>&1
+rc=$?
+summary=$(grep -v 'search is at work' "$dir/eqcheck.out" | tail -1 | sed 's/^\(\[[^]]*\] \)*//' | cut -c1-200)
+case $rc in
+  0) verdict equivalent "$summary" ;;
+  1) verdict different "$summary" ;;
+  2) verdict undecided "no answer: $summary" ;;
+  124 | 137) verdict undecided "time-out after $((limit + 120)) s" ;;
+  *) verdict error "checker exit $rc: $summary" ;;
+esac

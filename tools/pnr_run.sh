@@ -1,0 +1,77 @@
+#!/usr/bin/env bash
+# Layout of one unit
+#
+# Usage: pnr_run.sh TOP SYN_DIR DIR TIMEOUT_S
+#
+# Runs laypnr under the stock OpenROAD-flow-scripts on the gatesyn netlist in
+# SYN_DIR, with syn/layout/config.mk, and writes DIR/run.txt with the outcome.
+# It exits 0 whenever run.txt was written; tools/pnr_table.py judges the run.
+set -uo pipefail
+
+top=$1 syn_dir=$2 dir=$3 limit=$4
+here=$(cd "$(dirname "$0")/.." && pwd)
+started=$(date -u +%Y-%m-%dT%H:%M:%SZ)
+start_ns=$(date +%s%N)
+
+mkdir -p "$dir"
+dir=$(cd "$dir" && pwd)
+rm -rf "$dir/run.txt" "$dir/flow" "$dir/flow.log" "$dir/figures.txt" "$dir/report.log"
+
+# Write the outcome: status, exit code and reason
+finish() {
+  local status=$1 code=$2 reason=$3
+  local seconds=$((($(date +%s%N) - start_ns) / 1000000000))
+  {
+    printf 'top\t%s\n' "$top"
+    printf 'started\t%s\n' "$started"
+    printf 'seconds\t%s\n' "$seconds"
+    printf 'status\t%s\n' "$status"
+    printf 'exit\t%s\n' "$code"
+    printf 'reason\t%s\n' "$reason"
+    printf 'tool\t%s\n' "$(laypnr -version 2>/dev/null | head -1)"
+  } >"$dir/run.txt"
+  printf 'pnr %s: %s after %s s%s\n' "$top" "$status" "$seconds" "${reason:+ ($reason)}"
+  exit 0
+}
+
+# Check the inputs
+command -v laypnr >/dev/null || finish failed - "laypnr not found"
+[[ -n ${FLOW_HOME:-} && -f $FLOW_HOME/Makefile ]] || finish failed - "FLOW_HOME is not set"
+grep -q '^status	done' "$syn_dir/run.txt" 2>/dev/null || finish failed - "synthesis of $top did not finish"
+[[ -f $syn_dir/netlist.v ]] || finish failed - "missing $syn_dir/netlist.v"
+
+# Hand the netlist and the constraints to the flow
+# The flow would synthesize again unless its netlist and SDC are given as up
+# to date (-o).
+results=$dir/flow/results/asap7/$top/base
+mkdir -p "$results"
+cp "$syn_dir/netlist.v" "$results/1_2_yosys.v"
+cp "$here/syn/layout/constraints.sdc" "$results/1_2_yosys.sdc"
+
+# Run the flow to the final reports
+echo "pnr $top: flow started, log in $dir/flow.log"
+(cd "$dir" && timeout --kill-after=30 "$limit" make -f "$FLOW_HOME/Makefile" \
+  DESIGN_CONFIG="$here/syn/layout/config.mk" \
+  WORK_HOME="$dir/flow" \
+  LAYOUT_TOP="$top" LAYOUT_NETLIST="$syn_dir/netlist.v" LAYOUT_ROOT="$here" \
+  OPENROAD_EXE="$(command -v laypnr)" \
+  -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
+  finish) >"$dir/flow.log" 2>&1
+rc=$?
+
+if ((rc == 124 || rc == 137)); then
+  finish failed "$rc" "time-out after $limit s"
+elif ((rc != 0)); then
+  first=$(grep -m1 -E '^\[ERROR|^Error|\*\*\*' "$dir/flow.log" | sed "s|$dir/||g" | cut -c1-300)
+  finish failed "$rc" "${first:-flow exit $rc}"
+fi
+
+# Read the figures of the routed design at both corners
+for stage in 6_final.odb 6_final.sdc 6_final.spef 6_final.v; do
+  [[ -f $results/$stage ]] || finish failed - "the flow left no $stage"
+done
+echo "pnr $top: reading the figures"
+(cd "$dir" && PNR_RESULTS=$results PNR_FIGURES=$dir/figures.txt \
+  timeout --kill-after=30 1800 laypnr -exit "$here/tools/pnr_report.tcl") >"$dir/report.log" 2>&1 ||
+  finish failed $? "figures: $(grep -m1 -E '^\[ERROR|^Error' "$dir/report.log" | cut -c1-200)"
+finish done 0 ""
