@@ -10,6 +10,7 @@ override BUILD := $(patsubst %/,%,$(BUILD))
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 FLATTEN      := dv/common/flatten_filelist.sh
 RUN_CHECK    := dv/common/run_check.sh

@@ -1,0 +1,38 @@
+# Lavenham-FE layout settings
+
+# The caller gives the unit top, its synthesized netlist and the repository
+# root (LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_ROOT).
+export PLATFORM            = asap7
+export DESIGN_NAME         = $(LAYOUT_TOP)
+export DESIGN_NICKNAME     = $(LAYOUT_TOP)
+export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
+export SDC_FILE            = $(LAYOUT_ROOT)/syn/layout/constraints.sdc
+
+# RAM macros that the RAM wrappers place
+LAYOUT_MACROS = \
+  fakeram7_256x256 fakeram7_64x256 fakeram7_2048x39 fakeram7_256x32 \
+  fakeram7_256x34 fakeram7_128x64 fakeram7_64x21 fakeram7_64x25 \
+  fakeram7_64x28 fakeregfile_128x64 fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(LAYOUT_MACROS:%=$(PLATFORM_DIR)/lef/%.lef)
+export ADDITIONAL_LIBS = $(LAYOUT_MACROS:%=$(PLATFORM_DIR)/lib/NLDM/%.lib)
+
+# The macros have no layout of their own
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners: slow for setup, fast for hold
+# The macros have one timing model, which both corners read.
+export CORNER        = WC
+export CORNERS       = WC BC
+export WC_LIB_FILES  = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES  = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+export CORE_UTILIZATION = 45
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN      = 2
+export MACRO_PLACE_HALO = 2 2
+export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Threads of one run
+# The machine is shared, so one run takes three at most.
+export NUM_CORES ?= 3

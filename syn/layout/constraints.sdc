@@ -1,0 +1,31 @@
+# Lavenham-FE layout constraints
+
+# Clock, 333 MHz
+# Numbers are in picoseconds, the unit of the ASAP7 cell libraries.
+create_clock -name clk -period 3000 [get_ports clk]
+
+# Margin for jitter
+# The clock tree is built and timed in layout, so the skew is not in it.
+set_clock_uncertainty -setup 60 [get_clocks clk]
+set_clock_uncertainty -hold 10 [get_clocks clk]
+
+set data_inputs [all_inputs -no_clocks]
+set data_outputs [all_outputs]
+
+# Input delays
+# The peers launch from their own registers on clk. The latest input leaves
+# a fifth of the period to their clock-to-output delay and the wire, and the
+# earliest arrives after the fastest clock-to-output delay of an ASAP7 flop.
+set_input_delay -max 600 -clock clk $data_inputs
+set_input_delay -min 50 -clock clk $data_inputs
+
+# Output delays
+# The peers capture in their own registers on clk. The latest output leaves a
+# fifth of the period to the wire and their setup time. The earliest must
+# still cover a peer hold time of 30 ps with no credit for the wire.
+set_output_delay -max 600 -clock clk $data_outputs
+set_output_delay -min -30 -clock clk $data_outputs
+
+# Port drive and load
+set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
+set_load 4 $data_outputs
