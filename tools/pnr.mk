@@ -15,8 +15,12 @@ PNR_TABLE    := tools/pnr_table.py
 PNR_TIMEOUT  ?= 7200
 PNR_EQUIV_TIMEOUT ?= 1800
 
-# Units, smallest first
-PNR_UNITS ?= lvf_regs lvf_commit lvf_ibuf lvf_uop_cache lvf_fetch_mem lvf_ifu lvf_ftq lvf_bpu
+# Units and BPU parts that make pnr lays out, smallest first
+# The BPU is far past the size that one run takes, so its largest parts are
+# laid out as tops of their own. lvf_bpu keeps its target for a whole run.
+PNR_UNITS ?= lvf_regs lvf_ittage lvf_commit lvf_ftb lvf_ibuf lvf_uop_cache \
+  lvf_fetch_mem lvf_ifu lvf_ftq lvf_tage_sc
+PNR_TOPS := $(sort $(PNR_UNITS) $(SYN_UNITS) $(SYN_PARTS))
 
 # Libraries of the two corners for the figures
 PNR_WC_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
@@ -36,7 +40,7 @@ pnr-$1: $(PNR_DIR)/$1/equiv/verdict
 	@$(PNR_TABLE) $(PNR_DIR)/$1
 endef
 
-$(foreach t,$(PNR_UNITS),$(eval $(call lvf_pnr_rules,$t)))
+$(foreach t,$(PNR_TOPS),$(eval $(call lvf_pnr_rules,$t)))
 
 # Units one after the other, as each run takes three threads
 .PHONY: pnr-units
@@ -46,4 +50,48 @@ pnr-units:
 
 .PHONY: pnr-table
 pnr-table:
-	@$(PNR_TABLE) --out $(PNR_DIR)/results.rst $(patsubst %/run.txt,%,$(wildcard $(PNR_UNITS:%=$(PNR_DIR)/%/run.txt)))
+	@$(PNR_TABLE) --out $(PNR_DIR)/results.rst $(patsubst %/run.txt,%,$(wildcard $(PNR_TOPS:%=$(PNR_DIR)/%/run.txt)))
+
+# Gate-level checks of the whole block's synthesized netlist (Poppy)
+#
+#   make pnr-gates-test    top_straight's program on the netlist
+#   make pnr-gates-reset   reset from unknown state, control outputs known
+#
+# The netlist runs with the platform's cell models, whose timing is off, and
+# the RAM macro models. The testbench leaves out the checks that read the
+# design's own signals (dv/gates/netlist.f).
+
+GATES_DIR    := $(BUILD)/gates
+GATES_MODELS  = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATES_CASE   := straight
+GATES_TIMEOUT ?= 7200
+
+$(GATES_DIR)/cells.f: $(SYN_DIR)/lvf_top/run.txt
+	@mkdir -p $(@D)
+	@grep -q '^status	done' $< || { echo "gates: synthesis of lvf_top did not finish"; rm -f $@; exit 1; }
+	@printf '%s\n' $(abspath $(SYN_DIR)/lvf_top/netlist.v) \
+	  $(sort $(wildcard $(GATES_MODELS)/*_RVT_*.v)) $(GATES_MODELS)/empty.v > $@
+
+$(GATES_DIR)/top_straight/seed1/result: $(GATES_DIR)/cells.f $(TOP_CASES)/$(GATES_CASE).trace
+	@SIM="$(SIM)" $(SIM_TEST) gates-top_straight 1 $(@D) tb "$(GATES_DIR)/cells.f dv/gates/netlist.f $(MACRO_LIST)" \
+	  "$(TOP_MODEL)" "+elf=$(abspath $(TOP_CASES)/$(GATES_CASE).elf) +trace=$(abspath $(TOP_CASES)/$(GATES_CASE).trace) @no-cell-timing" \
+	  $(GATES_TIMEOUT)
+
+$(GATES_DIR)/reset_x/seed1/result: $(GATES_DIR)/cells.f
+	@SIM="$(SIM)" $(SIM_TEST) gates-reset_x 1 $(@D) lvf_reset_x_tb "$(GATES_DIR)/cells.f dv/gates/reset_x.f $(MACRO_LIST)" \
+	  "" "@no-cell-timing" $(GATES_TIMEOUT)
+
+.PHONY: pnr-gates-test pnr-gates-reset
+pnr-gates-test: $(GATES_DIR)/top_straight/seed1/result
+	@$(SUMMARY) "gate-level top_straight" $(KNOWN_ISSUES) $^
+pnr-gates-reset: $(GATES_DIR)/reset_x/seed1/result
+	@$(SUMMARY) "gate-level reset from X" $(KNOWN_ISSUES) $^
+
+# Every unit, then the gate-level checks
+.PHONY: pnr
+pnr: pnr-units
+	@$(MAKE) --no-print-directory pnr-gates-test-and-reset
+
+.PHONY: pnr-gates-test-and-reset
+pnr-gates-test-and-reset: $(GATES_DIR)/top_straight/seed1/result $(GATES_DIR)/reset_x/seed1/result
+	@$(SUMMARY) "gate-level checks" $(KNOWN_ISSUES) $^

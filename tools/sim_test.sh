@@ -6,6 +6,8 @@
 # PLUSARGS holds +plusargs for the testbench and these portable options:
 #   @random-init=MODULE  registers of MODULE start from random two-state
 #                        values drawn from the seed, instead of X
+#   @no-cell-timing      the cell models' timing paths and checks are off,
+#                        for a netlist run without delays
 #
 # Compiles and runs the test in DIR with Poppy and writes DIR/result. It always
 # exits 0 when it could write the result, so that make carries on with the other
@@ -49,6 +51,7 @@ for word in $plusargs; do
   case $word in
     +*) run_args+=("$word") ;;
     @random-init=?*) run_args+=("--two-state=random:$seed" "--two-state-module" "${word#@random-init=}") ;;
+    @no-cell-timing) run_args+=("-nospecify") ;;
     *) finish FAIL build "unknown test option $word" ;;
   esac
 done

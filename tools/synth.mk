@@ -1,7 +1,8 @@
 # Synthesis and timing (gatesyn)
 #
 #   make synth             the whole block, lvf_top, at full size
-#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS)
+#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS), or one part
+#                          in $(SYN_PARTS)
 #   make -j4 synth-units   every unit top, then one table of them all
 #   make synth-table       the table of the runs already in $(BUILD)/syn
 #
@@ -30,7 +31,7 @@ $2: $(SYN_DIR)/$1/run.txt
 endef
 
 $(eval $(call lvf_synth_rules,lvf_top,synth))
-$(foreach t,$(SYN_UNITS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
+$(foreach t,$(SYN_UNITS) $(SYN_PARTS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
 
 .PHONY: synth-units
 synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)
