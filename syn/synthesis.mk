@@ -8,6 +8,9 @@ SYN_RESET := rst_n
 # Unit tops
 SYN_UNITS := lvf_bpu lvf_ftq lvf_commit lvf_regs lvf_fetch_mem lvf_ifu lvf_ibuf lvf_uop_cache
 
+# Parts of the BPU, which is laid out part by part
+SYN_PARTS := lvf_tage_sc lvf_ftb lvf_ittage
+
 # File lists each top reads
 # The FTQ and commit unit store predictor state, so they read the BPU list
 # for its package. Modules that a top does not instantiate are not built.
@@ -20,6 +23,9 @@ SYN_LISTS_lvf_fetch_mem ?= rtl/common/common.f rtl/mem/mem.f
 SYN_LISTS_lvf_ifu       ?= rtl/common/common.f rtl/ifu/ifu.f
 SYN_LISTS_lvf_ibuf      ?= rtl/common/common.f rtl/ifu/ifu.f
 SYN_LISTS_lvf_uop_cache ?= rtl/common/common.f rtl/ifu/ifu.f
+SYN_LISTS_lvf_tage_sc   ?= rtl/common/common.f rtl/bpu/bpu.f
+SYN_LISTS_lvf_ftb       ?= rtl/common/common.f rtl/bpu/bpu.f
+SYN_LISTS_lvf_ittage    ?= rtl/common/common.f rtl/bpu/bpu.f
 
 # ASAP7 platform of the layout flow
 SYN_PLATFORM ?= $(FLOW_HOME)/platforms/asap7

@@ -101,6 +101,8 @@ module lvf_tb_parity
   logic                    tag_write[Banks][Ways][TagMacroRows][2];
   logic [5:0]              tag_address[Banks][Ways][TagMacroRows][2];
 
+  // Probe the cache arrays, which a synthesized netlist does not name
+`ifndef LVF_TB_NETLIST
   for (genvar b = 0; b < Banks; b++) begin : g_data_bank
     for (genvar w = 0; w < Ways; w++) begin : g_way
       assign data_word[b][w] = `LVF_TB_DATA_RAM(b, w).mem[probe_set];
@@ -138,6 +140,8 @@ module lvf_tb_parity
       end
     end
   end
+
+`endif
 
   // Bytes of the memory image, little-endian
   function automatic logic [63:0] image_bytes(longint address, int length);
@@ -398,6 +402,9 @@ module lvf_tb_parity
         "data_parity": kind = KIND_DATA_PARITY;
         default: tb_error($sformatf("parity: unknown +parity_inject=%s", mode));
       endcase
+`ifdef LVF_TB_NETLIST
+      tb_error("parity: injection needs the RTL arrays, and this build runs a netlist");
+`endif
       enabled = 1;
       wait (tb.running);
       @(negedge clk);

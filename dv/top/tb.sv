@@ -238,15 +238,18 @@ module tb;
 
   always @(posedge clk) cycle++;
 
+  // Count the blocks that enter the check stage from each path in the benchmark window
+  longint bench_uop_blocks = 0;
+  longint bench_cache_blocks = 0;
+
+  // Read the micro-op hits and cache blocks from the design's own signals,
+  // which a synthesized netlist does not name
+`ifndef LVF_TB_NETLIST
   // Note a redirect target that the micro-op cache serves, from its hit event
   always @(posedge clk) begin
     if (rst_n && backend.latency_pending && dut.uop_events.hit && int'(dut.u_ifu.u3_ptr) == backend.latency_ptr)
       backend.latency_uop_hit = 1;
   end
-
-  // Count the blocks that enter the check stage from each path in the benchmark window
-  longint bench_uop_blocks = 0;
-  longint bench_cache_blocks = 0;
 
   always @(posedge clk) begin
     if (rst_n && backend.bench_first_cycle >= 0 && backend.bench_iteration <= 13) begin
@@ -254,6 +257,7 @@ module tb;
       if (dut.u_ifu.f4_move) bench_cache_blocks++;
     end
   end
+`endif
 
   // Peers are quiet in reset, and requests hold until accepted
   always @(posedge clk) begin
