@@ -10,7 +10,6 @@ override BUILD := $(patsubst %/,%,$(BUILD))
 
 include tools/flow.mk
 include tools/synth.mk
-include tools/pnr.mk
 
 FLATTEN      := dv/common/flatten_filelist.sh
 RUN_CHECK    := dv/common/run_check.sh
@@ -96,6 +95,7 @@ $(call lvf_lint_build,top,$(ELAB_LIST),$(ELAB_TOP),$(TOP_CHECKERS))
 include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 include dv/top/verilator.mk
+include tools/pnr.mk
 
 # ---------------------------------------------------------------------------
 # lint, test
