@@ -68,13 +68,29 @@ cp "$netlist" "$dir/in/routed.v"
   echo "threads: ${SYN_THREADS:-2}"
 } >"$dir/job.yaml"
 
+# Let registers that the reset leaves unset start from any value
+# A unit with data registers out of reset has no register relation from a
+# fixed start, and the checker then ends with no answer. The verdict names
+# this setting, as the claim is weaker under it.
+(cd "$dir" && timeout 600 eqcheck resets --config job.yaml --design 1) >"$dir/resets.txt" 2>&1 ||
+  verdict error "the checker could not list the registers that the reset sets"
+read -r set_count _ unset_count _ <"$dir/resets.txt"
+[[ $set_count =~ ^[0-9]+$ && $unset_count =~ ^[0-9]+$ ]] ||
+  verdict error "unparsed register list: $(head -1 "$dir/resets.txt" | cut -c1-100)"
+caveat=""
+if ((unset_count > 0)); then
+  echo "unset_registers: chosen_after_reset" >>"$dir/job.yaml"
+  caveat="; $unset_count registers out of reset chosen after reset"
+fi
+echo "equivalence $top: $set_count registers set by the reset, $unset_count not"
+
 # Prove it
 echo "equivalence $top: proving the routed netlist against the RTL"
 (cd "$dir" && timeout --kill-after=30 "$((limit + 120))" eqcheck --config job.yaml) >"$dir/eqcheck.out" 2>&1
 rc=$?
 summary=$(grep -v 'search is at work' "$dir/eqcheck.out" | tail -1 | sed 's/^\(\[[^]]*\] \)*//' | cut -c1-200)
 case $rc in
-  0) verdict equivalent "$summary" ;;
+  0) verdict equivalent "$summary$caveat" ;;
   1) verdict different "$summary" ;;
   2) verdict undecided "no answer: $summary" ;;
   124 | 137) verdict undecided "time-out after $((limit + 120)) s" ;;

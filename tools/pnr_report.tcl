@@ -10,6 +10,7 @@ proc setting {name} {
 
 set results [setting PNR_RESULTS]
 set out [setting PNR_FIGURES]
+set stage [setting PNR_STAGE]
 set corners {WC BC}
 
 # Read the libraries of both corners and the routed design
@@ -19,14 +20,24 @@ foreach corner $corners {
     read_liberty -corner $corner $file
   }
 }
-read_db $results/6_final.odb
-read_sdc $results/6_final.sdc
-set_propagated_clock [all_clocks]
-read_spef $results/6_final.spef
+# Take the extracted parasitics of the final design, or estimate them from
+# the routed design where extraction refused a layout with faults
+if {$stage eq "final"} {
+  read_db $results/6_final.odb
+  read_sdc $results/6_final.sdc
+  set_propagated_clock [all_clocks]
+  read_spef $results/6_final.spef
+} else {
+  read_db $results/5_route.odb
+  read_sdc $results/5_route.sdc
+  set_propagated_clock [all_clocks]
+  source [setting PNR_SET_RC]
+  estimate_parasitics -global_routing
+}
 
 set block [ord::get_db_block]
 set dbu [$block getDbUnitsPerMicron]
-set lines {}
+set lines [list [list parasitics [expr {$stage eq "final" ? "extracted" : "estimated"}]]]
 
 # Count the cells, macros and their area
 set cells 0

@@ -59,19 +59,28 @@ echo "pnr $top: flow started, log in $dir/flow.log"
   finish) >"$dir/flow.log" 2>&1
 rc=$?
 
+# Read the figures at both corners
+# A routed design that the final step refused still gets its figures, from
+# the routed stage with estimated parasitics, so that a miss has numbers.
+stage=final
+for file in 6_final.odb 6_final.sdc 6_final.spef 6_final.v; do
+  [[ -f $results/$file ]] || stage=route
+done
+status=done reason=""
 if ((rc == 124 || rc == 137)); then
-  finish failed "$rc" "time-out after $limit s"
+  status=failed reason="time-out after $limit s"
 elif ((rc != 0)); then
   first=$(grep -m1 -E '^\[ERROR|^Error|\*\*\*' "$dir/flow.log" | sed "s|$dir/||g" | cut -c1-300)
-  finish failed "$rc" "${first:-flow exit $rc}"
+  status=failed reason=${first:-flow exit $rc}
+elif [[ $stage != final ]]; then
+  status=failed reason="the flow left no final design"
 fi
-
-# Read the figures of the routed design at both corners
-for stage in 6_final.odb 6_final.sdc 6_final.spef 6_final.v; do
-  [[ -f $results/$stage ]] || finish failed - "the flow left no $stage"
-done
-echo "pnr $top: reading the figures"
-(cd "$dir" && PNR_RESULTS=$results PNR_FIGURES=$dir/figures.txt \
+if [[ $stage == route && ! -f $results/5_route.odb ]]; then
+  finish "$status" "$rc" "$reason"
+fi
+echo "pnr $top: reading the figures of the $stage stage"
+(cd "$dir" && PNR_RESULTS=$results PNR_FIGURES=$dir/figures.txt PNR_STAGE=$stage \
+  PNR_SET_RC=$FLOW_HOME/platforms/asap7/setRC.tcl \
   timeout --kill-after=30 1800 laypnr -exit "$here/tools/pnr_report.tcl") >"$dir/report.log" 2>&1 ||
   finish failed $? "figures: $(grep -m1 -E '^\[ERROR|^Error' "$dir/report.log" | cut -c1-200)"
-finish done 0 ""
+finish "$status" "$rc" "$reason"

@@ -7,7 +7,7 @@ import sys
 from pathlib import Path
 
 FIGURES = [
-    "cells", "macros", "area_um2", "signal_nets", "routed_nets", "wiring_faults",
+    "parasitics", "cells", "macros", "area_um2", "signal_nets", "routed_nets", "wiring_faults",
     "setup_ws_WC", "setup_tns_WC", "hold_ws_WC", "hold_tns_WC",
     "setup_ws_BC", "setup_tns_BC", "hold_ws_BC", "hold_tns_BC",
 ]
@@ -41,7 +41,10 @@ def read_pairs(path, keys):
 
 def read_figures(path):
     pairs = read_pairs(path, FIGURES)
-    figures = {}
+    parasitics = pairs.pop("parasitics")
+    if parasitics not in ("extracted", "estimated"):
+        raise ReportError(f"{path}: parasitics are {parasitics!r}")
+    figures = {"parasitics": parasitics}
     for key, value in pairs.items():
         try:
             figures[key] = float(value)
@@ -77,13 +80,20 @@ def unit_row(folder):
     run = read_pairs(folder / "run.txt", RUN_KEYS)
     top = run["top"]
     row = {"top": top, "run": run, "target": f"make pnr-{top}"}
+    failures = []
     if run["status"] != "done":
-        row["failures"] = [f"layout {run['status']}: {run['reason']}"]
-        return row
+        failures.append(f"layout {run['status']}: {run['reason']}")
+        if not (folder / "figures.txt").is_file():
+            row["failures"] = failures
+            return row
     figures = read_figures(folder / "figures.txt")
     drc = count_violations(folder / "flow/reports/asap7" / top / "base/5_route_drc.rpt")
-    outcome, detail = read_verdict(folder / "equiv/verdict")
-    failures = []
+    if run["status"] == "done":
+        outcome, detail = read_verdict(folder / "equiv/verdict")
+    else:
+        outcome, detail = "not run", "no final netlist"
+    if figures["parasitics"] != "extracted":
+        failures.append("timed with estimated parasitics")
     if figures["routed_nets"] != figures["signal_nets"]:
         failures.append(f"{figures['signal_nets'] - figures['routed_nets']:.0f} nets unrouted")
     if figures["wiring_faults"]:
