@@ -103,6 +103,8 @@ make -k -j$(nproc) lint test elab mutants-ci vl-smoke formal
 | `make formal` | the FTQ proofs at eight entries (`doc/formal.rst`) |
 | `make vl-smoke`, `make vl-test-NAME` | top-level tests under Verilator (`doc/verification.rst`) |
 | `make synth`, `make synth-UNIT` | synthesis and timing at the slow corner |
+| `make pnr`, `make pnr-UNIT` | place and route of each unit, its figures and the equivalence of its routed netlist, and the gate-level checks (`doc/layout.rst`) |
+| `make pnr-gates-test`, `make pnr-gates-reset` | `top_straight` and a reset from X on the whole block's synthesized netlist |
 
 The test programs are built from `dv/tests/cases` with the RISC-V cross
 compiler, and their committed-instruction traces come from
@@ -123,14 +125,14 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 | `doc/verification.rst`, `doc/verification_units.rst`, `doc/verification_bpu.rst` | testbenches, models and test plan |
 | `doc/formal.rst`, `doc/mutants.rst` | proofs and the mutant table |
 | `doc/synthesis.rst` | constraints and synthesis results |
+| `doc/layout.rst` | place and route, results per unit and the gate-level checks |
 
 ## Known issues
 
 Checks not built yet:
 
-- The `coverage` target, and place and route (`make pnr`) with the
-  equivalence check of the routed netlist. The top-level tests run under
-  Verilator (`make vl-test`), which is the step that coverage needs.
+- The `coverage` target. The top-level tests run under Verilator
+  (`make vl-test`), which is the step that coverage needs.
 - Formal proofs of progress within a bound, and of completion by op, are not
   written (`doc/formal.rst`, What is not proved). No proof covers the
   return stack, the micro-op cache, the prefetcher or the request queue's
