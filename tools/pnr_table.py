@@ -106,7 +106,10 @@ def unit_row(folder):
                 failures.append(f"{check} slack {figures[f'{check}_ws_{corner}']:.1f} ps at {corner}")
     if outcome != "equivalent":
         failures.append(f"equivalence {outcome}: {detail}")
-    row.update(figures=figures, drc=drc, equivalence=outcome, failures=failures)
+    caveats = [part for part in detail.split("; ")
+               if "chosen after reset" in part or "pulses at the ports" in part]
+    equivalence = outcome + "".join(f" ({part})" for part in caveats)
+    row.update(figures=figures, drc=drc, equivalence=equivalence, failures=failures)
     return row
 
 
