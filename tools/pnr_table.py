@@ -82,7 +82,8 @@ def unit_row(folder):
     row = {"top": top, "run": run, "target": f"make pnr-{top}"}
     failures = []
     if run["status"] != "done":
-        failures.append(f"layout {run['status']}: {run['reason']}")
+        failures.append("layout not finished")
+        print(f"pnr {top}: layout {run['status']}: {run['reason']}")
         if not (folder / "figures.txt").is_file():
             row["failures"] = failures
             return row
@@ -105,7 +106,8 @@ def unit_row(folder):
             if figures[f"{check}_ws_{corner}"] < 0:
                 failures.append(f"{check} slack {figures[f'{check}_ws_{corner}']:.1f} ps at {corner}")
     if outcome != "equivalent":
-        failures.append(f"equivalence {outcome}: {detail}")
+        failures.append(f"equivalence {outcome}")
+        print(f"pnr {top}: equivalence {outcome}: {detail}")
     caveats = [part for part in detail.split("; ")
                if "chosen after reset" in part or "pulses at the ports" in part]
     equivalence = outcome + "".join(f" ({part})" for part in caveats)
