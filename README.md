@@ -75,7 +75,20 @@ Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
 corner by 75 ps before layout (`make synth`), on the s1 loop to the address
 pins of the longest TAGE table, and every unit meets it alone
 (`make synth-UNIT`, from 3 ps for the IFU to 572 ps for the commit unit).
-The tables are in `doc/synthesis.rst`. Place and route has not been run.
+The tables are in `doc/synthesis.rst`.
+
+Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
+config and SDC (`syn/layout`), because the block is about 810,000 cells, and
+the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
+(9,236 cells), `lvf_ibuf` (92,908 cells) and `lvf_commit` (13,034 cells)
+route every net with no router DRC violation and no negative setup or hold
+slack at the WC and BC corners (`make pnr-UNIT`), and the routed netlists of
+`lvf_regs` and `lvf_ibuf` are proved equal to their RTL. ITTAGE and the
+micro-op cache leave router DRC violations at the pins of their fakeregfile
+macros. The whole block's synthesized netlist passes `top_straight` and
+leaves reset with every control output known from X (`make pnr-gates-test`,
+`make pnr-gates-reset`). Results and the units not laid out yet are in
+`doc/layout.rst`.
 
 The FTQ's pointer order, no reuse of an entry before commit and
 exactly-once commit are proved unbounded at eight entries (`make formal`,
@@ -139,6 +152,16 @@ Checks not built yet:
   deferred kills.
 
 Misses and weaknesses:
+
+- Layout (`doc/layout.rst`, Known issues): only `lvf_regs`, `lvf_ibuf` and
+  `lvf_commit` pass. ITTAGE leaves 400 router DRC violations and the
+  micro-op cache 3,314, at the pins of their fakeregfile macros, and the
+  micro-op cache also misses hold with estimated parasitics. The routed
+  netlist of `lvf_commit` is not proved equal to its RTL (no answer in
+  1,800 s). The FTQ, TAGE-SC, the IFU, the rest of the BPU and the fetch
+  memory side are not laid out; TAGE-SC alone misses the clock by 197 ps in
+  synthesis (`make synth-lvf_tage_sc`). The unit port delays are the uniform
+  synthesis budgets, not derived port by port from the whole block.
 
 - `make synth` misses 333 MHz by 75 ps on the s1 loop to the TAGE address
   pins (`doc/synthesis.rst`, Known issues). Two attempts were made: the
