@@ -153,8 +153,8 @@ Checks not built yet:
 
 Misses and weaknesses:
 
-- Layout (`doc/layout.rst`, Known issues): only `lvf_regs`, `lvf_ibuf` and
-  `lvf_commit` pass. ITTAGE leaves 400 router DRC violations and the
+- Layout (`doc/layout.rst`, Known issues): only `lvf_regs` and `lvf_ibuf`
+  pass every check. ITTAGE leaves 400 router DRC violations and the
   micro-op cache 3,314, at the pins of their fakeregfile macros, and the
   micro-op cache also misses hold with estimated parasitics. The routed
   netlist of `lvf_commit` is not proved equal to its RTL (no answer in
