@@ -156,32 +156,6 @@ script once it reported the kind of parasitics, and did not change.
      - 9308 of 9308
      - equivalent
      - met
-   * - lvf_commit
-     - ``make pnr-lvf_commit``
-     - 13034
-     - 1609.6
-     - 0
-     - 1469.5 / 0.0
-     - 1617.0 / 0.0
-     - 33.8 / 0.0
-     - 14.5 / 0.0
-     - 0
-     - 13860 of 13860
-     - undecided
-     - equivalence undecided
-   * - lvf_ibuf
-     - ``make pnr-lvf_ibuf``
-     - 92908
-     - 11035.4
-     - 0
-     - 1563.8 / 0.0
-     - 1649.9 / 0.0
-     - 27.0 / 0.0
-     - 16.2 / 0.0
-     - 0
-     - 96206 of 96206
-     - equivalent (6600 registers out of reset chosen after reset)
-     - met
    * - lvf_ittage
      - ``make pnr-lvf_ittage``
      - 7244
@@ -195,6 +169,45 @@ script once it reported the kind of parasitics, and did not change.
      - 7851 of 7851
      - not run
      - layout not finished; timed with estimated parasitics; 400 router DRC violations; equivalence not run
+   * - lvf_commit
+     - ``make pnr-lvf_commit``
+     - 13034
+     - 1609.6
+     - 0
+     - 1469.5 / 0.0
+     - 1617.0 / 0.0
+     - 33.8 / 0.0
+     - 14.5 / 0.0
+     - 0
+     - 13860 of 13860
+     - undecided
+     - equivalence undecided
+   * - lvf_ftb
+     - ``make pnr-lvf_ftb``
+     - 29069
+     - 12617.6
+     - 24
+     - 436.5 / 0.0
+     - 1204.5 / 0.0
+     - 71.2 / 0.0
+     - 26.8 / 0.0
+     - 0
+     - 30220 of 30220
+     - equivalent (3360 registers out of reset chosen after reset) (pulses at the ports unchecked)
+     - met
+   * - lvf_ibuf
+     - ``make pnr-lvf_ibuf``
+     - 92908
+     - 11035.4
+     - 0
+     - 1563.8 / 0.0
+     - 1649.9 / 0.0
+     - 27.0 / 0.0
+     - 16.2 / 0.0
+     - 0
+     - 96206 of 96206
+     - equivalent (6600 registers out of reset chosen after reset)
+     - met
    * - lvf_uop_cache
      - ``make pnr-lvf_uop_cache``
      - 106403
