@@ -82,8 +82,10 @@ config and SDC (`syn/layout`), because the block is about 810,000 cells, and
 the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
 (9,236 cells), `lvf_ibuf` (92,908 cells) and `lvf_commit` (13,034 cells)
 route every net with no router DRC violation and no negative setup or hold
-slack at the WC and BC corners (`make pnr-UNIT`), and the routed netlists of
-`lvf_regs` and `lvf_ibuf` are proved equal to their RTL. ITTAGE and the
+slack at the WC and BC corners (`make pnr-UNIT`), and so do the FTB (29,069
+cells, 24 macros) and the fetch memory side (164,731 cells, 40 macros). The
+routed netlists of `lvf_regs`, `lvf_ibuf` and the FTB are proved equal to
+their RTL. ITTAGE and the
 micro-op cache leave router DRC violations at the pins of their fakeregfile
 macros. The whole block's synthesized netlist passes `top_straight` and
 leaves reset with every control output known from X (`make pnr-gates-test`,
@@ -153,13 +155,13 @@ Checks not built yet:
 
 Misses and weaknesses:
 
-- Layout (`doc/layout.rst`, Known issues): only `lvf_regs` and `lvf_ibuf`
-  pass every check. ITTAGE leaves 400 router DRC violations and the
+- Layout (`doc/layout.rst`, Known issues): only `lvf_regs`, `lvf_ibuf` and
+  the FTB pass every check. ITTAGE leaves 400 router DRC violations and the
   micro-op cache 3,314, at the pins of their fakeregfile macros, and the
   micro-op cache also misses hold with estimated parasitics. The routed
   netlist of `lvf_commit` is not proved equal to its RTL (no answer in
-  1,800 s). The FTQ, TAGE-SC, the IFU, the rest of the BPU and the fetch
-  memory side are not laid out; TAGE-SC alone misses the clock by 197 ps in
+  1,800 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
+  out; TAGE-SC alone misses the clock by 197 ps in
   synthesis (`make synth-lvf_tage_sc`). The unit port delays are the uniform
   synthesis budgets, not derived port by port from the whole block.
 
