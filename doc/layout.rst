@@ -242,7 +242,7 @@ records.
      - ``make pnr-gates-reset``
      - pass
      - control outputs known at every falling edge from the first reset
-       edge on, first fetch request 261 cycles after reset, 40 s
+       edge on, first fetch request 261 cycles after reset, 7 s
 
 A unit without a row is not laid out yet (see the known issues).
 
@@ -293,6 +293,19 @@ The issues below were found by the runs of the results table.
    comparison of return predictions. Its log therefore says that the block
    was built without them, although the netlist holds both.
 
-6. Not laid out: the rest of the BPU (uBTB, NLP, bimodal table, history,
+6. The FTB's routed netlist is proved with the pulse rule off. The first
+   proof found that its registers step alike, and stopped only because the
+   output ``s1_entry[100]`` may pulse where the RTL's cannot. The unit has
+   one clock and the BPU samples that port on its edge, so such a pulse is
+   no fault.
+
+7. The fetch memory side (``make pnr-lvf_fetch_mem``, 164,731 cells and 40
+   macros after layout) routes every net with no DRC violation and meets
+   setup and hold at both corners (worst setup slack 244.8 ps at WC, worst
+   hold slack 21.0 ps at BC). It has no row in the table, because its equivalence run, with a budget
+   of 780 s, had not ended when the table was written.
+
+8. Not laid out: the rest of the BPU (uBTB, NLP, bimodal table, history,
    return stack and the BPU's own logic), which has no top of its own, the
-   BPU as one unit (299,246 cells), the FTQ (194,231 cells) and TAGE-SC.
+   BPU as one unit (299,246 cells), the FTQ (194,231 cells), the IFU
+   (122,080 cells) and TAGE-SC.
