@@ -269,9 +269,9 @@ The issues below were found by the runs of the results table.
    and others) at the pin edges of its six ``fakeregfile_128x64`` macros.
    Each of these macros has all 212 signal pins on one 33.6 um edge of M4,
    between M4 power rails that reach the edge. The final step then refuses
-   to extract the parasitics of a layout with faults, so its slack figures are timed with parasitics
-   estimated from the global route, and its routed netlist is not checked
-   for equivalence. A halo of 6 um across the pin edge gave 657 violations
+   to extract the parasitics of a layout with faults, so its slack figures
+   are timed with parasitics estimated from the global route, and its
+   routed netlist is not checked for equivalence. A halo of 6 um across the pin edge gave 657 violations
    instead, so the halo stays at 2 um.
 
    The micro-op cache (``make pnr-lvf_uop_cache``), with 34
