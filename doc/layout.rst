@@ -110,7 +110,7 @@ Results
 -------
 
 The unit rows come from ``make pnr-UNIT`` runs started between 20:55 and
-21:49 UTC on 2026-12-20, on the RTL of this landing, and ``make pnr-table``
+22:03 UTC on 2026-12-20, on the RTL of this landing, and ``make pnr-table``
 printed the table, from which it was copied. The row's target names the run
 that measured its figures. The figures of ``lvf_regs``, ``lvf_commit`` and
 ``lvf_ibuf`` were read again from their routed designs by the same figure
@@ -221,6 +221,19 @@ script once it reported the kind of parasitics, and did not change.
      - 112364 of 112364
      - not run
      - layout not finished; timed with estimated parasitics; 15 wiring faults; 3314 router DRC violations; hold slack -369.7 ps at WC; hold slack -196.6 ps at BC; equivalence not run
+   * - lvf_fetch_mem
+     - ``make pnr-lvf_fetch_mem``
+     - 164731
+     - 45313.1
+     - 40
+     - 244.8 / 0.0
+     - 1177.9 / 0.0
+     - 59.1 / 0.0
+     - 21.0 / 0.0
+     - 0
+     - 168775 of 168775
+     - undecided
+     - equivalence undecided
 
 The gate-level checks ran on the netlist of ``make synth`` started at 20:53
 UTC, which misses the clock by 75 ps in synthesis as the synthesis document
@@ -302,8 +315,8 @@ The issues below were found by the runs of the results table.
 7. The fetch memory side (``make pnr-lvf_fetch_mem``, 164,731 cells and 40
    macros after layout) routes every net with no DRC violation and meets
    setup and hold at both corners (worst setup slack 244.8 ps at WC, worst
-   hold slack 21.0 ps at BC). It has no row in the table, because its equivalence run, with a budget
-   of 780 s, had not ended when the table was written.
+   hold slack 21.0 ps at BC). Its equivalence run, with a budget of 780 s,
+   left 23,865 compare points undecided.
 
 8. Not laid out: the rest of the BPU (uBTB, NLP, bimodal table, history,
    return stack and the BPU's own logic), which has no top of its own, the
