@@ -159,8 +159,8 @@ Misses and weaknesses:
   the FTB pass every check. ITTAGE leaves 400 router DRC violations and the
   micro-op cache 3,314, at the pins of their fakeregfile macros, and the
   micro-op cache also misses hold with estimated parasitics. The routed
-  netlist of `lvf_commit` is not proved equal to its RTL (no answer in
-  1,800 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
+  netlists of `lvf_commit` and the fetch memory side are not proved equal
+  to their RTL (no answer in 1,800 s and 780 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
   out; TAGE-SC alone misses the clock by 197 ps in
   synthesis (`make synth-lvf_tage_sc`). The unit port delays are the uniform
   synthesis budgets, not derived port by port from the whole block.
