@@ -96,6 +96,7 @@ include dv/coverage/coverage.mk
 include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 include dv/top/verilator.mk
+include tools/pnr.mk
 
 # ---------------------------------------------------------------------------
 # lint, test

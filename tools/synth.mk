@@ -1,7 +1,8 @@
 # Synthesis and timing (gatesyn)
 #
 #   make synth             the whole block, lvf_top, at full size
-#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS)
+#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS), or one part
+#                          in $(SYN_PARTS)
 #   make -j4 synth-units   every unit top, then one table of them all
 #   make synth-table       the table of the runs already in $(BUILD)/syn
 #
@@ -17,7 +18,7 @@ SYN_EFFORT   ?= medium
 SYN_TIMEOUT  ?= 1800
 
 export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_LEFS SYN_WIRE_RC SYN_DONT_USE SYN_SDC SYN_THREADS
-export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT
+export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES
 
 # One run a top
 #   $(call lvf_synth_rules,TOP,TARGET)
@@ -30,7 +31,7 @@ $2: $(SYN_DIR)/$1/run.txt
 endef
 
 $(eval $(call lvf_synth_rules,lvf_top,synth))
-$(foreach t,$(SYN_UNITS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
+$(foreach t,$(SYN_UNITS) $(SYN_PARTS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
 
 .PHONY: synth-units
 synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)

@@ -252,12 +252,16 @@ module tb;
   longint bench_uop_blocks = 0;
   longint bench_cache_blocks = 0;
 
+  // Read the micro-op hits and cache blocks from the design's own signals,
+  // which a synthesized netlist does not name
+`ifndef LVF_TB_NETLIST
   always @(posedge clk) begin
     if (rst_n && backend.bench_first_cycle >= 0 && backend.bench_iteration <= 13) begin
       if (dut.uop_events.hit) bench_uop_blocks++;
       if (dut.u_ifu.f4_move) bench_cache_blocks++;
     end
   end
+`endif
 
   // Peers are quiet in reset, and requests hold until accepted
   always @(posedge clk) begin

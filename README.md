@@ -81,6 +81,24 @@ lookup are each longer than a cycle. The commit unit, fetch memory side and
 instruction buffer meet it alone (`make synth-UNIT`). The tables are in
 `doc/synthesis.rst`.
 
+Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
+config and SDC (`syn/layout`), because the block is about 810,000 cells, and
+the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
+(9,236 cells), `lvf_ibuf` (92,908 cells) and `lvf_commit` (13,034 cells)
+route every net with no router DRC violation and no negative setup or hold
+slack at the WC and BC corners (`make pnr-UNIT`), and so do the FTB (29,069
+cells, 24 macros) and the fetch memory side (164,731 cells, 40 macros). The
+routed netlists of `lvf_regs`, `lvf_ibuf` and the FTB are proved equal to
+their RTL. ITTAGE and the
+micro-op cache leave router DRC violations at the pins of their fakeregfile
+macros. The whole block's synthesized netlist passes `top_straight` and
+leaves reset with every control output known from X (`make pnr-gates-test`,
+`make pnr-gates-reset`). Results and the units not laid out yet are in
+`doc/layout.rst`. These layouts were made on the RTL before this release's
+counter writes, local predictor meta and micro-op lookup verdict, which
+change `lvf_regs`, `lvf_commit` and the fetch memory side. `lvf_ibuf` and
+the FTB are unchanged since.
+
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
 next cycle are proved unbounded at eight entries. The MSHRs (one MSHR per
@@ -114,6 +132,8 @@ make -k -j$(nproc) lint test elab coverage formal mutants
 | `make vl-smoke`, `make vl-test-NAME` | top-level tests under Verilator (`doc/verification.rst`) |
 | `make coverage` | every simulation test under Verilator with line, branch and cover-point coverage, and its report (`doc/verification.rst`, Coverage) |
 | `make synth`, `make synth-UNIT` | synthesis and timing at the slow corner |
+| `make pnr`, `make pnr-UNIT` | place and route of each unit, its figures and the equivalence of its routed netlist, and the gate-level checks (`doc/layout.rst`) |
+| `make pnr-gates-test`, `make pnr-gates-reset` | `top_straight` and a reset from X on the whole block's synthesized netlist |
 
 The test programs are built from `dv/tests/cases` with the RISC-V cross
 compiler, and their committed-instruction traces come from
@@ -134,13 +154,12 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 | `doc/verification.rst`, `doc/verification_units.rst`, `doc/verification_bpu.rst` | testbenches, models and test plan |
 | `doc/formal.rst`, `doc/mutants.rst` | proofs and the mutant table |
 | `doc/synthesis.rst` | constraints and synthesis results |
+| `doc/layout.rst` | place and route, results per unit and the gate-level checks |
 
 ## Known issues
 
 Checks not built yet:
 
-- Place and route (`make pnr`) with the equivalence check of the routed
-  netlist.
 - No formal proof covers completion by op, the return stack, the micro-op
   cache or the prefetcher, and the progress proofs bound only the FTQ's send
   and its BPU restart (`doc/formal.rst`, What is not proved).
@@ -155,6 +174,16 @@ Checks not built yet:
 
 Misses and weaknesses:
 
+- Layout (`doc/layout.rst`, Known issues): only `lvf_regs`, `lvf_ibuf` and
+  the FTB pass every check. ITTAGE leaves 400 router DRC violations and the
+  micro-op cache 3,314, at the pins of their fakeregfile macros, and the
+  micro-op cache also misses hold with estimated parasitics. The routed
+  netlists of `lvf_commit` and the fetch memory side are not proved equal
+  to their RTL (no answer in 1,800 s and 780 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
+  out. TAGE-SC alone missed the clock by 197 ps in synthesis
+  (`make synth-lvf_tage_sc`) before this release's TAGE changes and was not
+  run again. The unit port delays are the uniform
+  synthesis budgets, not derived port by port from the whole block.
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
