@@ -14,7 +14,7 @@ specification.
 Case  Failing case                    Severity  Fix                             Covered by
 ====  ==============================  ========  ==============================  ==========================
 R1    The redirect target fetch,      critical  It is the marked send of entry  ``ftq_early_send``,
-      started in the redirect cycle,            i + 1, and ``ifu_ptr``          ``top_collide``, the
+      started in the redirect cycle,            ``i + 1``, and ``ifu_ptr``      ``top_collide``, the
       is sent again when s1 writes              advances with ``bpu_ptr`` when  model's duplicate-delivery
       its entry, so its ops arrive              s1 writes it, also after IFU    check
       twice.                                    redirects.
@@ -32,8 +32,8 @@ R3    A micro-op cache block loses    critical  Every block passes its spill    
 R4    A micro-op line filled past a   critical  Lines record their end, fills   ``top_uop_paths`` (a
       taken branch hits after the               take the whole window, and      branch that changes
       prediction changes and loses              only a hit reaching the         direction, blocks over 8
-      the later ops.                            predicted end kills the cache-  ops)
-                                                path copy.
+      the later ops.                            predicted end kills the         ops)
+                                                cache-path copy.
 
 R5    A mispredict on a fused         critical  The FTQ maps it to the jump's   ``ftq_fused``,
       ``auipc``/``jalr`` applies at             offset for truncation, repair   ``top_far_calls``
@@ -69,8 +69,8 @@ R10   The NLP mispredicts targets     critical  NLP entries carry a region      
                                                 blocks the NLP got wrong.       ``top_perf_cache_cross8k``
 
 R11   Boundaries, expansion and       major     Fusion has its own stage F4,    ``top_latency_cache`` (6
-      fusion in one stage exceed 3.0            and the check stage is F5.      cycles), ``make synth-
-      ns.                                                                       lvf_ifu``
+      fusion in one stage exceed 3.0            and the check stage is F5.      cycles), ``make
+      ns.                                                                       synth-lvf_ifu``
 
 R12   ``sfence.vma`` must search the  major     Valid, G and ASID bits of       ``a_uop_no_hit_after_clear``,
       micro-op tag SRAM.                        micro-op lines are flops.       ``top_uop_sfence``
@@ -123,8 +123,8 @@ U3    The delivery valid depends on   major     ``dlv_hold`` is a flop, set a   
       despite the port's output                 before its prediction is
       delay.                                    final.
 
-U4    Hits on two-line blocks and on  major     The data array has two banks    ``top_latency_uop`` (two-
-      blocks starting with a fused              by way bit 2, line 1 fills the  line target),
+U4    Hits on two-line blocks and on  major     The data array has two banks    ``top_latency_uop``
+      blocks starting with a fused              by way bit 2, line 1 fills the  (two-line target),
       op take 6 cycles.                         other bank, and U1 reads both   ``a_no_split``,
                                                 at once. A fused pair is one    ``a_early_kept``; a fused
                                                 op for the block end.           first op at a hot target
@@ -160,8 +160,8 @@ U9    Parking serializes instruction  major     U1 reports a block it does not  
                                                 when ready, before older ones.
 
 U10   The prefetcher reads lines of   minor     None. The prefetcher has no     none
-      blocks that hit in the micro-             port into the micro-op tags
-      op cache.                                 and never delays a block.
+      blocks that hit in the                    port into the micro-op tags
+      micro-op cache.                           and never delays a block.
 
 U11   ``pf_req_ready`` can take the   minor     ``pf_req_ready`` stays low      ``mem_prefetch`` (crossing
       next block while a crossing               until the second line has left  blocks in cold lines),
