@@ -1,12 +1,11 @@
 Fetch unit and instruction buffer
 =================================
 
-The fetch unit (IFU, ``lvf_ifu``) fetches the FTQ's blocks in order,
-predecodes and fuses them, checks each against its prediction and writes it
-back, one block per cycle without stalls. The micro-op cache
-(``lvf_uop_cache``) serves recent blocks two cycles earlier. Kept ops go to
-the 48-op instruction buffer (``lvf_ibuf``), which delivers up to eight per
-cycle.
+The fetch unit (IFU, ``lvf_ifu``) fetches, predecodes, fuses, checks and
+writes back the FTQ's blocks in order, one per cycle.
+The micro-op cache (``lvf_uop_cache``) serves recent blocks two cycles
+earlier. The 48-op instruction buffer (``lvf_ibuf``) delivers up to eight ops
+per cycle.
 
 Ports
 -----
@@ -48,10 +47,9 @@ F5       5      ``lvf_ifu_check``,                 check, write back, IFU redire
                 ``lvf_fetch_merge``
 ======== ====== ================================== ======================================================
 
-With an empty buffer, the first op can be at the delivery port in cycle 6. A
-stage holds its block while the next is full, and ``mem.resp_ready`` is low
-while F3 cannot take a window. A block in F3 or F4 older than ``next_ptr`` was
-served by the micro-op cache and is dropped at once.
+With an empty buffer, the first op can reach the delivery port in cycle 6.
+``mem.resp_ready`` is low while F3 is full. A block in F3 or F4 older than
+``next_ptr`` was served by the micro-op cache and is dropped at once.
 
 Block selection
 ---------------
@@ -77,31 +75,29 @@ Kills
 ==================== ======================================== ================================== ==========
 Event                IFU stages                               Memory side                        Buffer
 ==================== ======================================== ================================== ==========
-back-end flush       all, with U1 to U3, the fill, the held   ``kill_all``                       emptied
-                     redirect and the spill bit
+back-end flush       all, with U1 to U3, the skid register,   ``kill_all``                       emptied
+                     the fill, the held redirect and the
+                     spill bit
 IFU redirect ``j``   entries younger than ``j``, the spill    ``kill_ptr`` = ``j``               kept
                      bit
 override             entries younger than ``flush.ptr``       ``kill_ptr`` = ``flush.ptr``       kept
 ==================== ======================================== ================================== ==========
 
-A back-end flush drops an IFU redirect of its cycle, which drops an override
-of its cycle. A flush without ``backend`` is an override, and its ``refetch``
-and ``target`` are ignored. A response of a killed entry in the kill cycle is
+A back-end flush drops a same-cycle IFU redirect, which drops a same-cycle
+override. A flush without ``backend`` is an override, and its ``refetch`` and
+``target`` are ignored. A killed entry's response in the kill cycle is
 dropped.
 
 Predecode
 ---------
 
-F3 splits the window into 17 parcels. A parcel with low bits 11 starts a
-4-byte instruction, and any other is expanded as a compressed RV64GC
-instruction. F3 finds the instruction boundaries both from parcel 0 and, for a
-block that skips its first parcel, from parcel 1.
+F3 splits the window into 17 parcels, expands compressed instructions and
+finds the boundaries from parcel 0 and, for a skipping block, from parcel 1.
 
-F3 marks branches (``beq``, ``bne``, ``blt``, ``bge``, ``bltu``, ``bgeu``,
-``c.beqz``, ``c.bnez``), jal (``jal``, ``c.j``) and jalr (``jalr`` with funct3
-0, ``c.jr``, ``c.jalr``). The call and return flags follow the branch
-prediction unit's document, Calls and returns. A direct target is the block
-start plus the immediate plus twice the parcel number, added in F4.
+F3 marks branches, jal (``jal``, ``c.j``) and jalr (``jalr`` with funct3 0,
+``c.jr``, ``c.jalr``). The call and return flags follow the branch prediction
+unit's document, Calls and returns. A direct target is the block start plus the
+immediate plus twice the parcel number, added in F4.
 
 Exceptions
 ~~~~~~~~~~
@@ -109,8 +105,7 @@ Exceptions
 ``resp_exc_valid[0]`` covers the line of the window start and ``[1]`` the next
 line, reached when ``vaddr[5:0]`` is above 30. An instruction takes the
 exception of its first parcel's line, or, with ``exc_second_half``, of its
-second half's line. A faulting instruction is kept, ends its block and raises
-no IFU redirect.
+second half's line. A faulting instruction is kept and ends its block.
 
 On a back-end flush with ``target_fault``, F3 gets a faulting window for entry
 ``flush.ptr + 1``, which delivers exactly one op at offset 0 with
@@ -120,13 +115,12 @@ On a back-end flush with ``target_fault``, F3 gets a faulting window for entry
 Fusion and placement
 --------------------
 
-F4 fuses an instruction with the next when both start in the block, the pair
-is of a kind in the interface specification (Delivery), neither has an
-exception, the pair does not cross a page and ``cfg.fusion`` is 1. The fused
-op takes the first offset and carries the second instruction in ``inst2``,
-``raw2`` and ``is_rvc2``. An ``auipc``/``jalr`` pair is marked with
-``fused_jump`` at the ``auipc`` offset, and the ``jalr`` keeps its kind. Ops
-are placed from lane 0.
+With ``cfg.fusion`` 1, F4 fuses an instruction with the next when both start in
+the block, the pair is of a kind in the interface specification (Delivery),
+neither has an exception and the pair does not cross a page. The fused op takes
+the first offset and carries the second instruction. An ``auipc``/``jalr`` pair
+is marked with ``fused_jump`` at the ``auipc`` offset, and the ``jalr`` keeps
+its kind. Ops are placed from lane 0.
 
 Spill and skip
 ~~~~~~~~~~~~~~
@@ -156,7 +150,7 @@ A block completes when its registered ``chk_written`` is 1, its prediction is
 final and ``ibuf.enq_ready`` is high. The prediction is final when the
 registered ``chk_final`` is 1, or ``chk_final`` is 1 now and no override has
 named the entry since the registered copy was read. Its ops leave F5 with its
-writeback, apart from an early release.
+writeback unless released early.
 
 The FTQ must not change a prediction after ``chk_final`` until a redirect, and
 must send an override flush with every s2 or s3 result that changes ``taken``,
@@ -185,9 +179,8 @@ other cfi at ``taken_offset``                             no redirect           
 not taken, end parcel ``e`` not ``fall_through``          cut end        0, after the last        1
 ========================================================= ============== ======================== ================
 
-An end parcel ``e`` of 17 matches a ``fall_through`` of 16. ``chk_ras_top`` is
-the return stack's top before the block. This unit never raises
-``IFU_RD_SHORT_LINES``. ``wb_offset`` is the last kept instruction's own
+An end parcel ``e`` of 17 matches a ``fall_through`` of 16. This unit never
+raises ``IFU_RD_SHORT_LINES``. ``wb_offset`` is the last kept instruction's
 offset. ``wb_op_valid`` marks the offsets of the enqueued ops, a fused op at
 its first offset. ``wb_pd`` holds the kept instructions' predecode results,
 with ``jal_valid``, ``jal_offset`` and ``jal_target`` set when the last one is
@@ -199,18 +192,16 @@ Micro-op cache
 The micro-op cache (``rtl/uop``) keeps blocks' ops as F4 placed them, and a
 hit enters F5 in cycle 3 instead of 5. Every block is also requested on the
 cache path (see the memory side's document, Lookup verdict), and F5 takes one
-copy of each in FTQ order, so the cache may drop a lookup, line or fill at any
-point.
+copy of each in FTQ order, so the cache may drop a lookup, line or fill.
 
 Structure
 ~~~~~~~~~
 
 The cache holds 256 lines of 8 ops in 32 sets (start PC bits 9:5) of 8 ways
-with a 7-bit pseudo-LRU tree each. A block has one line, or two in one set
-when its window holds more than 8 ops. Tags sit in a 32 x (8 x 64) SRAM and
-ops in two 128 x 1,080 SRAM banks (way bit 2, row ``{set, way[1:0]}``). Valid,
-G, ASID, an 8-bit fill key (a fold of the other tag fields) and pseudo-LRU
-state are flops.
+with a 7-bit pseudo-LRU tree each. A block of more than 8 ops takes two lines
+in one set. Tags sit in a 32 x (8 x 64) SRAM and ops in two 128 x 1,080 SRAM
+banks (way bit 2, row ``{set, way[1:0]}``). Valid, G, ASID, an 8-bit fill key
+(a fold of the other tag fields) and pseudo-LRU state are flops.
 
 ========= ====== ==================================================================
 Field     Bits   Meaning
@@ -234,21 +225,20 @@ Fill
 A block that completes F5 from the cache path with ``CTRL.UOP_CACHE`` 1 is
 filled, unless its window had an exception, is a faulting redirect target or
 crosses a 4 KiB page (start PC bits 11:5 all ones), or its lookup missed only
-because a fill wrote its ways meanwhile. The fill takes the window's ops as F4
-placed them, before the check trims them: ops 0 to 7 form line 0 and 8 to 15
-line 1. The tag takes the context in force and the page's G bit (1 without
-translation).
+because a fill wrote its ways meanwhile. The fill takes F4's untrimmed ops, 0
+to 7 as line 0 and 8 to 15 as line 1. The tag takes the context in force and
+the page's G bit (1 without translation).
 
 The fill is registered at the end of the completion cycle, then chooses one
-line's way per cycle, line 0 first, and writes it from flops in the next
-cycle. A fill that completes while the previous line 1 waits is dropped. The
-way, counting a line written in that cycle as valid, is the valid way with the
-same fill key, else the first invalid way, else the pseudo-LRU victim. Line 1
-takes a way of the other bank, with the victim from that bank's half of the
-tree, and its write invalidates a valid way with its fill key in line 0's
-bank. A fill touches its way. A back-end redirect that carries ``fence.i`` or
-``sfence.vma`` or changes privilege, mode, ASID or PMP drops every line not
-yet written, including one whose way is chosen in its cycle.
+line's way per cycle, line 0 first, and writes it in the next cycle. A fill
+that completes while the previous line 1 waits is dropped. The way, counting a
+line written in that cycle as valid, is the valid way with the same fill key,
+else the first invalid way, else the pseudo-LRU victim. Line 1 takes a way of
+the other bank, with the victim from that bank's half of the tree, and its
+write invalidates a valid way with its fill key in line 0's bank. A fill
+touches its way. A back-end redirect that carries ``fence.i`` or ``sfence.vma``
+or changes privilege, mode, ASID or PMP drops every line not yet written,
+including one whose way is chosen in its cycle.
 
 Lookup
 ~~~~~~
@@ -256,17 +246,16 @@ Lookup
 Every window request accepted with ``CTRL.UOP_CACHE`` 1 is looked up, and
 ``mem.req_lookup`` carries that bit. An IFU redirect's fetch is looked up a
 cycle later, when F0 sends no request. A lookup that U1 cannot take waits in a
-one-entry skid register, and F0 holds its requests while that is full. A
-back-end flush empties U1 and the skid register.
+one-entry skid register, and F0 holds requests while it is full.
 
-U0 reads the set's tags in the request cycle, U1 compares the 8 ways for lines
-0 and 1 with skip 0 and 1, checks tag parity and reads both lines, U2
+U0 reads the set's tags, U1 compares the 8 ways for both lines and both skips,
+checks tag parity and reads both lines, U2
 registers them, and U3 checks data parity and decides.
 
 A way matches when it is valid, its ``pc``, ``line``, ``skip``, ``mode`` and
 ``priv`` equal the block's, and it has G set or the current ASID. U1 expects
 skip 1 when the previous lookup, for the entry just before, found a block
-whose last line has ``end`` 17 and this block starts 32 bytes after it, and
+whose last line has ``end`` 17 and this block starts 32 bytes after it. It
 takes the other form when the expected one is not cached.
 
 The block is found when line 0 matches and, if its ``end`` is below 16, line 1
@@ -280,8 +269,8 @@ Hit rule and merge
 
 ``next_ptr`` is set to ``flush.ptr + 1`` by a back-end flush and advances when
 a block enters F5. A block in F4 or U3 enters when its pointer is ``next_ptr``
-and F5 is empty or completes a final, written block. U3's copy wins over F4's,
-which is then dropped. U3 decides as its block leaves:
+and F5 is empty or completes a final, written block. U3's copy wins, and F4's
+is dropped. U3 decides as its block leaves:
 
 ==================================================== ==============================
 U3 block                                             Result
@@ -293,25 +282,22 @@ found, its turn, otherwise                           hit, enters F5
 found, not its turn                                  waits, with U1 and U2
 ==================================================== ==============================
 
-The skip handed on is worked out as in F4.
+F4's rule gives the skip handed on.
 
 The F5 data registers capture the candidate whenever it has its turn. Only
-the valid bit and ``next_ptr`` wait for the kills of the cycle (a back-end
-flush, an IFU redirect or an override), which arrive late, so a killed
+the valid bit and ``next_ptr`` wait for the cycle's late kills, so a killed
 candidate leaves its data in an empty F5.
 
 Early release
 ~~~~~~~~~~~~~
 
-So that a hit after a back-end redirect reaches the port in cycle 5, F5
-releases the lane 0 op of a block alone when the block came from U3, its
+F5 releases a block's lane 0 op alone when the block came from U3, its
 prediction is not final, ``f5_written`` is 1, it did not skip, the buffer and
 delivery register are empty, it does not complete and no back-end flush
-arrives. The block completes, or is flushed, within two cycles, and the other
+arrives. The block completes or is flushed within two cycles, and its other
 kept ops follow shifted down a lane. The released op is not valid at the port
-before its block completes. When an override not from s3 leaves ``chk_final``
-0 next cycle, the IFU registers ``dlv_hold``, which keeps ``dlv_valid`` low in
-that cycle.
+before its block completes. When an override not from s3 leaves ``chk_final`` 0
+next cycle, the IFU registers ``dlv_hold`` for that cycle.
 
 Invalidation
 ~~~~~~~~~~~~
@@ -331,29 +317,27 @@ Redirect                                             Lines cleared
 Parity, enable and events
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-U1 checks every valid tag and U3 every op found, and an error makes a miss. In
-the cycle after U3 decides, the ways with bad tags, or both lines for a data
+U3 checks the parity of every op found, and an error makes a miss. In the
+cycle after U3 decides, the ways with bad tags, or both lines for a data
 error, are invalidated, and ``uop_events.parity_error`` is raised if one was
 still valid and not already being dropped. A fill into the way in that cycle
 wins. A hit's pseudo-LRU touches also land in that cycle.
 
-``cfg.uop_cache`` is read by U0 and the fill. While it is 0 no lookup starts,
-no fill is written and U1 to U3 empty, but lines are kept and invalidated. For
+U0 and the fill read ``cfg.uop_cache``. While it is 0 no lookup starts, no fill
+is written and U1 to U3 empty, but lines are kept and still invalidated. For
 ``uop_events`` see the interface specification, Event bundles.
 
 Instruction buffer
 ------------------
 
-The buffer holds 48 ops in 16 banks of 3 rows, entry ``e`` in bank ``e mod
-16``. An enqueue writes all 16 lanes from the write pointer and advances it by
-the lanes in ``enq_mask``, which runs from lane 0. ``enq_ready`` is high while
-at most 32 entries are held. ``empty`` reports that the buffer and the
-delivery register are empty, and ``dlv_hold`` keeps ``dlv_valid`` low and the
-delivery register from loading.
+An enqueue writes 16 lanes from the write pointer
+and advances it by the lanes in ``enq_mask``, which runs from lane 0.
+``enq_ready`` is high while at most 32 entries are held. ``dlv_hold`` keeps
+``dlv_valid`` low and the delivery register from loading.
 
 The delivery register loads the next eight ops when it is empty or its bundle
 transfers, taking ops from the same cycle's enqueue when the buffer holds
-fewer than eight. ``dlv_pc`` is the op's 50-bit PC sign-extended, or with
+fewer. ``dlv_pc`` is the op's 50-bit PC sign-extended, or with
 ``pc_from_redirect`` the last back-end ``redirect_target``. A back-end flush
 empties the buffer and the register in the next cycle and drops the enqueue of
 its cycle.
@@ -361,8 +345,8 @@ its cycle.
 Reset
 -----
 
-Reset clears all control state, with ``next_ptr`` at entry 0, and quiets every
-handshake. The micro-op SRAMs are not walked. ``lvf_ifu_bind.sv`` binds
+Reset clears all control state, with ``next_ptr`` at entry 0. The micro-op
+SRAMs are not walked. ``lvf_ifu_bind.sv`` binds
 ``lvf_ifu_checker``, ``lvf_ibuf_checker`` and ``lvf_uop_checker``.
 
 Limitations
