@@ -2,8 +2,8 @@ Layout
 ======
 
 Each unit top of ``syn/synthesis.mk`` and the TAGE-SC, FTB and ITTAGE parts
-are placed and routed alone on ASAP7 at 333 MHz. A unit passes when every net
-is routed, DRC is clean, no slack is negative and the routed netlist is proved
+are laid out alone on ASAP7 at 333 MHz. A unit passes when every net is
+routed, DRC is clean, no slack is negative and the routed netlist is proved
 equal to the RTL.
 
 Running the layout
@@ -15,13 +15,13 @@ Set ``FLOW_HOME`` to the flow scripts. Results go to ``build/layout/UNIT``.
    :header-rows: 1
 
    * - Target
-     - What it does
+     - Runs
    * - ``make pnr-UNIT``
-     - One unit, with its figures and equivalence
+     - One unit, with figures and equivalence
    * - ``make pnr``
-     - Every unit, the gate-level checks and the table
+     - Every unit, gate-level checks and table
    * - ``make pnr-table``
-     - The table only
+     - Table only
    * - ``make pnr-gates-test``
      - ``top_straight`` on the block's netlist (pass)
    * - ``make pnr-gates-reset``
@@ -30,19 +30,20 @@ Set ``FLOW_HOME`` to the flow scripts. Results go to ``build/layout/UNIT``.
 Settings
 --------
 
-``syn/layout/config.mk`` is the config of every unit. It reads both corners
-(WC and BC) and keeps a 2 um macro halo. ``syn/layout/constraints.sdc`` holds a
-3,000 ps clock, 600 ps maximum input and output delays, 50 ps minimum input
-delay and -30 ps minimum output delay. There are no timing exceptions.
+Every unit uses ``syn/layout/config.mk``, with the WC and BC corners, and
+``syn/layout/constraints.sdc``, with a 3,000 ps clock, 600 ps maximum input
+and output delays, 50 ps minimum input delay and -30 ps minimum output delay.
+There are no timing exceptions.
 
 Results
 -------
 
 The figures were measured on the RTL before this release's counter writes,
 local predictor meta and micro-op lookup verdict, which change ``lvf_regs``,
-``lvf_commit`` and the fetch memory side. ``lvf_ibuf`` and the FTB are
-unchanged. Slacks are worst slacks in picoseconds. Units marked (e) are timed
-with parasitics estimated from the global route.
+``lvf_commit`` and the fetch memory side but not ``lvf_ibuf`` or the FTB.
+Slacks are in picoseconds. Units marked (e) are timed with parasitics
+estimated from the global route. Free registers start from any value in the
+proof.
 
 .. list-table::
    :header-rows: 1
@@ -120,22 +121,25 @@ with parasitics estimated from the global route.
      - undecided
      - ``make pnr-lvf_fetch_mem``
 
-Free registers are unreset data registers that start from any value. TAGE-SC, the FTQ, the IFU, the whole BPU and its remaining logic
-(uBTB, NLP, bimodal table, history, return stack) are not laid out.
+The whole block and the BPU (299,246 cells) are too large for one router
+run, and the rest of the BPU (uBTB, NLP, bimodal table, history, return stack)
+has no top of its own. The FTQ and the IFU are not laid out yet, and TAGE-SC
+waits on known issue 2.
 
 Known issues
 ------------
 
-1. Port delays are uniform budgets, which is optimistic for a late
-   crossing path (the s1 loop into TAGE-SC).
-2. TAGE-SC misses the clock by 197 ps in synthesis
-   (``make synth-lvf_tage_sc``), so it is not laid out.
-3. ITTAGE leaves 400 DRC violations, and the micro-op cache 3,314 and 15
-   wiring faults, at the ``fakeregfile`` pin edges. The micro-op cache
+1. Uniform port delays are optimistic for a late crossing path (the s1
+   loop into TAGE-SC).
+2. TAGE-SC missed the clock by 197 ps in synthesis
+   (``make synth-lvf_tage_sc``), measured before this release's TAGE changes
+   and not run again.
+3. ITTAGE leaves 400 DRC violations and the micro-op cache 3,314 and 15
+   wiring faults at the ``fakeregfile`` pin edges, and the micro-op cache
    misses hold.
-4. The equivalence of ``lvf_commit`` (1,800 s budget) and of the fetch
+4. The equivalence of ``lvf_commit`` (1,800 s) and of the fetch
    memory side (780 s, 23,865 points) is undecided.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
-6. The gate-level ``top_straight`` run omits the return-stack and TAGE-SC
-   checks and the model's return prediction comparison.
+6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+   return prediction checks.
