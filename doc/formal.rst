@@ -96,19 +96,13 @@ Running the proofs
 ------------------
 
 ``make formal`` runs every job, and ``make formal-NAME`` one proof and its
-cover job. It needs ``sby``, ``yosys`` with ``read_slang`` and ``abc``, and
-``yices-smt2``. Each job writes ``BUILD/formal/NAME_TASK/result``. A cover
-job reaches the checker's cover points (``LVF_FORMAL_COVER``, and
-``lvf_ftq_cover`` and ``lvf_mshr_cover`` in ``dv/formal``) within 30 cycles
-for ``ftq``, 16 for ``ftq_progress``, 24 for ``ibuf`` and 20 for the others.
+cover job, each writing ``BUILD/formal/NAME_TASK/result``. A cover job
+reaches the checker's cover points within 30 cycles for ``ftq``, 16 for
+``ftq_progress``, 24 for ``ibuf`` and 20 for the others. A job fails on a
+counterexample, an undecided or timed-out proof (1,800 s), an unreached
+cover point, a tool error, or property counts that differ from its ``.sby``
+file.
 
-A job fails on a counterexample, an undecided or timed-out proof, an
-unreached cover point, a tool error, or counts of assertions, assumptions or
-cover points that differ from its ``.sby`` file, updated with each new
-property. SymbiYosys stops a job after 1,800 s and ``FORMAL_TIMEOUT`` (2,100
-s) bounds it.
-
-``make -j3 formal`` took 15 min 19 s on a loaded 8-core machine (load
-average 45). The prove jobs took 13 min 6 s (``ftq``), 9 min 52 s
-(``ftq_progress``), 4 min 0 s (``ibuf``), 30 s (``mshr``) and 21 s (``rq``)
-and the cover jobs up to 14 min 30 s (``ftq_cover``).
+``make -j3 formal`` took 16 min 23 s on a loaded 8-core machine. The longest
+jobs are ``ftq_cover`` and ``ftq`` (about 14 minutes each), ``ftq_progress``
+(10) and ``ibuf`` (4), and the others take under 2 minutes.

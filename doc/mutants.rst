@@ -80,11 +80,9 @@ In ``make mutants``, 48 of the 51 rows are killed, 2 are proved equivalent
 and 1 is waived.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
-  again before any read. The same job reports M005 as not equivalent.
+  again before any read.
 * M044 (``equiv:lvf_prefetch``) inverts the input of a lint sink.
 * M042 is waived. It gives ``clear_all_q`` the reset value 1, so the
   micro-op cache clears every line in the first cycle after reset, when no
   line is valid and no fill or hit can occur. ``top_uop_smc`` survives it,
-  ``top_uop_paths`` cannot decide it because its seed 1 fails with and
-  without the fault (a known issue), and the equivalence checker gives no
-  answer within 360 s.
+  and the equivalence checker gives no answer within 360 s.
