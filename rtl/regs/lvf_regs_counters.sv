@@ -102,12 +102,13 @@ module lvf_regs_counters
 
   assign write_bytes = write_high ? {write_strobe, (PERF_WORD_W / 8)'(0)} : {(PERF_WORD_W / 8)'(0), write_strobe};
 
-  function automatic perf_count_t merge_write(perf_count_t value);
+  function automatic perf_count_t merge_write(perf_count_t value, logic [PERF_COUNT_W/8-1:0] bytes,
+                                              logic [PERF_WORD_W-1:0] data);
     perf_count_t merged;
     merged = value;
     for (int b = 0; b < PERF_COUNT_W / 8; b++) begin
-      if (write_bytes[b]) begin
-        merged[8*b+:8] = write_data[8*(b%(PERF_WORD_W/8))+:8];
+      if (bytes[b]) begin
+        merged[8*b+:8] = data[8*(b%(PERF_WORD_W/8))+:8];
       end
     end
     return merged;
@@ -117,7 +118,9 @@ module lvf_regs_counters
   for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
     perf_count_t base;
 
-    assign base = (write && (write_index == PERF_INDEX_W'(k))) ? merge_write(count[k]) : count[k];
+    assign base = (write && (write_index == PERF_INDEX_W'(k))) ? merge_write(
+        count[k], write_bytes, write_data
+    ) : count[k];
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
