@@ -63,13 +63,15 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5, mean 5.00, over 209 redirects whose target hit | `make test-top_latency_uop` |
-| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.70 | `make test-top_latency_cache` |
-| Direction mispredictions after warm-up | under 2% | 0.24% with TAGE-SC and the local history; not met with the local history off (`CTRL.LOCAL` clear): 10.56% | `make test-top_direction`, `test-top_direction_local_off` |
-| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,486 | `make test-top_ras_calls` |
+| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5 in every case: first op plain (2,475), a fused pair (107), a branch or jump (198), an s3 override in the release cycle (57), and targets at every op offset and in an entry's second line; 2,837 redirects, mean 5.00 | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.70; at most 6 in every case of the micro-op test program | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
+| Direction mispredictions after warm-up, periodic loop exits (periods 1 to 16) and correlated branches | under 2% | 0.23%; 0.62% and 0.68% with resolution delayed 1 to 40 cycles and replays; 10.62% with the local history off (`CTRL.LOCAL` clear) | `make test-top_direction`, `test-top_direction_delays`, `test-top_direction_local_off` |
+| Direction mispredictions after warm-up, sixteen interleaved periodic patterns that are not loop exits (periods 2 to 16), correlated branches and a nested loop | under 2% | 0.49% | `make test-top_direction_patterns` |
+| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,481 and 0 of 5,493 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
-| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.58% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
-| Cold code, prefetcher on against off | fewer miss stalls | 16.6% fewer empty cycles, 15.3% fewer cycles | `make test-top_pf_cold` |
+| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 76.91% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
+| Cold code, prefetcher on against off | fewer miss stalls | 16.5% fewer empty cycles, 15.2% fewer cycles | `make test-top_pf_cold` |
+| Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.37 and 7.31 without, no read of its lines | `make test-top_uop_evict` |
 | Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 97.0% (FTQ) to 100% per unit, 99.5% for the block; branches 94.9% (commit) to 100%, 98.4% for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
@@ -94,10 +96,10 @@ micro-op cache leave router DRC violations at the pins of their fakeregfile
 macros. The whole block's synthesized netlist passes `top_straight` and
 leaves reset with every control output known from X (`make pnr-gates-test`,
 `make pnr-gates-reset`). Results and the units not laid out yet are in
-`doc/layout.rst`. These layouts were made on the RTL before this release's
-counter writes, local predictor meta and micro-op lookup verdict, which
-change `lvf_regs`, `lvf_commit` and the fetch memory side. `lvf_ibuf` and
-the FTB are unchanged since.
+`doc/layout.rst`. These layouts and the two gate-level checks were made on
+the RTL before this release's counter writes, local predictor and micro-op
+lookup verdict, which change `lvf_regs`, `lvf_commit`, the fetch memory side
+and the whole block. `lvf_ibuf` and the FTB are unchanged since.
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -107,7 +109,7 @@ request queue's deferred kills and micro-op verdicts (a served request is
 never replayed and leaves from the head, a parked one replays only after its
 verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
-for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 40 rows of the mutant table, 37 are
+for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 51 rows of the mutant table, 48 are
 killed by their tests, two are proved equivalent and one is waived with
 its reason (`make mutants`, `doc/mutants.rst`).
 
@@ -194,7 +196,9 @@ Misses and weaknesses:
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
   thousands of cycles while its back end stalls). It tracks 32 branches
   (`doc/bpu.rst`, Limitations). Each FTQ snapshot holds 192 bits of local
-  history pointers (12,288 flops).
+  history pointers (12,288 flops). With it, the mean cache-hit redirect
+  latency of `top_latency_cache` rose from 5.51 to 5.70 cycles (the maximum
+  stays 6).
 - `top_uop_paths` seed 1 fails its own reach bound by one window: one of
   its 38 measured loop windows shows 4 micro-op hits against the bound of 5.
   That window is a pass that walks the twelve conflict blocks, which are
@@ -243,8 +247,10 @@ Misses and weaknesses:
   been rerun to count. It took 32 min 44 s at `-j3` on the
   shared machine, which is over the 15 minutes aimed at, and it has not been
   timed at `-j8`.
-- The counter tests check the instruction cache, ITLB, micro-op and
-  prefetch counters against bounds only, and never reach the high words.
+- The counter tests check the instruction cache, ITLB, micro-op,
+  prefetch and IFU redirect counters against bounds only, because their
+  events are not seen at the ports (`doc/interface.rst`, Performance
+  counters, gives the bound of each).
 - An FTB fill is dropped when more than 16 writes of its bank happen between
   the block's lookup and its training, so cold code with a stalled back end
   can take more than one pass to reach the FTB, and an update can still
