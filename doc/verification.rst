@@ -237,27 +237,27 @@ the FIFO harness writes twice in the time step a reset ends. Runs that fail
 only under Verilator are in ``dv/coverage/known_issues.txt``.
 
 The 40 cover points in ``dv/coverage`` include every redirect source and
-pair, override kind, fused pair on each path and parity error. In 236 runs
-of 154 tests, 233 passed, three known issues failed, and all 40 were hit.
+pair, override kind, fused pair on each path and parity error. In 283 runs
+all 40 were hit, and two runs failed as listed issues.
 
 ========================== =================== ===================
 Unit                       Lines               Branches
 ========================== =================== ===================
-``rtl/bpu``                950/951, 99.9%      317/320, 99.1%
-``rtl/ftq``                394/406, 97.0%      142/148, 95.9%
+``rtl/bpu``                1,311/1,318, 99.5%  419/425, 98.6%
+``rtl/ftq``                409/409, 100%       154/154, 100%
 ``rtl/commit``             229/229, 100%       56/59, 94.9%
-``rtl/mem``                710/710, 100%       274/277, 98.9%
-``rtl/ifu``                765/768, 99.6%      238/240, 99.2%
-``rtl/uop``                395/397, 99.5%      123/125, 98.4%
-``rtl/regs``               115/117, 98.3%      39/40, 97.5%
+``rtl/mem``                741/741, 100%       290/293, 99.0%
+``rtl/ifu``                768/777, 98.8%      248/253, 98.0%
+``rtl/uop``                418/420, 99.5%      134/136, 98.5%
+``rtl/regs``               128/130, 98.5%      46/47, 97.9%
 ``rtl/common``, ``rtl/if`` 47/47, 100%         28/28, 100%
 ``rtl/top``                32/32, 100%         none
-Block                      3,637/3,657, 99.5%  1,217/1,237, 98.4%
+Block                      4,083/4,103, 99.5%  1,375/1,395, 98.6%
 ========================== =================== ===================
 
-Twelve of the 20 unreached lines are overrides in ``lvf_ftq_control`` that
-move a pointer back while it holds. The target took 32 min 44 s at ``-j3
-COV_JOBS=2`` on a loaded 8-core machine.
+The check stage's end inside a fused pair (``END_PAIR_HIT``) is among the
+unreached lines, which ``holes.txt`` lists.
+
 
 Limits
 ------

@@ -72,7 +72,7 @@ named beside it, on the RTL of this commit.
 | Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 76.91% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 16.5% fewer empty cycles, 15.2% fewer cycles | `make test-top_pf_cold` |
 | Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.37 and 7.31 without, no read of its lines | `make test-top_uop_evict` |
-| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 97.0% (FTQ) to 100% per unit, 99.5% for the block; branches 94.9% (commit) to 100%, 98.4% for the block | `make coverage` |
+| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (registers) to 100% per unit, 99.5% (4,083 of 4,103) for the block; branches 94.9% (commit) to 100%, 98.6% (1,375 of 1,395) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
@@ -199,12 +199,6 @@ Misses and weaknesses:
   history pointers (12,288 flops). With it, the mean cache-hit redirect
   latency of `top_latency_cache` rose from 5.51 to 5.70 cycles (the maximum
   stays 6).
-- `top_uop_paths` seed 1 fails its own reach bound by one window: one of
-  its 38 measured loop windows shows 4 micro-op hits against the bound of 5.
-  That window is a pass that walks the twelve conflict blocks, which are
-  cold and evict sets 0 and 1 of the micro-op cache by design, and it holds
-  a mispredict flush. Set 0 also receives at least ten hot lines in every
-  pass, more than its 8 ways, so those blocks miss in every pass.
 - The request queue keeps the demand walk owner when it drops a served head.
   This is safe only while a served request never owns a walk, which F2 and
   the micro-op cache ensure but no proof covers (`doc/formal.rst`, What is
@@ -234,19 +228,23 @@ Misses and weaknesses:
   cycles in which the demand path leaves the tag arrays idle, and
   prefetches of blocks that an IFU redirect or an override removes still
   read their lines (`doc/memory.rst`, Prefetcher).
-- Under Verilator, `top_uop_paths` seed 2 fails its window bound as seed 1
-  does in the simulator. `make coverage` lists it in
+- Under Verilator, whose seeds draw other random numbers than the
+  simulator, `top_uop_paths` seed 2 shows one loop window under its bound of
+  5 micro-op hits (set 0 of that program receives more hot lines than its 8
+  ways), and `local_random` seed 1 reaches 1 local history allocation
+  against its bound of 10. `make coverage` lists both in
   `dv/coverage/known_issues.txt`.
 - `plru`, `fifo` and `fifo_random_init` do not run under Verilator 5.052
   (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
   them out. The top-level tests reach both pieces.
-- `make coverage` leaves 20 lines and 20 branches unreached, 12 of the
-  lines in the FTQ's pointer moves on an override while a pointer holds
-  (`doc/verification.rst`, Coverage). `ftq_older_override`, added since,
-  reaches those 12 in its own coverage runs, which `make coverage` has not
-  been rerun to count. It took 32 min 44 s at `-j3` on the
-  shared machine, which is over the 15 minutes aimed at, and it has not been
-  timed at `-j8`.
+- `make coverage` leaves 20 lines and 20 branches unreached
+  (`build/coverage/holes.txt`). Among them is the check stage's end on a
+  prediction that falls between the two instructions of a fused pair
+  (`END_PAIR_HIT`), which no test reaches yet, the local predictor's restart
+  of a block whose branch moved into the earlier slot, the IFU's pending
+  fetch request, and the saturation of `PARITY_ERRORS`. In this landing's CI
+  run the six checks took 30 minutes at `-j8` on a shared machine, the
+  coverage builds most of it.
 - The counter tests check the instruction cache, ITLB, micro-op,
   prefetch and IFU redirect counters against bounds only, because their
   events are not seen at the ports (`doc/interface.rst`, Performance
