@@ -4,6 +4,8 @@
 # Usage: mutant_equiv.sh TOP LIST ORIGINAL MUTATED DIR TIMEOUT_S
 set -uo pipefail
 
+source "$(dirname "$0")/equiv_job.sh"
+
 top=$1 list=$2 original=$3 mutated=$4 dir=$5 limit=$6
 here=$(cd "$(dirname "$0")/.." && pwd)
 
@@ -59,31 +61,7 @@ rc=$?
 
 # Write the job
 # The checker refuses inputs in its working folder, so they lie in in/.
-{
-  echo "input_paths:"
-  echo "  - ['in/ref.v', 'in/ref.v.boxes']"
-  echo "  - ['in/net.v', 'in/ref.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  printf "liberty_files: ["
-  separator=""
-  for file in "${libs[@]}"; do
-    printf "%s'%s'" "$separator" "$file"
-    separator=", "
-  done
-  echo "]"
-  echo "mode: reset"
-  echo "reset: {${SYN_RESET:-rst_n}: 0}"
-  echo "reset_cycles: 1"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  echo "hints: ['in/stages']"
-  echo "report_json: report.json"
-  echo "log_file: eqcheck.log"
-  echo "budget_wall_s: $limit"
-  echo "threads: ${SYN_THREADS:-2}"
-} >"$dir/job.yaml"
+write_equiv_job "$dir/job.yaml" "$top" in/ref.v in/net.v "$limit" "${libs[@]}"
 
 # Prove it
 echo "equivalence $top: proving the mutated netlist against the original"

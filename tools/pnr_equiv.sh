@@ -9,6 +9,8 @@
 # equivalent.
 set -uo pipefail
 
+source "$(dirname "$0")/equiv_job.sh"
+
 top=$1 syn_dir=$2 netlist=$3 dir=$4 limit=$5
 
 mkdir -p "$dir"
@@ -42,31 +44,7 @@ cp -r "$syn_dir/stages" "$dir/in/stages"
 cp "$netlist" "$dir/in/routed.v"
 
 # Write the job
-{
-  echo "input_paths:"
-  echo "  - ['in/reference.v', 'in/reference.v.boxes']"
-  echo "  - ['in/routed.v', 'in/reference.v.boxes']"
-  echo "verilog_design1_top: '$top'"
-  echo "verilog_design2_top: '$top'"
-  printf "liberty_files: ["
-  separator=""
-  for file in "${libs[@]}"; do
-    printf "%s'%s'" "$separator" "$file"
-    separator=", "
-  done
-  echo "]"
-  echo "mode: reset"
-  echo "reset: {${SYN_RESET:-rst_n}: 0}"
-  echo "reset_cycles: 1"
-  echo "golden_x: free"
-  echo "coarse_cells: true"
-  echo "clock: ['clk']"
-  echo "hints: ['in/stages']"
-  echo "report_json: report.json"
-  echo "log_file: eqcheck.log"
-  echo "budget_wall_s: $limit"
-  echo "threads: ${SYN_THREADS:-2}"
-} >"$dir/job.yaml"
+write_equiv_job "$dir/job.yaml" "$top" in/reference.v in/routed.v "$limit" "${libs[@]}"
 
 # Let registers that the reset leaves unset start from any value
 # A unit with data registers out of reset has no register relation from a

@@ -1,0 +1,35 @@
+#!/usr/bin/env bash
+# Equivalence job file, sourced by the equivalence scripts
+#
+# write_equiv_job FILE TOP REFERENCE NETLIST LIMIT_S LIB...
+# REFERENCE and NETLIST are paths below the job's folder, whose .boxes file
+# comes with the reference.
+write_equiv_job() {
+  local file=$1 top=$2 reference=$3 netlist=$4 limit=$5
+  shift 5
+  local separator="" lib
+  {
+    echo "input_paths:"
+    echo "  - ['$reference', '$reference.boxes']"
+    echo "  - ['$netlist', '$reference.boxes']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    printf "liberty_files: ["
+    for lib in "$@"; do
+      printf "%s'%s'" "$separator" "$lib"
+      separator=", "
+    done
+    echo "]"
+    echo "mode: reset"
+    echo "reset: {${SYN_RESET:-rst_n}: 0}"
+    echo "reset_cycles: 1"
+    echo "golden_x: free"
+    echo "coarse_cells: true"
+    echo "clock: ['clk']"
+    echo "hints: ['in/stages']"
+    echo "report_json: report.json"
+    echo "log_file: eqcheck.log"
+    echo "budget_wall_s: $limit"
+    echo "threads: ${SYN_THREADS:-2}"
+  } >"$file"
+}
