@@ -19,7 +19,16 @@ module lvf_regs_checker
     input logic                            freeze,
     input logic        [             31:0] parity_errors,
     input logic        [              1:0] parity_events,
-    input perf_count_t [PERF_COUNTERS-1:0] count
+    input perf_count_t [PERF_COUNTERS-1:0] count,
+    input logic        [              2:0] sel,
+    input logic                            read_only,
+    input logic        [              2:0] sel_q,
+    input logic                            read_only_q,
+    input perf_index_t                     counter_index_q,
+    input logic                            counter_high_q,
+    input logic        [             31:0] write_data_q,
+    input logic        [              3:0] write_strobe_q,
+    input logic                            counter_write_q
 );
 
   localparam logic [APB_ADDR_W-1:0] PERF_CTRL_ADDR = 12'h014;
@@ -79,6 +88,13 @@ module lvf_regs_checker
       !(access && !apb_pwrite) |-> apb_prdata == '0)
   else $error("PRDATA driven outside a read");
 
+  // The request registered in the setup phase still matches the bus
+  a_request_held :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> (sel_q == sel) &&
+      (read_only_q == read_only) && ({counter_index_q, counter_high_q} == apb_paddr[7:2]) &&
+      (write_data_q == apb_pwdata) && (write_strobe_q == apb_pstrb))
+  else $error("registered request differs from the bus in the access phase");
+
   a_enables_after_reset :
   assert property (@(posedge clk) !rst_n |=> cfg == '1)
   else $error("enables not set by reset");
@@ -131,6 +147,11 @@ module lvf_regs_checker
       !(model_valid && (model_index == counter_index)) |->
       apb_prdata == count[counter_index][63:32] && !apb_pslverr)
   else $error("counter high word read without a buffered half is wrong");
+
+  a_counter_write_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      counter_write_q == (counter_access && apb_pwrite))
+  else $error("counter write pulse does not match the access phase of a counter write");
 
   a_counter_write_accepted :
   assert property (@(posedge clk) disable iff (!rst_n) counter_access && apb_pwrite |-> !apb_pslverr)

@@ -16,7 +16,8 @@ module lvf_regs_counters_checker
     input top_events_t                     top_events,
     input mem_events_t                     mem_events,
     input uop_events_t                     uop_events,
-    input perf_count_t [PERF_COUNTERS-1:0] count
+    input perf_count_t [PERF_COUNTERS-1:0] count,
+    input logic        [PERF_COUNTERS-1:0] middle_ones
 );
 
   // Expected increment of each counter for this cycle's events
@@ -117,6 +118,11 @@ module lvf_regs_counters_checker
   end
 
   for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
+    a_middle_ones :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        middle_ones[k] == (&count[k][PERF_WORD_W-1:PERF_INCREMENT_W]))
+    else $error("counter %0d: flag of bits 31:4 all ones is wrong", k);
+
     a_step :
     assert property (@(posedge clk) disable iff (!rst_n) $past(
         rst_n, 2

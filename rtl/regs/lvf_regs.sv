@@ -70,12 +70,19 @@ module lvf_regs
   } reg_sel_e;
 
   reg_sel_e                        sel;
+  reg_sel_e                        sel_q;
   perf_index_t                     counter_index;
   logic                            counter_high;
   logic                            counter_mapped;
+  perf_index_t                     counter_index_q;
+  logic                            counter_high_q;
+  logic                            setup;
   logic                            access;
   logic                            read;
   logic                            read_only;
+  logic                            read_only_q;
+  logic        [       DATA_W-1:0] write_data_q;
+  logic        [     DATA_W/8-1:0] write_strobe_q;
   logic                            ctrl_write;
   logic                            perf_ctrl_write;
   logic        [       CTRL_W-1:0] ctrl_q;
@@ -111,14 +118,36 @@ module lvf_regs
   assign read_only = (sel == REG_ID) || (sel == REG_VERSION) || (sel == REG_STATUS)
       || (sel == REG_PARITY_ERRORS);
 
+  // Register the decode and the write data in the setup phase, where APB already holds them
+  // stable, to keep the address decode off the counter adders.
+  assign setup = apb_psel && !apb_penable;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      sel_q           <= REG_NONE;
+      read_only_q     <= 1'b0;
+      counter_index_q <= '0;
+      counter_high_q  <= 1'b0;
+      write_data_q    <= '0;
+      write_strobe_q  <= '0;
+    end else if (setup) begin
+      sel_q           <= sel;
+      read_only_q     <= read_only;
+      counter_index_q <= counter_index;
+      counter_high_q  <= counter_high;
+      write_data_q    <= apb_pwdata;
+      write_strobe_q  <= apb_pstrb;
+    end
+  end
+
   // Complete every access phase in one cycle, never in reset
   assign access = apb_psel && apb_penable && rst_n;
   assign read = access && !apb_pwrite;
   assign apb_pready = rst_n;
-  assign apb_pslverr = access && ((sel == REG_NONE) || (apb_pwrite && read_only));
+  assign apb_pslverr = access && ((sel_q == REG_NONE) || (apb_pwrite && read_only_q));
 
   // Write CTRL through the byte strobes
-  assign ctrl_write = access && apb_pwrite && (sel == REG_CTRL);
+  assign ctrl_write = access && apb_pwrite && (sel_q == REG_CTRL);
 
   always_comb begin
     ctrl_next = ctrl_q;
@@ -138,7 +167,7 @@ module lvf_regs
   end
 
   // Write PERF_CTRL: FREEZE holds, CLEAR acts in the write cycle only
-  assign perf_ctrl_write = access && apb_pwrite && (sel == REG_PERF_CTRL) && apb_pstrb[0];
+  assign perf_ctrl_write = access && apb_pwrite && (sel_q == REG_PERF_CTRL) && apb_pstrb[0];
   assign clear = perf_ctrl_write && apb_pwdata[PERF_CTRL_CLEAR];
 
   always_ff @(posedge clk) begin
@@ -175,21 +204,30 @@ module lvf_regs
     end
   end
 
+  // Register a counter write in its setup phase. APB follows every setup
+  // phase with its access phase, and the pulse lands there, early enough to
+  // pick the written sum after the adders.
+  logic counter_write_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      counter_write_q <= 1'b0;
+    end else begin
+      counter_write_q <= setup && apb_pwrite && (sel == REG_COUNTER);
+    end
+  end
+
   // Performance counters
-  logic counter_write;
-
-  assign counter_write = access && apb_pwrite && (sel == REG_COUNTER);
-
   lvf_regs_counters u_counters (
       .clk         (clk),
       .rst_n       (rst_n),
       .freeze      (freeze_q),
       .clear       (clear),
-      .write       (counter_write),
-      .write_index (counter_index),
-      .write_high  (counter_high),
-      .write_data  (apb_pwdata),
-      .write_strobe(apb_pstrb),
+      .write       (counter_write_q),
+      .write_index (counter_index_q),
+      .write_high  (counter_high_q),
+      .write_data  (write_data_q),
+      .write_strobe(write_strobe_q),
       .top_events  (top_events),
       .mem_events  (mem_events),
       .uop_events  (uop_events),
@@ -204,7 +242,7 @@ module lvf_regs
     count_padded[PERF_COUNTERS-1:0] = count;
   end
 
-  assign counter_value = count_padded[counter_index];
+  assign counter_value = count_padded[counter_index_q];
 
   // Keep the high half of each low-word read for the high-word read after it
   always_ff @(posedge clk) begin
@@ -212,9 +250,9 @@ module lvf_regs
       high_valid_q <= 1'b0;
       high_index_q <= '0;
       high_q       <= '0;
-    end else if (read && (sel == REG_COUNTER) && !counter_high) begin
+    end else if (read && (sel_q == REG_COUNTER) && !counter_high_q) begin
       high_valid_q <= 1'b1;
-      high_index_q <= counter_index;
+      high_index_q <= counter_index_q;
       high_q       <= counter_value[PERF_COUNT_W-1:DATA_W];
     end
   end
@@ -222,7 +260,7 @@ module lvf_regs
   // Read
   always_comb begin
     read_value = '0;
-    case (sel)
+    case (sel_q)
       REG_ID:            read_value = ID_VALUE;
       REG_VERSION:       read_value = VERSION_VALUE;
       REG_CTRL:          read_value[CTRL_W-1:0] = ctrl_q;
@@ -230,9 +268,9 @@ module lvf_regs
       REG_PARITY_ERRORS: read_value = parity_errors_q;
       REG_PERF_CTRL:     read_value[PERF_CTRL_FREEZE] = freeze_q;
       REG_COUNTER: begin
-        if (!counter_high) begin
+        if (!counter_high_q) begin
           read_value = counter_value[DATA_W-1:0];
-        end else if (high_valid_q && (high_index_q == counter_index)) begin
+        end else if (high_valid_q && (high_index_q == counter_index_q)) begin
           read_value = high_q;
         end else begin
           read_value = counter_value[PERF_COUNT_W-1:DATA_W];

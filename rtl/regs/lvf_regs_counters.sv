@@ -19,7 +19,7 @@ module lvf_regs_counters
     output perf_count_t [PERF_COUNTERS-1:0] count
 );
 
-  localparam int unsigned HIGH_W = PERF_COUNT_W - PERF_INCREMENT_W;
+  localparam int unsigned MIDDLE_W = PERF_WORD_W - PERF_INCREMENT_W;
 
   // Count the delivered lanes
   perf_increment_t ops;
@@ -74,27 +74,18 @@ module lvf_regs_counters
     end
   end
 
-  // Add a small step. The carry into the upper bits is spread by a log-depth
-  // prefix of their all-ones runs, because a ripple through 60 bits misses
-  // the clock.
-  function automatic perf_count_t add_step(perf_count_t value, perf_increment_t step);
+  // Add a small step in three parts. The carry into the high word takes a
+  // flag of bits 31:4 all ones, which the counting adders read from a
+  // register, because synthesis rippled a 60-bit carry and missed the clock.
+  function automatic perf_count_t add_step(perf_count_t value, logic middle_ones,
+                                           perf_increment_t step);
     logic [PERF_INCREMENT_W:0] low;
-    logic [HIGH_W-1:0] high;
-    logic [HIGH_W-1:0] ones;
-    logic [HIGH_W-1:0] ones_next;
-    logic [HIGH_W-1:0] carry;
-    low  = {1'b0, value[PERF_INCREMENT_W-1:0]} + {1'b0, step};
-    high = value[PERF_COUNT_W-1:PERF_INCREMENT_W];
-    ones = high;
-    for (int span = 1; span < HIGH_W; span = span * 2) begin
-      ones_next = ones;
-      for (int b = span; b < HIGH_W; b++) begin
-        ones_next[b] = ones[b] && ones[b-span];
-      end
-      ones = ones_next;
-    end
-    carry = {ones[HIGH_W-2:0], 1'b1} & {HIGH_W{low[PERF_INCREMENT_W]}};
-    return {high ^ carry, low[PERF_INCREMENT_W-1:0]};
+    logic [MIDDLE_W-1:0] middle;
+    logic [PERF_WORD_W-1:0] high;
+    low = {1'b0, value[PERF_INCREMENT_W-1:0]} + {1'b0, step};
+    middle = value[PERF_WORD_W-1:PERF_INCREMENT_W] + MIDDLE_W'(low[PERF_INCREMENT_W]);
+    high = value[PERF_COUNT_W-1:PERF_WORD_W] + PERF_WORD_W'(low[PERF_INCREMENT_W] && middle_ones);
+    return {high, middle, low[PERF_INCREMENT_W-1:0]};
   endfunction
 
   // Merge the written bytes into the word they address
@@ -114,19 +105,49 @@ module lvf_regs_counters
     return merged;
   endfunction
 
-  // Add, wrapping at 64 bits. A written word takes the increment too.
-  for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
-    perf_count_t base;
+  // Select the addressed counter and its increment
+  perf_count_t     addressed;
+  perf_increment_t addressed_increment;
 
-    assign base = (write && (write_index == PERF_INDEX_W'(k))) ? merge_write(
-        count[k], write_bytes, write_data
-    ) : count[k];
+  always_comb begin
+    addressed = '0;
+    addressed_increment = '0;
+    for (int k = 0; k < PERF_COUNTERS; k++) begin
+      if (write_index == PERF_INDEX_W'(k)) begin
+        addressed = count[k];
+        addressed_increment = increment_q[k];
+      end
+    end
+  end
+
+  // Add the increment to the written word. One adder serves every counter,
+  // because only the addressed one can be written.
+  perf_count_t written;
+  perf_count_t written_sum;
+
+  assign written = merge_write(addressed, write_bytes, write_data);
+  assign written_sum = add_step(
+      written, &written[PERF_WORD_W-1:PERF_INCREMENT_W], addressed_increment
+  );
+
+  // Add, wrapping at 64 bits, and flag the counters whose bits 31:4 are all
+  // ones. The write picks its sum last, after the adders.
+  logic [PERF_COUNTERS-1:0] middle_ones_q;
+
+  for (genvar k = 0; k < PERF_COUNTERS; k++) begin : g_counter
+    perf_count_t stepped;
+    perf_count_t count_next;
+
+    assign stepped = add_step(count[k], middle_ones_q[k], increment_q[k]);
+    assign count_next = (write && (write_index == PERF_INDEX_W'(k))) ? written_sum : stepped;
 
     always_ff @(posedge clk) begin
       if (!rst_n || clear) begin
         count[k] <= '0;
+        middle_ones_q[k] <= 1'b0;
       end else begin
-        count[k] <= add_step(base, increment_q[k]);
+        count[k] <= count_next;
+        middle_ones_q[k] <= &count_next[PERF_WORD_W-1:PERF_INCREMENT_W];
       end
     end
   end
