@@ -391,8 +391,9 @@ a non-executable region with an error.
 APB registers
 ~~~~~~~~~~~~~
 
-A 32-bit APB4 slave with ``apb_pready`` high in every access phase. Only the
-word offsets in the register table are mapped. A read of any other address
+A 32-bit APB4 slave with ``apb_pready`` high in every access phase. The
+address is decoded in the setup phase, which every transfer must have. Only
+the word offsets in the register table are mapped. A read of any other address
 returns 0, and a write to it or to a read-only register is ignored, both with
 ``apb_pslverr`` set. ``apb_pstrb`` selects the bytes written.
 
@@ -454,9 +455,8 @@ Performance counters
 
 Each performance counter is 64 bits. Counter ``k`` has its low word
 (``_LO``, bits 31:0) at 0x100 + 8k and its high word (``_HI``, bits 63:32) at
-0x104 + 8k. Offsets 0x1C8 to 0xFFF are unmapped. The counters are 0 after
-reset, count from the first cycle with ``rst_n`` high, and wrap from
-2^64 - 1 to 0. Both words are writable.
+0x104 + 8k. The counters are 0 after reset, count from the first cycle with
+``rst_n`` high, and wrap from 2^64 - 1 to 0.
 
 An event in cycle t is added at the end of cycle t+1, so a read whose access
 phase is in cycle m returns every event up to and including cycle m-2 and

@@ -51,7 +51,8 @@ Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. The runs were made on the RTL of this release.
+loads by fan-out. The runs were made on the RTL of this release, the whole
+block before the setup-phase counter decode.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
@@ -63,7 +64,8 @@ Top                Cells     Flops    Slack (ps)  Worst path
 ``lvf_ftq``        243,867   51,042   -122        back-end redirect port to
                                                   ``u_redirect.restart_data``
 ``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
-``lvf_regs``       11,347    1,711    -173        ``apb_paddr`` to a counter
+``lvf_regs``       9,217     1,783    575         ``counter_index_q`` to a
+                                                  counter
 ``lvf_fetch_mem``  124,546   20,619   88          ``f2_tlb_q`` to the MSHR state
 ``lvf_ifu``        122,341   20,012   -435        micro-op cache ``u1_vaddr`` to
                                                   the data macro's read enable
@@ -82,10 +84,9 @@ Known issues
 
 1. The block misses 333 MHz. The micro-op cache's U1 stage selects the hit
    way, the skip form and the written-way exclusion before the data RAM
-   address, the writable counters merge the APB write into the 64-bit
-   increment in the access cycle, and the local predictor reads a 16-bit
-   history by a rotate of its entry's buffer and a 1,024-row table in s2.
-   Each must be split over two cycles or precomputed in the RTL.
+   address, and the local predictor reads a 16-bit history by a rotate of
+   its entry's buffer and a 1,024-row table in s2. Each must be split over
+   two cycles or precomputed in the RTL.
 2. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.

@@ -78,8 +78,8 @@ named beside it, on the RTL of this commit.
 
 Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
 corner by 653 ps before layout (`make synth`): the micro-op cache's data
-read address, the counter write from the APB and the local predictor's s2
-lookup are each longer than a cycle. The commit unit, fetch memory side and
+read address and the local predictor's s2 lookup are each longer than a
+cycle. The commit unit, registers, fetch memory side and
 instruction buffer meet it alone (`make synth-UNIT`). The tables are in
 `doc/synthesis.rst`.
 
@@ -189,8 +189,8 @@ Misses and weaknesses:
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
-  The micro-op cache's U1 stage, the counter write and the local
-  predictor's s2 lookup must each be split over two cycles.
+  The micro-op cache's U1 stage and the local predictor's s2 lookup must
+  each be split over two cycles.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
