@@ -391,9 +391,9 @@ a non-executable region with an error.
 APB registers
 ~~~~~~~~~~~~~
 
-A 32-bit APB4 slave with ``apb_pready`` high in every access phase. The
-address is decoded in the setup phase, which every transfer must have. Only
-the word offsets in the register table are mapped. A read of any other address
+A 32-bit APB4 slave with ``apb_pready`` high in every access phase. Every
+transfer needs its setup phase, where the address is decoded. Only the word
+offsets in the register table are mapped. A read of any other address
 returns 0, and a write to it or to a read-only register is ignored, both with
 ``apb_pslverr`` set. ``apb_pstrb`` selects the bytes written.
 

@@ -13,7 +13,7 @@ The columns are ``id`` (``M`` and three digits), ``unit`` (the folder under
 ``rtl``), ``file``, ``line``, ``old`` and ``new`` (whole lines), ``kind``
 (``control`` or ``data``) and ``test``. Rows are committed before they run
 and only appended, so a number is never reused (``last_drawn.txt`` keeps the
-last). A row leaves only when its copy does not build (M007, M052) or its line is
+last). A row leaves only when its copy does not build (M007, M052, M059) or its line is
 gone (M004, M017, M021, M031, M033).
 When ``line`` no longer holds ``old`` but ``old`` occurs once in the file,
 the row applies there. Otherwise it fails as stale, and its line number
@@ -66,8 +66,9 @@ one reset cycle, the proof claims equal outputs in every cycle for every
 input, with RAM macros compared at their pins and registers not paired by
 name. Jobs run through ``make`` (commands in ``tools/mutant_equiv.sh``)
 within ``MUTANT_EQUIV_TIMEOUT`` (1,800 s). The jobs are ``lvf_fetch_rq``,
-``lvf_bpu``, ``lvf_prefetch`` and ``lvf_ifu_ftq_pair`` (the FTQ and IFU as
-joined in ``lvf_top``).
+``lvf_bpu``, ``lvf_prefetch``, ``lvf_ifu_ftq_pair`` (the FTQ and IFU as
+joined in ``lvf_top``) and ``lvf_regs_apb`` (the registers behind a legal APB
+master).
 
 ``make mutants`` runs every row, ``make mutants-ci`` the units in
 ``units_in_ci.txt`` (all of them), and ``make build/mutants/M020/result``
@@ -76,13 +77,14 @@ one row.
 Results
 -------
 
-In ``make mutants``, 48 of the 51 rows are killed, 2 are proved equivalent
-and 1 is waived.
+In ``make mutants``, 48 of the 51 rows up to M058 are killed, 2 are proved
+equivalent and 1 is waived. Of M060 to M064, each run by
+``make build/mutants/ID/result``, 4 are killed and 1 is proved equivalent.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.
 * M044 (``equiv:lvf_prefetch``) inverts the input of a lint sink.
-* M042 is waived. It gives ``clear_all_q`` the reset value 1, so the
-  micro-op cache clears every line in the first cycle after reset, when no
-  line is valid and no fill or hit can occur. ``top_uop_smc`` survives it,
-  and the equivalence checker gives no answer within 360 s.
+* M062 (``equiv:lvf_regs_apb``) changes the reset value of the registered
+  write data, which every setup phase loads before it is read.
+* M042 is waived with the reason in ``waivers.tsv``. It makes the micro-op
+  cache clear every line in the first cycle after reset, when none is valid.

@@ -77,7 +77,7 @@ Top                Cells     Flops    Slack (ps)  Worst path
 The whole block has 144 macros. Its worst endpoint groups are the micro-op
 cache's data read address (-653 ps, 68 endpoints), the counter write from the
 APB address (-477 ps, 384 endpoints) and the local predictor's s2 lookup
-(-243 ps). No TAGE address pin is among the worst endpoints.
+(-243 ps).
 
 Known issues
 ------------

@@ -109,9 +109,10 @@ request queue's deferred kills and micro-op verdicts (a served request is
 never replayed and leaves from the head, a parked one replays only after its
 verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
-for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 51 rows of the mutant table, 48 are
+for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the first 51 rows of the mutant table, 48 are
 killed by their tests, two are proved equivalent and one is waived with
-its reason (`make mutants`, `doc/mutants.rst`).
+its reason (`make mutants`), and of the five since, four are killed and one
+is proved equivalent (`doc/mutants.rst`).
 
 ## Running
 
@@ -189,8 +190,6 @@ Misses and weaknesses:
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
-  The micro-op cache's U1 stage and the local predictor's s2 lookup must
-  each be split over two cycles.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
