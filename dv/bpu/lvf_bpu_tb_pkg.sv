@@ -3,52 +3,14 @@
 package lvf_bpu_tb_pkg;
 
   import lvf_pkg::*;
+  import lvf_tb_common_pkg::*;
   import lvf_bpu_pkg::*;
 
   localparam int unsigned HIST_BITS = 512;
   localparam int unsigned NO_PATTERN = 32'hffff_ffff;
 
-  // Random source
-
-  class tb_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h6A09_E667_F3BC_C909;
-      if (state == 0) state = 64'h1;
-    endfunction
-
-    function longint unsigned next();
-      state ^= state << 13;
-      state ^= state >> 7;
-      state ^= state << 17;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned n);
-      if (n == 0) return 0;
-      return int'(next() % longint'(n));
-    endfunction
-
-    function int unsigned range(int unsigned low, int unsigned high);
-      return low + below(high - low + 1);
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-
-    function void shuffle(ref int unsigned values[$]);
-      int unsigned other;
-      int unsigned swap;
-      for (int i = values.size() - 1; i > 0; i--) begin
-        other = below(i + 1);
-        swap = values[i];
-        values[i] = values[other];
-        values[other] = swap;
-      end
-    endfunction
-  endclass
+  // Offset of the random streams
+  localparam longint unsigned RNG_OFFSET = 64'h6A09_E667_F3BC_C909;
 
   // ---------------------------------------------------------------------------
   // Program: instructions by PC, branch outcome patterns, indirect targets
@@ -156,7 +118,7 @@ package lvf_bpu_tb_pkg;
     tb_rng       rng;
 
     function new(longint unsigned seed);
-      rng = new(seed);
+      rng = new(seed, RNG_OFFSET);
     endfunction
 
     function void reset(vaddr_t start);

@@ -665,7 +665,7 @@
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "bpu_random";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
-    rng = new(seed);
+    rng = new(seed, RNG_OFFSET);
     model = new();
     prog = new();
     arch = new(seed + 1);

@@ -8,6 +8,7 @@ module lvf_ftq_tb;
 
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_tb_common_pkg::*;
   import lvf_ftq_tb_pkg::*;
 
   localparam int unsigned ENTRIES = `LVF_FTQ_TB_ENTRIES;

@@ -3,40 +3,13 @@
 package lvf_ftq_tb_pkg;
 
   import lvf_pkg::*;
+  import lvf_tb_common_pkg::*;
   import lvf_bpu_pkg::*;
 
   localparam int unsigned SLOTS = FTQ_ENTRIES;
 
-  // Random source
-
-  class tb_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h2545_F491_4F6C_DD1D;
-      if (state == 0) state = 64'h1;
-    endfunction
-
-    function longint unsigned next();
-      state ^= state << 13;
-      state ^= state >> 7;
-      state ^= state << 17;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned n);
-      if (n == 0) return 0;
-      return int'(next() % longint'(n));
-    endfunction
-
-    function int unsigned range(int unsigned low, int unsigned high);
-      return low + below(high - low + 1);
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-  endclass
+  // Offset of the random streams
+  localparam longint unsigned RNG_OFFSET = 64'h2545_F491_4F6C_DD1D;
 
   typedef enum logic [1:0] {
     CS_EMPTY     = 2'd0,

@@ -280,7 +280,7 @@
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ftq_random";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
-    rng   = new(seed);
+    rng   = new(seed, RNG_OFFSET);
     model = new(ENTRIES);
     errors = 0;
     cycle  = 0;

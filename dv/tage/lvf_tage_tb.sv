@@ -4,6 +4,7 @@ module lvf_tage_tb;
 
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_tb_common_pkg::*;
   import lvf_tage_tb_pkg::*;
 
   localparam int unsigned ERROR_LIMIT = 20;

@@ -3,44 +3,13 @@
 package lvf_tage_tb_pkg;
 
   import lvf_pkg::*;
+  import lvf_tb_common_pkg::*;
   import lvf_bpu_pkg::*;
 
   localparam int unsigned MAX_TAP = 140;
 
-  // Random source
-
-  class tb_rng;
-    longint unsigned state;
-
-    function new(longint unsigned seed);
-      state = seed * 64'h9E37_79B9_7F4A_7C15 + 64'h6A09_E667_F3BC_C909;
-      if (state == 0) state = 64'h1;
-    endfunction
-
-    function longint unsigned next();
-      state ^= state << 13;
-      state ^= state >> 7;
-      state ^= state << 17;
-      return state;
-    endfunction
-
-    function int unsigned below(int unsigned n);
-      if (n == 0) return 0;
-      return int'(next() % longint'(n));
-    endfunction
-
-    function int unsigned range(int unsigned low, int unsigned high);
-      return low + below(high - low + 1);
-    endfunction
-
-    function bit chance(int unsigned percent);
-      return below(100) < percent;
-    endfunction
-
-    function bit permille(int unsigned value);
-      return below(1000) < value;
-    endfunction
-  endclass
+  // Offset of the random streams
+  localparam longint unsigned RNG_OFFSET = 64'h6A09_E667_F3BC_C909;
 
   // ---------------------------------------------------------------------------
   // Global and path history, folded by definition

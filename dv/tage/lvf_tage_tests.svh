@@ -741,7 +741,7 @@
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "tage_random";
     if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
-    rng = new(seed);
+    rng = new(seed, RNG_OFFSET);
     prog = new(rng);
     real_hist = new();
     lvf_tage_ref_power_up();

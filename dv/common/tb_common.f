@@ -1,0 +1,1 @@
+dv/common/lvf_tb_common_pkg.sv
