@@ -2,9 +2,9 @@
 
 `define LVF_TB_ICACHE tb.dut.u_fetch_mem.u_icache
 `define LVF_TB_DATA_RAM(b, w) \
-  `LVF_TB_ICACHE.g_data_bank[b].g_way[w].u_data.gen_macros.gen_row[0].gen_column[0].gen_256x256.u_macro
+  `LVF_TB_ICACHE.g_data_bank[b].g_way[w].u_data.gen_macros.gen_row[0].gen_column[0].gen_256x256.u_macro.u_model
 `define LVF_TB_TAG_RAM(t, w, r, c) \
-  `LVF_TB_ICACHE.g_tag_bank[t].g_way[w].u_tag.gen_macros.gen_row[r].gen_column[c].gen_64x21.u_macro
+  `LVF_TB_ICACHE.g_tag_bank[t].g_way[w].u_tag.gen_macros.gen_row[r].gen_column[c].gen_64x21.u_macro.u_model
 
 module lvf_tb_parity
   import lvf_tb_pkg::*;

@@ -2,9 +2,9 @@
 
 `define LVF_TB_UOP tb.dut.u_ifu.u_uop_cache
 `define LVF_TB_UOP_DATA(b, c) \
-  `LVF_TB_UOP.g_data_bank[b].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro
+  `LVF_TB_UOP.g_data_bank[b].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro.u_model
 `define LVF_TB_UOP_TAG(c) \
-  `LVF_TB_UOP.u_tags.gen_macros.gen_row[0].gen_column[c].gen_32x46.u_macro
+  `LVF_TB_UOP.u_tags.gen_macros.gen_row[0].gen_column[c].gen_32x46.u_macro.u_model
 
 module lvf_tb_uop_parity
   import lvf_tb_pkg::*;

@@ -9,29 +9,16 @@ module fakeram7_2048x39 (
     output logic [38:0] rd_out
 );
 
-  localparam int unsigned Depth = 2048;
-
-  logic [38:0] mem[Depth];
-
-  // Write or read one word, the output holds between reads
-  always_ff @(posedge clk) begin
-    if ($isunknown(ce_in) || (ce_in && $isunknown({we_in, addr_in}))) begin
-      // Spoil what an unknown access may have touched
-      rd_out <= 'x;
-      if (ce_in !== 1'b0 && we_in !== 1'b0) begin
-        if ($isunknown(addr_in)) begin
-          for (int unsigned i = 0; i < Depth; i++) begin
-            mem[i] <= 'x;
-          end
-        end else begin
-          mem[addr_in] <= 'x;
-        end
-      end
-    end else if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end else if (ce_in) begin
-      rd_out <= mem[addr_in];
-    end
-  end
+  lvf_fakeram7_model #(
+      .DEPTH(2048),
+      .WIDTH(39)
+  ) u_model (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

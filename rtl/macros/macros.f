@@ -1,3 +1,5 @@
+rtl/macros/lvf_fakeram7_model.sv
+rtl/macros/lvf_fakeregfile_model.sv
 rtl/macros/fakeram7_128x64.sv
 rtl/macros/fakeram7_2048x39.sv
 rtl/macros/fakeram7_256x256.sv
