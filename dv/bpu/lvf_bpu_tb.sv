@@ -8,6 +8,7 @@ module lvf_bpu_tb;
   import lvf_bpu_tb_pkg::*;
 
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned FTQ_DEPTH = FTQ_ENTRIES;
 
   // A 256-bit history buffer would lose bits to the wrong path once more
@@ -37,22 +38,15 @@ module lvf_bpu_tb;
       .update   (update.bpu)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "lvf_tb_run.svh"
 
   // Run state
 
-  tb_rng           rng;
-  bpu_ref          model;
-  program_t        prog;
-  arch_t           arch;
-  string           test_name;
-  int unsigned     seed;
-  int unsigned     errors;
-  longint unsigned cycle;
-  bit              running;
+  tb_rng       rng;
+  bpu_ref      model;
+  program_t    prog;
+  arch_t       arch;
+  bit          running;
 
   // Knobs
 
@@ -112,19 +106,6 @@ module lvf_bpu_tb;
   int unsigned cover_probes;
   int unsigned cover_bank_full[2];
   int unsigned cover_reset_offer;
-
-  function automatic void fail(string message);
-    errors++;
-    $error("[%0d] %s", cycle, message);
-    if (errors >= ERROR_LIMIT) begin
-      $display("FAIL %s seed %0d: stopping after %0d errors", test_name, seed, errors);
-      $fatal(1, "error limit");
-    end
-  endfunction
-
-  function automatic string ptr_text(ftq_ptr_t ptr);
-    return $sformatf("%0d.%0d", ptr.wrap, ptr.idx);
-  endfunction
 
   `include "lvf_bpu_harness.svh"
   `include "lvf_bpu_checks.svh"

@@ -12,11 +12,6 @@
     #1;
   endtask
 
-  function automatic void require(string name, int unsigned count, int unsigned minimum);
-    if (count < minimum) fail($sformatf("scenario %s reached %0d times, at least %0d needed", name, count, minimum));
-    else $display("%s: scenario %s reached %0d times", test_name, name, count);
-  endfunction
-
   function automatic string fixed3(real value);
     return $sformatf("%0.3f", value);
   endfunction
@@ -663,8 +658,7 @@
   // ---------------------------------------------------------------------------
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "bpu_random";
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    read_run_args("bpu_random");
     rng = new(seed, RNG_OFFSET);
     model = new();
     prog = new();
@@ -724,17 +718,8 @@
     $display("%s: %0d blocks enqueued, %0d snapshots compared, %0d s2 and %0d s3 overrides, %0d stalls, %0d local history stalls, %0d packets (%0d FTB writes), %0d uBTB and %0d NLP predictions",
              test_name, cover_enqueue, cover_snapshots, cover_s2_override, cover_s3_override, cover_stall, cover_local_stall,
              cover_packets, cover_ftb_writes, cover_ubtb_hit, cover_nlp_hit);
-    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
-    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    report_verdict();
     $finish;
   end
 
-  // Cycle watchdog
-  initial begin
-    longint unsigned limit;
-    if (!$value$plusargs("cycles=%d", limit)) limit = 400000;
-    wait (cycle >= limit);
-    $error("watchdog: %0d cycles", limit);
-    $display("FAIL %s seed %0d: watchdog", test_name, seed);
-    $fatal(1, "watchdog");
-  end
+  `include "lvf_tb_watchdog.svh"

@@ -10,8 +10,14 @@ module lvf_fifo_tb;
   logic               clk;
   logic [Configs-1:0] done;
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  lvf_tb_runner #(
+      .NAME       ("lvf_fifo_tb"),
+      .HARNESSES  (Configs),
+      .CYCLE_LIMIT(CycleLimit)
+  ) u_runner (
+      .clk (clk),
+      .done(done)
+  );
 
   // Place one harness for each depth
   for (genvar i = 0; i < Configs; i++) begin : gen_fifo
@@ -22,21 +28,6 @@ module lvf_fifo_tb;
         .clk (clk),
         .done(done[i])
     );
-  end
-
-  // Wait for all harnesses, with a cycle watchdog
-  initial begin
-    int unsigned cycles;
-    cycles = 0;
-    while (&done !== 1'b1) begin
-      @(posedge clk);
-      cycles++;
-      if (cycles == CycleLimit) begin
-        $fatal(1, "watchdog: harnesses not done after %0d cycles", CycleLimit);
-      end
-    end
-    $display("lvf_fifo_tb: done after %0d cycles", cycles);
-    $finish;
   end
 
 endmodule

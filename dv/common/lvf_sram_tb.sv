@@ -14,8 +14,14 @@ module lvf_sram_tb;
   logic [ Configs1rw-1:0] done_1rw;
   logic [Configs1r1w-1:0] done_1r1w;
 
-  initial clk = 1'b0;
-  always #5 clk = !clk;
+  lvf_tb_runner #(
+      .NAME       ("lvf_sram_tb"),
+      .HARNESSES  (Configs1rw + Configs1r1w),
+      .CYCLE_LIMIT(CycleLimit)
+  ) u_runner (
+      .clk (clk),
+      .done({done_1r1w, done_1rw})
+  );
 
   // Place one harness for each shape
   for (genvar i = 0; i < Configs1rw; i++) begin : gen_1rw
@@ -36,21 +42,6 @@ module lvf_sram_tb;
         .clk (clk),
         .done(done_1r1w[i])
     );
-  end
-
-  // Wait for all harnesses, with a cycle watchdog
-  initial begin
-    int unsigned cycles;
-    cycles = 0;
-    while ((&done_1rw && &done_1r1w) !== 1'b1) begin
-      @(posedge clk);
-      cycles++;
-      if (cycles == CycleLimit) begin
-        $fatal(1, "watchdog: harnesses not done after %0d cycles", CycleLimit);
-      end
-    end
-    $display("lvf_sram_tb: done after %0d cycles", cycles);
-    $finish;
   end
 
 endmodule

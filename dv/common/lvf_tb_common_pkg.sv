@@ -50,4 +50,8 @@ package lvf_tb_common_pkg;
     endfunction
   endclass
 
+  function automatic string ptr_text(lvf_pkg::ftq_ptr_t ptr);
+    return $sformatf("%0d.%0d", ptr.wrap, ptr.idx);
+  endfunction
+
 endpackage

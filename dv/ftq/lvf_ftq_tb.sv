@@ -13,6 +13,7 @@ module lvf_ftq_tb;
 
   localparam int unsigned ENTRIES = `LVF_FTQ_TB_ENTRIES;
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned WATCHDOG_CYCLES = 300000;
 
   // Clock, reset and DUT
 
@@ -60,20 +61,13 @@ module lvf_ftq_tb;
       .pf_req_start_pc (pf_req_start_pc)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "lvf_tb_run.svh"
 
   // Test state and knobs
 
-  tb_rng           rng;
-  ftq_model        model;
-  string           test_name;
-  int unsigned     seed;
-  int unsigned     errors;
-  longint unsigned cycle;
-  ftq_in_t         in_now;
+  tb_rng       rng;
+  ftq_model    model;
+  ftq_in_t     in_now;
 
   int unsigned enq_percent = 85;
   int unsigned s2_override_percent = 8;
@@ -120,19 +114,6 @@ module lvf_ftq_tb;
   int unsigned cover_be_redirect;
   int unsigned cover_first_cycle_enq;
   int unsigned cover_redirect_back_to_back;
-
-  function automatic void fail(string message);
-    errors++;
-    $error("[%0d] %s", cycle, message);
-    if (errors >= ERROR_LIMIT) begin
-      $display("FAIL %s seed %0d: stopping after %0d errors", test_name, seed, errors);
-      $fatal(1, "error limit");
-    end
-  endfunction
-
-  function automatic string ptr_text(ftq_ptr_t ptr);
-    return $sformatf("%0d.%0d", ptr.wrap, ptr.idx);
-  endfunction
 
   // Random payloads
 

@@ -5,11 +5,6 @@
     #1;
   endtask
 
-  function automatic void require(string name, int unsigned count, int unsigned minimum);
-    if (count < minimum) fail($sformatf("scenario %s reached %0d times, at least %0d needed", name, count, minimum));
-    else $display("%s: scenario %s reached %0d times", test_name, name, count);
-  endfunction
-
   function automatic void show_state();
     int index;
     index = model.slot(model.commit_ptr);
@@ -278,8 +273,7 @@
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "ftq_random";
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    read_run_args("ftq_random");
     rng   = new(seed, RNG_OFFSET);
     model = new(ENTRIES);
     errors = 0;
@@ -309,17 +303,8 @@
       "ftq_reset":        test_reset();
       default: fail($sformatf("unknown test %s", test_name));
     endcase
-    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
-    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    report_verdict();
     $finish;
   end
 
-  // Cycle watchdog
-  initial begin
-    longint unsigned limit;
-    if (!$value$plusargs("cycles=%d", limit)) limit = 300000;
-    wait (cycle >= limit);
-    $error("watchdog: %0d cycles", limit);
-    $display("FAIL %s seed %0d: watchdog", test_name, seed);
-    $fatal(1, "watchdog");
-  end
+  `include "lvf_tb_watchdog.svh"

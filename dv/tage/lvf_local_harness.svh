@@ -266,7 +266,7 @@
     // An FTB miss covers the window, so only windows whose sites all fit the
     // entry can miss
     b.miss = window.size() == 0 ||
-        (chance(miss_percent) && window.size() <= (b.slot_site[0] >= 0 ? 2 : 1));
+        (rng.chance(miss_percent) && window.size() <= (b.slot_site[0] >= 0 ? 2 : 1));
     if (b.miss) b.span = WINDOW_PARCELS;
 
     // The FTB entry that s2 sees: the real one, or a stale one that lacks
@@ -275,7 +275,7 @@
     b.seen = b.entry;
     b.seen_slot = '{0, 1};
     b.seen_site = b.slot_site;
-    if (!b.miss && window.size() >= 2 && b.slot_site[0] >= 0 && chance(stale_percent)) begin
+    if (!b.miss && window.size() >= 2 && b.slot_site[0] >= 0 && rng.chance(stale_percent)) begin
       b.stale = 1'b1;
       b.seen = '0;
       b.seen.valid = 1'b1;
@@ -320,15 +320,15 @@
     end
     for (int j = 0; j < 2; j++) begin
       logic truth;
-      truth = 1'(below(2));
+      truth = 1'(rng.below(2));
       for (int k = 0; k < 2; k++)
         if (b.seen_slot[k] == j && b.correct && b.executed[k]) truth = b.truth[k];
-      b.s2_dir[j] = chance(s2_right_percent) ? truth : !truth;
-      b.tsc[j] = chance(tsc_right_percent) ? truth : !truth;
+      b.s2_dir[j] = rng.chance(s2_right_percent) ? truth : !truth;
+      b.tsc[j] = rng.chance(tsc_right_percent) ? truth : !truth;
     end
     if (b.miss) b.s2_next = b.pc + vaddr_t'(2 * WINDOW_PARCELS);
     else b.s2_next = predicted_next(b, b.s2_dir);
-    b.target_override = !b.miss && permille(target_override_permille);
+    b.target_override = !b.miss && rng.permille(target_override_permille);
     return b;
   endfunction
 
@@ -666,9 +666,9 @@
   function automatic void choose_kill();
     // A second restart right after a restart, at an older block
     if (restart_now) begin
-      if (ftq.size() > 1 && permille(back_to_back_permille)) begin
+      if (ftq.size() > 1 && rng.permille(back_to_back_permille)) begin
         block_t b;
-        b = blocks[ftq[below(ftq.size() - 1)]];
+        b = blocks[ftq[rng.below(ftq.size() - 1)]];
         if (b.s3_done && b.correct && replay_offset_ok(b)) begin
           kill_for(b.id, 1'b1, replay_offset(b));
           cover_back_to_back++;
@@ -689,7 +689,7 @@
     if (full_queue_episode) episode_age++;
     if (full_queue_episode && (ftq.size() >= FTQ_DEPTH || episode_age > 400)) begin
       int unsigned position;
-      position = chance(50) ? 0 : ftq.size() - 1;
+      position = rng.chance(50) ? 0 : ftq.size() - 1;
       for (int i = position; i >= 0; i--) begin
         block_t b;
         b = blocks[ftq[i]];
@@ -712,9 +712,9 @@
       end
     end
     if (full_queue_episode && episode_age > 800) full_queue_episode = 1'b0;
-    if (ftq.size() > 0 && permille(replay_permille)) begin
+    if (ftq.size() > 0 && rng.permille(replay_permille)) begin
       block_t b;
-      b = blocks[ftq[chance(30) ? 0 : below(ftq.size())]];
+      b = blocks[ftq[rng.chance(30) ? 0 : rng.below(ftq.size())]];
       if (b.s3_done && b.correct && !(mispredict_pending && mispredict_id == b.id) && replay_offset_ok(b))
         kill_for(b.id, 1'b1, replay_offset(b));
     end
@@ -731,7 +731,7 @@
   endfunction
 
   function automatic int unsigned replay_offset(block_t b);
-    return 2 * range(1, replay_limit(b) / 2);
+    return 2 * rng.range(1, replay_limit(b) / 2);
   endfunction
 
   // Slots a block commits, given the kill that cut it
@@ -766,7 +766,7 @@
       return;
     end
     if (full_queue_episode) return;
-    if (permille(commit_hold_permille)) hold_left = range(1, commit_hold_max);
+    if (rng.permille(commit_hold_permille)) hold_left = rng.range(1, commit_hold_max);
     if (ftq.size() == 0) return;
     b = blocks[ftq[0]];
     if (!b.s3_done || cycle < b.commit_ready) return;
@@ -856,7 +856,7 @@
       s2_block = 1'b1;
       s2_pc = b.pc;
       s2_ftb_hit = !b.miss;
-      s2_entry = b.miss ? ftb_entry_t'({4{next_random()}}) : b.seen;
+      s2_entry = b.miss ? ftb_entry_t'({4{rng.next()}}) : b.seen;
       s2_dir = b.s2_dir;
       note_slots(b);
     end
@@ -868,7 +868,7 @@
     end
 
     // Enable
-    if (permille(cfg_toggle_permille)) begin
+    if (rng.permille(cfg_toggle_permille)) begin
       cfg_local = !cfg_local;
       cover_cfg_toggles++;
     end
@@ -885,7 +885,7 @@
       b.final_dir = s3_taken;
       b.final_next = b.miss ? b.s2_next : predicted_next(b, s3_taken);
       b.s3_done = 1'b1;
-      b.commit_ready = cycle + range(commit_min, commit_max);
+      b.commit_ready = cycle + rng.range(commit_min, commit_max);
       b.commit_valid = 2'bxx;
       if (b.final_next != b.s2_next || b.target_override) begin
         override_now = 1'b1;
@@ -908,14 +908,14 @@
         b.mispredicted = 1'b1;
         mispredict_pending = 1'b1;
         mispredict_id = b.id;
-        mispredict_due = cycle + range(resolve_min, resolve_max);
+        mispredict_due = cycle + rng.range(resolve_min, resolve_max);
       end
       blocks[s3_id] = b;
     end
 
     // Enqueue along the path
     if (traffic_on && !kill_now && !restart_now && !override_now && full !== 1'b1 && ftq.size() < FTQ_DEPTH &&
-        chance(enqueue_percent)) begin
+        rng.chance(enqueue_percent)) begin
       b = fetch_block();
       b.live = 1'b1;
       blocks[b.id] = b;
@@ -1006,12 +1006,12 @@
     idle_inputs();
     for (int unsigned i = 0; i < cycles; i++) begin
       // Junk on the inputs, which reset ignores
-      s2_block = 1'(below(2));
-      s2_pc = vaddr_t'(next_random());
-      s3_override = 1'(below(2));
-      restart_valid = 1'(below(2));
-      train_valid = 1'(below(2));
-      train_ptr = {6{32'(next_random())}};
+      s2_block = 1'(rng.below(2));
+      s2_pc = vaddr_t'(rng.next());
+      s3_override = 1'(rng.below(2));
+      restart_valid = 1'(rng.below(2));
+      train_valid = 1'(rng.below(2));
+      train_ptr = {6{32'(rng.next())}};
       run_cycles(1);
     end
     rst_n = 1'b1;

@@ -41,10 +41,10 @@
     s.pc = pc;
     s.target = target;
     s.jump = jump;
-    s.period = range(2, 16);
-    s.pattern = 16'(next_random());
+    s.period = rng.range(2, 16);
+    s.pattern = 16'(rng.next());
     if (s.pattern == 0) s.pattern = 16'h1;
-    s.random_percent = chance(15) ? 20 : 0;
+    s.random_percent = rng.chance(15) ? 20 : 0;
     sites.push_back(s);
   endfunction
 
@@ -58,10 +58,10 @@
     tries = 0;
     while (placed < count && tries < 10000) begin
       vaddr_t pc;
-      pc = start + vaddr_t'(4 * below(parcels / 2 - 2));
+      pc = start + vaddr_t'(4 * rng.below(parcels / 2 - 2));
       tries++;
       if (!space_free(pc)) continue;
-      add_site(pc, vaddr_t'(BASE) + vaddr_t'(4 * below(main_parcels / 2 - 2)), chance(jump_percent));
+      add_site(pc, vaddr_t'(BASE) + vaddr_t'(4 * rng.below(main_parcels / 2 - 2)), rng.chance(jump_percent));
       placed++;
     end
     add_site(start + vaddr_t'(2 * parcels - 4), vaddr_t'(BASE), 1'b1);
@@ -76,7 +76,7 @@
       if (sites[i].jump) continue;
       twin = sites[i].pc ^ vaddr_t'(TWIN_FLIP);
       if (!space_free(twin)) continue;
-      add_site(twin, vaddr_t'(BASE) + vaddr_t'(4 * below(main_parcels / 2 - 2)), 1'b0);
+      add_site(twin, vaddr_t'(BASE) + vaddr_t'(4 * rng.below(main_parcels / 2 - 2)), 1'b0);
       add_site(twin + 4, vaddr_t'(BASE), 1'b1);
       sites[i].target = twin;
     end
@@ -123,8 +123,8 @@
     end
     step.site = index;
     if (sites[index].jump) step.taken = 1'b1;
-    else if (chance(sites[index].random_percent) || chance(random_outcome_percent))
-      step.taken = chance(50);
+    else if (rng.chance(sites[index].random_percent) || rng.chance(random_outcome_percent))
+      step.taken = rng.chance(50);
     else step.taken = sites[index].pattern[sites[index].count%sites[index].period];
     sites[index].count++;
     step.next_pc = step.taken ? sites[index].target : sites[index].pc + 4;

@@ -4,6 +4,7 @@ module lvf_local_tb;
 
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_tb_common_pkg::*;
 
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned PTR_BITS = 6 * ENTRIES;
@@ -11,10 +12,12 @@ module lvf_local_tb;
   localparam int unsigned META_SLOT_BITS = 34;
   localparam int unsigned FTQ_DEPTH = 64;
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned HISTORY_BITS = 16;
   localparam int unsigned WINDOW_PARCELS = 16;
   localparam longint unsigned BASE = 64'h8000_0000;
   localparam longint unsigned TWIN_FLIP = 64'h8002;
+  localparam longint unsigned RNG_OFFSET = 64'h6A09_E667_F3BC_C909;
 
   // Reference model
 
@@ -155,51 +158,11 @@ module lvf_local_tb;
       .train_meta         (train_meta)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "lvf_tb_run.svh"
 
-  // Run state
+  // Random source
 
-  string           test_name;
-  int unsigned     seed;
-  int unsigned     errors;
-  longint unsigned cycle;
-  longint unsigned rng_state;
-
-  function automatic void fail(string text);
-    errors++;
-    $error("[%0d] %s", cycle, text);
-    if (errors >= ERROR_LIMIT) begin
-      $display("FAIL %s seed %0d: stopping after %0d errors", test_name, seed, errors);
-      $fatal(1, "error limit");
-    end
-  endfunction
-
-  function automatic longint unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    if (n == 0) return 0;
-    return int'(next_random() % longint'(n));
-  endfunction
-
-  function automatic int unsigned range(int unsigned low, int unsigned high);
-    return low + below(high - low + 1);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return below(100) < percent;
-  endfunction
-
-  function automatic bit permille(int unsigned value);
-    return below(1000) < value;
-  endfunction
+  tb_rng rng;
 
   `include "lvf_local_program.svh"
   `include "lvf_local_harness.svh"

@@ -1,6 +1,6 @@
 // Local history testbench: tests
 
-  function automatic void require(string what, longint count, longint minimum);
+  function automatic void require_cover(string what, longint count, longint minimum);
     $display("%s: cover %-44s %0d (at least %0d)", test_name, what, count, minimum);
     if (count < minimum) fail($sformatf("cover: %s reached %0d times, at least %0d needed", what, count, minimum));
   endfunction
@@ -56,7 +56,7 @@
                               int unsigned rounds = 1);
     for (int unsigned round = 0; round < rounds; round++) begin
       build_program(parcels, count, 10, twins);
-      reset_unit(range(1, 4));
+      reset_unit(rng.range(1, 4));
       progress(cycles / rounds);
       drain();
     end
@@ -66,19 +66,18 @@
     build_program(512, 20, 10, 2);
     reset_unit(2);
     for (int unsigned round = 0; round < rounds; round++) begin
-      progress(range(2000, 5000));
+      progress(rng.range(2000, 5000));
       $display("%s: reset %0d in cycle %0d with %0d blocks in flight", test_name, round, cycle, ftq.size());
-      reset_unit(range(1, 5));
+      reset_unit(rng.range(1, 5));
     end
     progress(3000);
     drain();
   endtask
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "local_random";
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    read_run_args("local_random");
     void'($value$plusargs("verbose=%d", verbose));
-    rng_state = longint'(seed) * 64'h9E37_79B9_7F4A_7C15 + 64'h6A09_E667_F3BC_C909;
+    rng = new(seed, RNG_OFFSET);
     lvf_local_ref_power_up();
     errors = 0;
     cycle = 0;
@@ -110,17 +109,17 @@
       "local_random": begin
         random_outcome_percent = 5;
         test_traffic(40000, 768, 24, 4);
-        require("golden lookups", cover_golden, 5000);
-        require("restarts", cover_restarts, 200);
-        require("replays", cover_restart_replay, 20);
-        require("restarts right after a restart", cover_back_to_back, 5);
-        require("kept restart bits dropped by a second restart", model_event(LEV_KEPT_DROPPED), 1);
-        require("restart bits appended a cycle late", model_event(LEV_KEPT_BITS), 100);
-        require("s3 overrides", cover_override, 200);
-        require("allocations", model_event(LEV_ALLOC), 10);
-        require("local direction used", model_event(LEV_USED), 500);
-        require("chooser steps up", model_event(LEV_CHOICE_UP), 20);
-        require("chooser steps down", model_event(LEV_CHOICE_DOWN), 20);
+        require_cover("golden lookups", cover_golden, 5000);
+        require_cover("restarts", cover_restarts, 200);
+        require_cover("replays", cover_restart_replay, 20);
+        require_cover("restarts right after a restart", cover_back_to_back, 5);
+        require_cover("kept restart bits dropped by a second restart", model_event(LEV_KEPT_DROPPED), 1);
+        require_cover("restart bits appended a cycle late", model_event(LEV_KEPT_BITS), 100);
+        require_cover("s3 overrides", cover_override, 200);
+        require_cover("allocations", model_event(LEV_ALLOC), 10);
+        require_cover("local direction used", model_event(LEV_USED), 500);
+        require_cover("chooser steps up", model_event(LEV_CHOICE_UP), 20);
+        require_cover("chooser steps down", model_event(LEV_CHOICE_DOWN), 20);
       end
       "local_inflight": begin
         // A loop of one block around one branch with slow commits, so the
@@ -171,14 +170,14 @@
         progress(10000);
         drain();
         start_pc = vaddr_t'(BASE);
-        require("restarts with 3 or more instances of a branch in flight", cover_restart_crowded, 100);
-        require("cycles with the local stall", cover_full_stall, 100);
-        require("pointer wraps", model_event(LEV_WRAP), 100);
-        require("two bits appended to one entry", model_event(LEV_APPEND_TWO_ONE_ENTRY), 10);
-        require("both slots on one entry", model_event(LEV_SAME_ENTRY_BOTH_SLOTS), 10);
-        require("restarts appending two bits", model_event(LEV_RESTART_TWO_BITS), 10);
-        require("slot 1 training slot 0's row", model_event(LEV_LT_SAME_ROW), 20);
-        require("counter reads through the last write", model_event(LEV_LT_BYPASS), 10);
+        require_cover("restarts with 3 or more instances of a branch in flight", cover_restart_crowded, 100);
+        require_cover("cycles with the local stall", cover_full_stall, 100);
+        require_cover("pointer wraps", model_event(LEV_WRAP), 100);
+        require_cover("two bits appended to one entry", model_event(LEV_APPEND_TWO_ONE_ENTRY), 10);
+        require_cover("both slots on one entry", model_event(LEV_SAME_ENTRY_BOTH_SLOTS), 10);
+        require_cover("restarts appending two bits", model_event(LEV_RESTART_TWO_BITS), 10);
+        require_cover("slot 1 training slot 0's row", model_event(LEV_LT_SAME_ROW), 20);
+        require_cover("counter reads through the last write", model_event(LEV_LT_BYPASS), 10);
       end
       "local_full_queue": begin
         // Commit held until the queue holds 63 or 64 blocks, then a replay at
@@ -187,8 +186,8 @@
         commit_min = 2;
         commit_max = 10;
         test_traffic(60000, 1024, 40, 0);
-        require("cycles with 64 blocks in flight", cover_full_queue, 50);
-        require("restarts with 64 blocks in flight", cover_full_queue_restart, 5);
+        require_cover("cycles with 64 blocks in flight", cover_full_queue, 50);
+        require_cover("restarts with 64 blocks in flight", cover_full_queue_restart, 5);
       end
       "local_overrides": begin
         // TAGE-SC often differs from the bimodal direction
@@ -196,10 +195,10 @@
         tsc_right_percent = 70;
         target_override_permille = 60;
         test_traffic(40000, 512, 20, 2);
-        require("s3 overrides", cover_override, 2000);
-        require("s3 overrides of correct-path blocks", cover_override_correct, 500);
-        require("s3 overrides with new directions", model_event(LEV_OVERRIDE_CHANGED_BITS), 500);
-        require("kills with a block in s2", cover_kill_s2, 50);
+        require_cover("s3 overrides", cover_override, 2000);
+        require_cover("s3 overrides of correct-path blocks", cover_override_correct, 500);
+        require_cover("s3 overrides with new directions", model_event(LEV_OVERRIDE_CHANGED_BITS), 500);
+        require_cover("kills with a block in s2", cover_kill_s2, 50);
       end
       "local_slots": begin
         // Dense branches: restarts inside a block move a branch from slot 1
@@ -207,10 +206,10 @@
         // entries put a branch in another slot at lookup than at commit.
         stale_percent = 30;
         test_traffic(40000, 256, 40, 0, 4);
-        require("branches seen in both slots", cover_slot_move, 5);
-        require("branches held by two blocks", cover_two_blocks, 5);
-        require("packets whose slot 0 is another branch than the meta's", cover_stale_packets, 10);
-        require("slots that name another branch", model_event(LEV_SLOT_MISMATCH), 10);
+        require_cover("branches seen in both slots", cover_slot_move, 5);
+        require_cover("branches held by two blocks", cover_two_blocks, 5);
+        require_cover("packets whose slot 0 is another branch than the meta's", cover_stale_packets, 10);
+        require_cover("slots that name another branch", model_event(LEV_SLOT_MISMATCH), 10);
       end
       "local_alias": begin
         // More branches than entries, and pairs with one local tag
@@ -218,35 +217,26 @@
         random_outcome_percent = 40;
         tsc_right_percent = 60;
         test_traffic(40000, 2048, 64, 8, 4);
-        require("allocations, more than the 32 entries", model_event(LEV_ALLOC), 33);
-        require("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 20);
-        require("lookups of a branch with a tag twin", cover_alias, 100);
+        require_cover("allocations, more than the 32 entries", model_event(LEV_ALLOC), 33);
+        require_cover("tries that met a useful entry", model_event(LEV_TRY_USEFUL), 20);
+        require_cover("lookups of a branch with a tag twin", cover_alias, 100);
       end
       "local_cfg": begin
         cfg_toggle_permille = 20;
         test_traffic(30000, 512, 20, 2);
-        require("enable toggles", cover_cfg_toggles, 100);
-        require("local direction used", model_event(LEV_USED), 200);
+        require_cover("enable toggles", cover_cfg_toggles, 100);
+        require_cover("local direction used", model_event(LEV_USED), 200);
       end
       "local_reset": begin
         test_reset(6);
-        require("golden lookups", cover_golden, 2000);
+        require_cover("golden lookups", cover_golden, 2000);
       end
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     $display("%s: most blocks in flight %0d", test_name, most_in_flight);
     report_model_coverage();
-    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
-    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    report_verdict();
     $finish;
   end
 
-  // Cycle watchdog
-  initial begin
-    longint unsigned limit;
-    if (!$value$plusargs("cycles=%d", limit)) limit = 400000;
-    wait (cycle >= limit);
-    $error("watchdog: %0d cycles", limit);
-    $display("FAIL %s seed %0d: watchdog", test_name, seed);
-    $fatal(1, "watchdog");
-  end
+  `include "lvf_tb_watchdog.svh"

@@ -8,6 +8,7 @@ module lvf_tage_tb;
   import lvf_tage_tb_pkg::*;
 
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned WATCHDOG_CYCLES = 200000;
   localparam int unsigned WALK_ROWS = 256;
   localparam int unsigned STALL_MAX = 20;
   localparam int unsigned RECENT_BLOCKS = 400;
@@ -152,28 +153,12 @@ module lvf_tage_tb;
       .train_sc_meta  (train_sc_meta)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "lvf_tb_run.svh"
 
   // Run state
 
-  tb_rng           rng;
-  tb_program       prog;
-  string           test_name;
-  int unsigned     seed;
-  int unsigned     errors;
-  longint unsigned cycle;
-
-  function automatic void fail(string text);
-    errors++;
-    $error("[%0d] %s", cycle, text);
-    if (errors >= ERROR_LIMIT) begin
-      $display("FAIL %s seed %0d: stopping after %0d errors", test_name, seed, errors);
-      $fatal(1, "error limit");
-    end
-  endfunction
+  tb_rng     rng;
+  tb_program prog;
 
   `include "lvf_tage_harness.svh"
   `include "lvf_tage_tests.svh"

@@ -52,12 +52,6 @@
     return longint'(lvf_tage_ref_coverage(int'(event_id)));
   endfunction
 
-  function automatic void require(string name, longint unsigned count, longint unsigned minimum);
-    if (count < minimum)
-      fail($sformatf("scenario %s reached %0d times, at least %0d needed", name, count, minimum));
-    else $display("%s: scenario %s reached %0d times", test_name, name, count);
-  endfunction
-
   function automatic void require_event(string name, event_e event_id, longint unsigned minimum);
     require(name, model_count(event_id), minimum);
   endfunction
@@ -739,8 +733,7 @@
   // ---------------------------------------------------------------------------
 
   initial begin
-    if (!$value$plusargs("test=%s", test_name)) test_name = "tage_random";
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    read_run_args("tage_random");
     rng = new(seed, RNG_OFFSET);
     prog = new(rng);
     real_hist = new();
@@ -781,17 +774,8 @@
       default:               fail($sformatf("unknown test %s", test_name));
     endcase
     report_coverage();
-    if (errors == 0) $display("PASS %s seed %0d", test_name, seed);
-    else $display("FAIL %s seed %0d: %0d errors", test_name, seed, errors);
+    report_verdict();
     $finish;
   end
 
-  // Cycle watchdog
-  initial begin
-    longint unsigned limit;
-    if (!$value$plusargs("cycles=%d", limit)) limit = 200000;
-    wait (cycle >= limit);
-    $error("watchdog: %0d cycles", limit);
-    $display("FAIL %s seed %0d: watchdog", test_name, seed);
-    $fatal(1, "watchdog");
-  end
+  `include "lvf_tb_watchdog.svh"
