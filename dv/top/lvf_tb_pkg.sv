@@ -107,6 +107,18 @@ package lvf_tb_pkg;
     errors++;
   endfunction
 
+  // Key of an op by FTQ pointer and offset
+  function automatic int op_key(int ptr, int offset);
+    return ptr * 16 + offset;
+  endfunction
+
+  // Address of a program symbol, an error when the program has none
+  function automatic longint program_symbol(string monitor, string name);
+    longint value = lvf_symbol(name);
+    if (value == 0) tb_error($sformatf("%s: the program has no symbol %s", monitor, name));
+    return value;
+  endfunction
+
   // Return a random number in [low, high]
   function automatic int unsigned pick(int unsigned low, int unsigned high);
     if (high <= low) return low;

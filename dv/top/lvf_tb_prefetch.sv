@@ -158,16 +158,6 @@ module lvf_tb_prefetch
   bit          pass_prefetch[$];
   bit          ctrl_pending = 0;
 
-  function automatic int key(int ptr, int offset);
-    return ptr * 16 + offset;
-  endfunction
-
-  function automatic longint symbol(string name);
-    longint value = lvf_symbol(name);
-    if (value == 0) tb_error($sformatf("prefetch: the program has no symbol %s", name));
-    return value;
-  endfunction
-
   function automatic int outstanding_reads();
     int n = 0;
     foreach (reads[id]) if (reads[id].busy) n++;
@@ -240,7 +230,7 @@ module lvf_tb_prefetch
   // then waited, with the back end ready, until that line's read finished
   task automatic take_delivery(int lane);
     longint pc = longint'(dlv_pc[lane]);
-    op_pc[key(int'(dlv_ftq_ptr[lane]), int'(dlv_ftq_offset[lane]))] = pc;
+    op_pc[op_key(int'(dlv_ftq_ptr[lane]), int'(dlv_ftq_offset[lane]))] = pc;
     for (int i = races_pending.size() - 1; i >= 0; i--) begin
       if (now - races_pending[i].filled > 5000) begin
         races_pending.delete(i);
@@ -259,7 +249,7 @@ module lvf_tb_prefetch
   endtask
 
   task automatic take_commit(int lane);
-    int k = key(int'(cm_ftq_ptr[lane]), int'(cm_ftq_offset[lane]));
+    int k = op_key(int'(cm_ftq_ptr[lane]), int'(cm_ftq_offset[lane]));
     longint pc;
     if (!op_pc.exists(k)) return;
     pc = op_pc[k];
@@ -412,11 +402,11 @@ module lvf_tb_prefetch
     void'($value$plusargs("verbose=%d", verbosity));
     if (scenario != "" || measure || hold_every != 0) begin
       wait (tb.running);
-      if (scenario == "sfence_walk") window_va = symbol("window_va");
-      if (scenario == "walk_fault") fault_va = symbol("fault_va");
+      if (scenario == "sfence_walk") window_va = program_symbol("prefetch", "window_va");
+      if (scenario == "walk_fault") fault_va = program_symbol("prefetch", "fault_va");
       if (measure) begin
-        cold_start = symbol("cold_start");
-        cold_end = symbol("cold_end");
+        cold_start = program_symbol("prefetch", "cold_start");
+        cold_end = program_symbol("prefetch", "cold_end");
         if (tb.ctrl_value[CTRL_PREFETCH] != passes_on[0])
           tb_error("prefetch: +ctrl must set CTRL.PREFETCH as +pf_passes_on has it for pass 0");
         forever begin

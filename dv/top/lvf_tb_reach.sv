@@ -136,16 +136,6 @@ module lvf_tb_reach
   int          fence_with_reads = 0;
   int          fence_with_stale_reads = 0;
 
-  function automatic int key(int ptr, int offset);
-    return ptr * 16 + offset;
-  endfunction
-
-  function automatic longint symbol(string name);
-    longint value = lvf_symbol(name);
-    if (value == 0) tb_error($sformatf("reach: the program has no symbol %s", name));
-    return value;
-  endfunction
-
   // Resolve the symbols of the scenario once the program is loaded
   task automatic start();
     void'($value$plusargs("reach=%s", kind));
@@ -158,23 +148,23 @@ module lvf_tb_reach
         foreach (names[i]) begin
           cut_t cut;
           cut.name = names[i];
-          cut.block = symbol({cut.name, "_block"});
-          cut.stale_next = symbol({cut.name, "_stale_next"});
-          cut.after = symbol({cut.name, "_after"});
+          cut.block = program_symbol("reach", {cut.name, "_block"});
+          cut.stale_next = program_symbol("reach", {cut.name, "_stale_next"});
+          cut.after = program_symbol("reach", {cut.name, "_after"});
           cut.stale_seen = 0;
           cut.count = 0;
           cuts.push_back(cut);
         end
       end
       "spill_override": begin
-        sym_block = symbol("override_block");
-        sym_branch = symbol("override_branch");
-        sym_taken = symbol("override_taken");
-        sym_after = symbol("override_after");
+        sym_block = program_symbol("reach", "override_block");
+        sym_branch = program_symbol("reach", "override_branch");
+        sym_taken = program_symbol("reach", "override_taken");
+        sym_after = program_symbol("reach", "override_after");
       end
-      "asid_walk", "sfence_walk": sym_window = symbol("window_va");
+      "asid_walk", "sfence_walk": sym_window = program_symbol("reach", "window_va");
       "noncanonical": ;
-      "split_fault": sym_split = symbol("split_inst");
+      "split_fault": sym_split = program_symbol("reach", "split_inst");
       "fence_inflight": ;
       default: tb_error($sformatf("reach: unknown scenario %s", kind));
     endcase
@@ -201,7 +191,7 @@ module lvf_tb_reach
     int ptr = int'(dlv_ftq_ptr[lane]);
     int offset = int'(dlv_ftq_offset[lane]);
     longint pc = longint'(dlv_pc[lane]);
-    int k = key(ptr, offset);
+    int k = op_key(ptr, offset);
     op_pc[k] = pc;
     op_asid[k] = context_asid;
     fault_key.delete(k);
@@ -236,7 +226,7 @@ module lvf_tb_reach
   task automatic take_commit(int lane);
     int ptr = int'(cm_ftq_ptr[lane]);
     int offset = int'(cm_ftq_offset[lane]);
-    int k = key(ptr, offset);
+    int k = op_key(ptr, offset);
     longint pc;
     if (!op_pc.exists(k)) begin
       tb_error($sformatf("reach: commit of ptr %0d offset %0d, which was never delivered", ptr, offset));
@@ -320,7 +310,7 @@ module lvf_tb_reach
         end
       end
       "noncanonical": begin
-        int k = key(int'(rd_ftq_ptr), int'(rd_ftq_offset));
+        int k = op_key(int'(rd_ftq_ptr), int'(rd_ftq_offset));
         if (rd_kind && fault_key.exists(k)) begin
           bit known = 0;
           fault_traps++;
@@ -329,7 +319,7 @@ module lvf_tb_reach
         end
       end
       "split_fault": begin
-        int k = key(int'(rd_ftq_ptr), int'(rd_ftq_offset));
+        int k = op_key(int'(rd_ftq_ptr), int'(rd_ftq_offset));
         if (rd_kind && fault_key.exists(k)) begin
           split_traps++;
           if (split_by_offset.exists(fault_key[k])) split_by_offset[fault_key[k]]++;
