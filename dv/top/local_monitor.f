@@ -1,1 +1,2 @@
++incdir+dv/tage
 dv/top/lvf_tb_local.sv
