@@ -234,6 +234,13 @@ Misses and weaknesses:
   ways), and `local_random` seed 1 reaches 1 local history allocation
   against its bound of 10. `make coverage` lists both in
   `dv/coverage/known_issues.txt`.
+- A unit test's seed value is drawn from `$urandom` under the simulator's
+  seed unless `+seed=N` is given, and that draw depends on the order of the
+  testbench's processes. `bpu_random` and `bpu_tage_on` with
+  `+seed=202866261` reach the IFU redirect scenario 5 and 6 times against its
+  bound of 10, so that bound holds for the registered seeds only.
+- No lint build reads the testbench files, and slang refuses the FTQ
+  testbench's `'{default: '0}` on structs with enum fields.
 - `plru`, `fifo` and `fifo_random_init` do not run under Verilator 5.052
   (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
   them out. The top-level tests reach both pieces.
