@@ -4,6 +4,7 @@ module lvf_local_tb;
 
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
+  import lvf_tb_common_pkg::*;
 
   localparam int unsigned ENTRIES = 32;
   localparam int unsigned PTR_BITS = 6 * ENTRIES;
@@ -11,49 +12,16 @@ module lvf_local_tb;
   localparam int unsigned META_SLOT_BITS = 34;
   localparam int unsigned FTQ_DEPTH = 64;
   localparam int unsigned ERROR_LIMIT = 20;
+  localparam longint unsigned WATCHDOG_CYCLES = 400000;
   localparam int unsigned HISTORY_BITS = 16;
   localparam int unsigned WINDOW_PARCELS = 16;
   localparam longint unsigned BASE = 64'h8000_0000;
   localparam longint unsigned TWIN_FLIP = 64'h8002;
+  localparam longint unsigned RNG_OFFSET = 64'h6A09_E667_F3BC_C909;
 
   // Reference model
 
-  import "DPI-C" function void lvf_local_ref_power_up();
-  import "DPI-C" function void lvf_local_ref_cycle(
-    input  int                    rst_n,
-    input  int                    cfg_local,
-    input  int                    s2_block,
-    input  longint                s2_pc,
-    input  int                    s2_ftb_hit,
-    input  bit     [        15:0] s2_slots,
-    input  int                    s2_dir,
-    input  int                    s3_tsc_taken,
-    input  int                    s3_override,
-    input  int                    restart_valid,
-    input  bit     [PTR_BITS-1:0] restart_ptr,
-    input  longint                restart_start_pc,
-    input  bit     [        15:0] restart_slots,
-    input  int                    restart_cfi_valid,
-    input  int                    restart_cfi_offset,
-    input  int                    restart_cfi_taken,
-    input  int                    restart_cfi_kind,
-    input  longint                restart_cfi_pc,
-    input  int                    train_valid,
-    input  longint                train_pc,
-    input  int                    train_offsets,
-    input  int                    train_br_valid,
-    input  int                    train_br_taken,
-    input  bit     [PTR_BITS-1:0] train_ptr,
-    input  bit    [META_BITS-1:0] train_meta,
-    output bit     [PTR_BITS-1:0] out_s1_ptr,
-    output int                    out_full,
-    output int                    out_s3_valid,
-    output int                    out_s3_taken,
-    output bit    [META_BITS-1:0] out_s3_meta
-  );
-  import "DPI-C" function int lvf_local_ref_errors();
-  import "DPI-C" function string lvf_local_ref_message();
-  import "DPI-C" function longint lvf_local_ref_coverage(input int event_id);
+  `include "lvf_local_ref.svh"
 
   // Coverage events of the model
   typedef enum int {
@@ -155,51 +123,11 @@ module lvf_local_tb;
       .train_meta         (train_meta)
   );
 
-  initial begin
-    clk = 1'b0;
-    forever #5 clk = ~clk;
-  end
+  `include "lvf_tb_run.svh"
 
-  // Run state
+  // Random source
 
-  string           test_name;
-  int unsigned     seed;
-  int unsigned     errors;
-  longint unsigned cycle;
-  longint unsigned rng_state;
-
-  function automatic void fail(string text);
-    errors++;
-    $error("[%0d] %s", cycle, text);
-    if (errors >= ERROR_LIMIT) begin
-      $display("FAIL %s seed %0d: stopping after %0d errors", test_name, seed, errors);
-      $fatal(1, "error limit");
-    end
-  endfunction
-
-  function automatic longint unsigned next_random();
-    rng_state ^= rng_state << 13;
-    rng_state ^= rng_state >> 7;
-    rng_state ^= rng_state << 17;
-    return rng_state;
-  endfunction
-
-  function automatic int unsigned below(int unsigned n);
-    if (n == 0) return 0;
-    return int'(next_random() % longint'(n));
-  endfunction
-
-  function automatic int unsigned range(int unsigned low, int unsigned high);
-    return low + below(high - low + 1);
-  endfunction
-
-  function automatic bit chance(int unsigned percent);
-    return below(100) < percent;
-  endfunction
-
-  function automatic bit permille(int unsigned value);
-    return below(1000) < value;
-  endfunction
+  tb_rng rng;
 
   `include "lvf_local_program.svh"
   `include "lvf_local_harness.svh"
