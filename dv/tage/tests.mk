@@ -20,7 +20,7 @@ $(call lvf_sim_test,tage_random_init,$(LVF_TAGE_TB_LISTS),lvf_tage_tb,$(LVF_TAGE
 
 # Local history unit: lvf_local against its reference model, and every
 # correct-path lookup against the history the correct path gives
-LVF_LOCAL_TB_LISTS := rtl/common/common.f rtl/bpu/bpu.f dv/tage/local_tb.f
+LVF_LOCAL_TB_LISTS := rtl/common/common.f rtl/bpu/bpu.f rtl/chk/local_chk.f dv/tage/local_tb.f
 LVF_LOCAL_TB_C     := dv/tage/lvf_local_ref.c
 $(call lvf_sim_test,local_random,$(LVF_LOCAL_TB_LISTS),lvf_local_tb,$(LVF_LOCAL_TB_C),1 2 3,+test=local_random)
 $(call lvf_sim_test,local_inflight,$(LVF_LOCAL_TB_LISTS),lvf_local_tb,$(LVF_LOCAL_TB_C),1 2,+test=local_inflight)

@@ -53,7 +53,8 @@ module lvf_local
   logic             [              1:0]                    s2_bit;
   logic             [              1:0]                    s2_hit;
   logic             [              1:0][LOCAL_ENTRY_W-1:0] s2_entry_id;
-  logic             [              1:0][    LOCAL_LEN-1:0] s2_history;
+  logic             [              1:0][LOCAL_INDEX_W-1:0] s2_index0;
+  logic             [              1:0][LOCAL_INDEX_W-1:0] s2_index1;
   local_slot_meta_t [              1:0]                    s2_meta;
   logic             [              1:0]                    s2_use;
 
@@ -77,18 +78,6 @@ module lvf_local
   logic             [              1:0]                    train_same;
   logic             [              1:0]                    useful_set;
   logic             [              1:0][LOCAL_ENTRY_W-1:0] useful_entry;
-
-  function automatic logic [9:0] reverse(logic [9:0] value);
-    logic [9:0] result;
-    for (int unsigned i = 0; i < 10; i++) result[i] = value[9-i];
-    return result;
-  endfunction
-
-  function automatic logic [LOCAL_ENTRY_W-1:0] reverse_entry(logic [LOCAL_ENTRY_W-1:0] value);
-    logic [LOCAL_ENTRY_W-1:0] result;
-    for (int unsigned i = 0; i < LOCAL_ENTRY_W; i++) result[i] = value[LOCAL_ENTRY_W-1-i];
-    return result;
-  endfunction
 
   // Each counter c counts as 2c + 1
   function automatic local_sum_t local_sum(local_ctr_t counter0, local_ctr_t counter1);
@@ -138,7 +127,8 @@ module lvf_local
       .s2_bit        (s2_bit),
       .s2_hit        (s2_hit),
       .s2_entry      (s2_entry_id),
-      .s2_history    (s2_history),
+      .s2_index0     (s2_index0),
+      .s2_index1     (s2_index1),
       .s1_ptr        (s1_ptr),
       .full          (full),
       .s3_override   (s3_override),
@@ -159,18 +149,15 @@ module lvf_local
       .alloc_entry   (alloc_entry)
   );
 
-  // s2: hash each slot's history and entry into both tables and sum the counters
+  // s2: read both tables at each slot's rows and sum the counters
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      logic [LOCAL_LEN-1:0] history;
       logic [LOCAL_ENTRY_W-1:0] entry;
       local_sum_t sum;
-      history = s2_history[k];
       entry = s2_entry_id[k];
       s2_meta[k] = '0;
-      s2_meta[k].index0 = history[9:0] ^ {4'b0, history[15:10]} ^ {entry, entry};
-      s2_meta[k].index1 = reverse(history[15:6]) ^ {history[5:0], 4'b0} ^
-          {reverse_entry(entry), entry};
+      s2_meta[k].index0 = s2_index0[k];
+      s2_meta[k].index1 = s2_index1[k];
       sum = local_sum(table0_q[s2_meta[k].index0], table1_q[s2_meta[k].index1]);
       s2_meta[k].hit = s2_hit[k];
       s2_meta[k].entry = entry;

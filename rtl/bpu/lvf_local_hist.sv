@@ -13,7 +13,8 @@ module lvf_local_hist
     input  logic        [1:0]                    s2_bit,
     output logic        [1:0]                    s2_hit,
     output logic        [1:0][LOCAL_ENTRY_W-1:0] s2_entry,
-    output logic        [1:0][    LOCAL_LEN-1:0] s2_history,
+    output logic        [1:0][LOCAL_INDEX_W-1:0] s2_index0,
+    output logic        [1:0][LOCAL_INDEX_W-1:0] s2_index1,
     output local_ptrs_t                          s1_ptr,
     output logic                                 full,
     input  logic                                 s3_override,
@@ -38,6 +39,8 @@ module lvf_local_hist
   typedef logic [LOCAL_PTR_W-1:0] local_ptr_t;
   typedef logic [LOCAL_ENTRY_W-1:0] local_entry_t;
   typedef logic [LOCAL_ENTRIES-1:0] entry_mask_t;
+  typedef logic [LOCAL_LEN-1:0] local_hist_t;
+  typedef logic [LOCAL_INDEX_W-1:0] local_index_t;
 
   // Entries
   logic         [LOCAL_ENTRIES-1:0]                  valid_q;
@@ -47,6 +50,15 @@ module lvf_local_hist
   local_ptrs_t                                       spec_q;
   local_ptrs_t                                       commit_q;
   local_entry_t                                      victim_q;
+
+  // Youngest outcomes of each entry, bit 0 the last appended
+  local_hist_t  [LOCAL_ENTRIES-1:0]                  recent_q;
+  logic                                              restored_q;
+  local_hist_t  [LOCAL_ENTRIES-1:0]                  recent_next;
+  local_hist_t  [LOCAL_ENTRIES-1:0]                  reread;
+  local_ptrs_t                                       undone;
+  local_index_t [LOCAL_ENTRIES-1:0]                  entry_index0;
+  local_index_t [LOCAL_ENTRIES-1:0]                  entry_index1;
 
   // s3 copy of what the s2 block appended
   logic         [              1:0]                  s3_hit_q;
@@ -80,6 +92,18 @@ module lvf_local_hist
   endfunction
   // verilator lint_on UNUSEDSIGNAL
 
+  function automatic logic [9:0] reverse(logic [9:0] value);
+    logic [9:0] result;
+    for (int unsigned i = 0; i < 10; i++) result[i] = value[9-i];
+    return result;
+  endfunction
+
+  function automatic local_entry_t reverse_entry(local_entry_t value);
+    local_entry_t result;
+    for (int unsigned i = 0; i < LOCAL_ENTRY_W; i++) result[i] = value[LOCAL_ENTRY_W-1-i];
+    return result;
+  endfunction
+
   function automatic local_entry_t encode(entry_mask_t mask);
     local_entry_t entry;
     entry = '0;
@@ -105,21 +129,29 @@ module lvf_local_hist
     end
   end
 
-  // Read the 16 youngest outcomes of each slot's entry
+  // Hash each entry's history and number into both pattern tables
+  always_comb begin
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      local_hist_t  history;
+      local_entry_t entry;
+      history = recent_q[e];
+      entry = LOCAL_ENTRY_W'(e);
+      entry_index0[e] = history[9:0] ^ {4'b0, history[15:10]} ^ {entry, entry};
+      entry_index1[e] = reverse(history[15:6]) ^ {history[5:0], 4'b0} ^
+          {reverse_entry(entry), entry};
+    end
+  end
+
+  // Select the rows of each slot's entry
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
-      logic [LOCAL_BUF_W-1:0] entry_buf;
-      local_ptr_t entry_ptr;
-      entry_buf = '0;
-      entry_ptr = '0;
+      s2_index0[k] = '0;
+      s2_index1[k] = '0;
       for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
         if (s2_match[k][e]) begin
-          entry_buf = entry_buf | buf_q[e];
-          entry_ptr = entry_ptr | spec_q[e];
+          s2_index0[k] = s2_index0[k] | entry_index0[e];
+          s2_index1[k] = s2_index1[k] | entry_index1[e];
         end
-      end
-      for (int unsigned i = 0; i < LOCAL_LEN; i++) begin
-        s2_history[k][i] = s2_hit[k] && entry_buf[local_ptr_t'(entry_ptr-local_ptr_t'(i+1))];
       end
     end
   end
@@ -150,6 +182,21 @@ module lvf_local_hist
     end
   end
 
+  // Read each buffer again where the s3 block's appends began
+  always_comb begin
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      undone[e] = spec_q[e];
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (s3_appended_q[k] && s3_entry_q[k] == LOCAL_ENTRY_W'(e)) begin
+          undone[e] = undone[e] - local_ptr_t'(1);
+        end
+      end
+      for (int unsigned i = 0; i < LOCAL_LEN; i++) begin
+        reread[e][i] = buf_q[e][local_ptr_t'(undone[e]-local_ptr_t'(i+1))];
+      end
+    end
+  end
+
   // Pick the update: a restart's pointers, else the s3 block again, else the
   // restart's bits a cycle late, else the s2 block. The restart's bits wait a
   // cycle to keep the address add and tag compare of the restart off the
@@ -162,13 +209,7 @@ module lvf_local_hist
     if (restart_valid) begin
       base = restart_ptr;
     end else if (s3_override) begin
-      for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
-        for (int unsigned k = 0; k < 2; k++) begin
-          if (s3_appended_q[k] && s3_entry_q[k] == LOCAL_ENTRY_W'(e)) begin
-            base[e] = base[e] - local_ptr_t'(1);
-          end
-        end
-      end
+      base = undone;
       for (int unsigned k = 0; k < 2; k++) begin
         write_app[k]   = s3_append[k] && s3_hit_q[k];
         write_bit[k]   = s3_bit[k];
@@ -195,6 +236,32 @@ module lvf_local_hist
         if (write_app[k] && write_entry[k] == LOCAL_ENTRY_W'(e)) count = count + local_ptr_t'(1);
       end
       spec_next[e] = base[e] + count;
+    end
+  end
+
+  // Shift the appends into the youngest outcomes. A restart leaves them stale
+  // for the next cycle, which has no block in s2 and reads them again from the
+  // buffer, as does an s3 override.
+  always_comb begin
+    for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
+      local_hist_t recent;
+      recent = (restored_q || s3_override) ? reread[e] : recent_q[e];
+      for (int unsigned k = 0; k < 2; k++) begin
+        if (write_app[k] && write_entry[k] == LOCAL_ENTRY_W'(e)) begin
+          recent = {recent[LOCAL_LEN-2:0], write_bit[k]};
+        end
+      end
+      recent_next[e] = recent;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      recent_q   <= '0;
+      restored_q <= 1'b0;
+    end else begin
+      recent_q   <= recent_next;
+      restored_q <= restart_valid;
     end
   end
 

@@ -10,11 +10,14 @@ module lvf_local_checker
     input logic                                               s3_override,
     input logic                                               restart_valid,
     input logic                                               pending,
+    input logic                                               restored,
     input logic        [LOCAL_ENTRIES-1:0]                    valid,
     input logic        [LOCAL_ENTRIES-1:0][  LOCAL_TAG_W-1:0] tags,
     input logic        [              1:0][LOCAL_ENTRIES-1:0] s2_match,
     input local_ptrs_t                                        spec_ptr,
-    input local_ptrs_t                                        commit_ptr
+    input local_ptrs_t                                        commit_ptr,
+    input logic        [LOCAL_ENTRIES-1:0][  LOCAL_BUF_W-1:0] buffer,
+    input logic        [LOCAL_ENTRIES-1:0][    LOCAL_LEN-1:0] recent
 );
 
   // Outcomes a block can leave in flight beyond the stall threshold
@@ -35,6 +38,12 @@ module lvf_local_checker
   assert property (@(posedge clk) rst_n && pending |-> !s2_block && !s3_override)
   else $error("lvf_local: restart bits beside a block in s2 or an s3 override");
 
+  // Check that the cycle after a restart, when the youngest outcomes are
+  // stale, has no block in s2 or s3
+  a_restored_alone :
+  assert property (@(posedge clk) rst_n && restored |-> !s2_block && !s3_override)
+  else $error("lvf_local: block in s2 or an s3 override right after a restart");
+
   // Check that no two entries hold one tag
   for (genvar e = 0; e < LOCAL_ENTRIES; e++) begin : g_entry
     for (genvar f = e + 1; f < LOCAL_ENTRIES; f++) begin : g_other
@@ -48,6 +57,20 @@ module lvf_local_checker
     assert property (@(posedge clk) rst_n |->
         LOCAL_PTR_W'(spec_ptr[e] - commit_ptr[e]) <= LOCAL_PTR_W'(IN_FLIGHT_MAX))
     else $error("lvf_local: entry %0d has more than %0d outcomes in flight", e, IN_FLIGHT_MAX);
+
+    // Read the 16 buffer bits below the pointer
+    logic [LOCAL_LEN-1:0] rotated;
+    always_comb begin
+      for (int unsigned i = 0; i < LOCAL_LEN; i++) begin
+        rotated[i] = buffer[e][LOCAL_PTR_W'(spec_ptr[e]-LOCAL_PTR_W'(i+1))];
+      end
+    end
+
+    // Check that the youngest outcomes equal the buffer read at the pointer
+    a_recent_equal :
+    assert property (@(posedge clk) rst_n && !restored |-> recent[e] == rotated)
+    else
+      $error("lvf_local: entry %0d youngest outcomes %h, buffer gives %h", e, recent[e], rotated);
   end
 
   // Check that each slot matches at most one entry
