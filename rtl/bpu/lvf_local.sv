@@ -47,7 +47,7 @@ module lvf_local
   local_choice_t    [LOCAL_ENTRIES-1:0]                    choice_q;
 
   // s2
-  vaddr_t           [              1:0]                    s2_addr;
+  offset_t          [              1:0]                    s2_offset;
   logic             [              1:0]                    s2_branch;
   logic             [              1:0]                    s2_append;
   logic             [              1:0]                    s2_bit;
@@ -108,7 +108,7 @@ module lvf_local
     logic [1:0] taken;
     taken = slot_taken(s2_entry, s2_dir);
     for (int unsigned k = 0; k < 2; k++) begin
-      s2_addr[k]   = s2_pc + VADDR_W'({s2_entry.slot[k].offset, 1'b0});
+      s2_offset[k] = s2_entry.slot[k].offset;
       s2_branch[k] = s2_ftb_hit && s2_entry.slot[k].valid && s2_entry.slot[k].kind == CFI_BRANCH;
     end
     s2_append[0] = s2_branch[0];
@@ -121,7 +121,8 @@ module lvf_local
       .clk           (clk),
       .rst_n         (rst_n),
       .s2_block      (s2_block),
-      .s2_addr       (s2_addr),
+      .s2_pc         (s2_pc),
+      .s2_offset     (s2_offset),
       .s2_branch     (s2_branch),
       .s2_append     (s2_append),
       .s2_bit        (s2_bit),

@@ -7,7 +7,8 @@ module lvf_local_hist
     input  logic                                 clk,
     input  logic                                 rst_n,
     input  logic                                 s2_block,
-    input  vaddr_t      [1:0]                    s2_addr,
+    input  vaddr_t                               s2_pc,
+    input  offset_t     [1:0]                    s2_offset,
     input  logic        [1:0]                    s2_branch,
     input  logic        [1:0]                    s2_append,
     input  logic        [1:0]                    s2_bit,
@@ -66,6 +67,9 @@ module lvf_local_hist
   local_entry_t [              1:0]                  s3_entry_q;
 
   entry_mask_t  [              1:0]                  s2_match;
+  logic         [              1:0]                  s2_carry;
+  offset_t      [              1:0]                  s2_low;
+  local_tag_t   [              1:0]                  s2_upper_tag;
   entry_mask_t  [              1:0]                  restart_match;
   entry_mask_t  [              1:0]                  train_match;
   logic         [              1:0]                  restart_hit;
@@ -113,11 +117,39 @@ module lvf_local_hist
     return entry;
   endfunction
 
-  // Match every looked-up address against the tags
+  // Add each slot's offset to the low PC bits, and fold the upper PC bits
+  // into a tag for either carry out of them
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      {s2_carry[k], s2_low[k]} = {1'b0, s2_pc[OFFSET_W:1]} + {1'b0, s2_offset[k]};
+    end
+    for (int unsigned c = 0; c < 2; c++) begin
+      vaddr_t upper;
+      upper = s2_pc + VADDR_W'({c[0], {OFFSET_W{1'b0}}, 1'b0});
+      upper[OFFSET_W:0] = '0;
+      s2_upper_tag[c] = local_tag(upper);
+    end
+  end
+
+  // Match the s2 slots for both carries and let the carry pick. The low bits
+  // of a slot address only reach the low tag bits, so the two compares need
+  // not wait for the add.
   always_comb begin
     for (int unsigned k = 0; k < 2; k++) begin
       for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
-        s2_match[k][e]      = valid_q[e] && tag_q[e] == local_tag(s2_addr[k]);
+        logic [1:0] hit;
+        for (int unsigned c = 0; c < 2; c++) begin
+          hit[c] = valid_q[e] && (tag_q[e] ^ s2_upper_tag[c]) == local_tag_t'(s2_low[k]);
+        end
+        s2_match[k][e] = hit[s2_carry[k]];
+      end
+    end
+  end
+
+  // Match the restart and training addresses against the tags
+  always_comb begin
+    for (int unsigned k = 0; k < 2; k++) begin
+      for (int unsigned e = 0; e < LOCAL_ENTRIES; e++) begin
         restart_match[k][e] = valid_q[e] && tag_q[e] == local_tag(restart_addr[k]);
         train_match[k][e]   = valid_q[e] && tag_q[e] == local_tag(train_addr[k]);
       end
