@@ -70,7 +70,7 @@ module lvf_local_checker
     a_recent_equal :
     assert property (@(posedge clk) rst_n && !restored |-> recent[e] == rotated)
     else
-      $error("lvf_local: entry %0d youngest outcomes %h, buffer gives %h", e, recent[e], rotated);
+      $error("lvf_local: entry %0d holds %h, buffer %h", e, $sampled(recent[e]), $sampled(rotated));
   end
 
   // Check that each slot matches at most one entry
