@@ -437,7 +437,9 @@ at ``spec_ptr`` and ``rev`` the bit reversal:
 * ``index0 = w[9:0] ^ {4'b0, w[15:10]} ^ {e, e}``,
 * ``index1 = rev(w[15:6]) ^ {w[5:0], 4'b0} ^ {rev(e), e}``.
 
-Both slots read the history before the block. With ``c0 = LT0[index0]`` and
+Both slots read the history before the block. Each entry keeps w in
+``recent_q``, stale only in the cycle after a restart, which has no block in
+s2 or s3. With ``c0 = LT0[index0]`` and
 ``c1 = LT1[index1]`` (1,024 signed 3-bit counters each, flops), the local
 direction is ``sum = (2 c0 + 1) + (2 c1 + 1) >= 0``, confident when ``sum``
 is nonzero. It replaces the s3 direction when confident, ``choice`` is 0 or
@@ -670,5 +672,3 @@ Limitations
 
 * The local history tracks 32 branches that TAGE-SC mispredicted, from their
   first commit, and branches of one ``ltag`` share an entry.
-* The local lookup meets the clock by 43 ps in ``make synth-lvf_bpu``, and
-  ``make synth`` has not been run with it.

@@ -182,9 +182,12 @@ L2    Pattern table conflicts leave   critical  Tables are indexed by entry     
       unconfident on 8.8% of                    wrong or below 4, and are       branches of random periods
       predictions.                              confident when it is not 0.
 
-L3    The s2 lookup adds up to about  critical  The lookup starts from the s2   ``make synth-lvf_bpu``
-      3.3 ns in series, past the 3.0            registers, and training and     meets the clock, the local
-      ns cycle.                                 restart each get a register.    lookup by 43 ps
+L3    The s2 lookup adds up to about  critical  Each entry keeps its 16         ``make synth-lvf_bpu``
+      3.3 ns in series, past the 3.0            youngest outcomes in a          meets the clock, the local
+      ns cycle.                                 register, both carries of the   lookup by 286 ps
+                                                slot address are matched, and
+                                                training and restart each get
+                                                a register.
 
 L4    Training pairs slot k's meta    major     The meta keeps each slot's      not yet run (a branch that
       with packet slot k, so a                  branch flag and offset, and a   changes slots in flight)

@@ -14,7 +14,7 @@ The columns are ``id`` (``M`` and three digits), ``unit`` (the folder under
 (``control`` or ``data``) and ``test``. Rows are committed before they run
 and only appended, so a number is never reused (``last_drawn.txt`` keeps the
 last). A row leaves only when its copy does not build (M007, M052) or its line is
-gone (M004, M017, M021, M031, M033).
+gone (M004, M017, M021, M031, M033, M050).
 When ``line`` no longer holds ``old`` but ``old`` occurs once in the file,
 the row applies there. Otherwise it fails as stale, and its line number
 is moved by hand to the line that holds the same statement (M009, M011,
@@ -76,8 +76,8 @@ one row.
 Results
 -------
 
-In ``make mutants``, 48 of the 51 rows are killed, 2 are proved equivalent
-and 1 is waived.
+In ``make mutants``, 53 of the 56 rows are killed, 2 are proved equivalent
+and 1 is waived. M047, M048 and M059 to M064 were run alone.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.

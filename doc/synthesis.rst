@@ -51,15 +51,16 @@ Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. The runs were made on the RTL of this release.
+loads by fan-out. The ``lvf_top`` figures predate the local lookup's
+per-entry history registers.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
 =================  ========  =======  ==========  ===============================
 ``lvf_top``        832,867   153,028  -653        micro-op cache ``u1_vaddr`` to
                                                   the data macro's address pins
-``lvf_bpu``        263,449   47,114   -70         ``s2_pc_q`` to the local
-                                                  predictor's s3 registers
+``lvf_bpu``        272,986   47,627   49          ``ftq.restart`` port to the
+                                                  return stack state
 ``lvf_ftq``        243,867   51,042   -122        back-end redirect port to
                                                   ``u_redirect.restart_data``
 ``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
@@ -82,15 +83,14 @@ Known issues
 
 1. The block misses 333 MHz. The micro-op cache's U1 stage selects the hit
    way, the skip form and the written-way exclusion before the data RAM
-   address, the writable counters merge the APB write into the 64-bit
-   increment in the access cycle, and the local predictor reads a 16-bit
-   history by a rotate of its entry's buffer and a 1,024-row table in s2.
-   Each must be split over two cycles or precomputed in the RTL.
+   address, and the writable counters merge the APB write into the 64-bit
+   increment in the access cycle. Each must be split over two cycles or
+   precomputed in the RTL.
 2. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-3. The FTQ and the BPU also miss alone, on paths whose input ports have the
-   full 600 ps budget in the unit run.
+3. The FTQ also misses alone, on paths whose input ports have the full
+   600 ps budget in the unit run.
 4. Synthesis warns that the FTB ways' address copies share the gates that
    read their bank's write buffer, which is off the s1 loop, and that the
    FTQ's kept copy of the back-end fire takes the flush port's name. Both

@@ -79,9 +79,10 @@ named beside it, on the RTL of this commit.
 Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
 corner by 653 ps before layout (`make synth`): the micro-op cache's data
 read address, the counter write from the APB and the local predictor's s2
-lookup are each longer than a cycle. The commit unit, fetch memory side and
-instruction buffer meet it alone (`make synth-UNIT`). The tables are in
-`doc/synthesis.rst`.
+lookup are each longer than a cycle. That run predates the local lookup's
+per-entry history registers. The BPU, commit unit, fetch memory side and
+instruction buffer meet it alone (`make synth-UNIT`), the local lookup by
+286 ps. The tables are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
 config and SDC (`syn/layout`), because the block is about 810,000 cells, and
@@ -109,7 +110,7 @@ request queue's deferred kills and micro-op verdicts (a served request is
 never replayed and leaves from the head, a parked one replays only after its
 verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
-for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 51 rows of the mutant table, 48 are
+for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 56 rows of the mutant table, 53 are
 killed by their tests, two are proved equivalent and one is waived with
 its reason (`make mutants`, `doc/mutants.rst`).
 
@@ -189,8 +190,8 @@ Misses and weaknesses:
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
-  The micro-op cache's U1 stage, the counter write and the local
-  predictor's s2 lookup must each be split over two cycles.
+  The micro-op cache's U1 stage and the counter write must each be split
+  over two cycles.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
