@@ -14,7 +14,7 @@ The columns are ``id`` (``M`` and three digits), ``unit`` (the folder under
 (``control`` or ``data``) and ``test``. Rows are committed before they run
 and only appended, so a number is never reused (``last_drawn.txt`` keeps the
 last). A row leaves only when its copy does not build (M007, M052, M059) or its line is
-gone (M004, M017, M021, M031, M033).
+gone (M004, M017, M021, M031, M033, M050).
 When ``line`` no longer holds ``old`` but ``old`` occurs once in the file,
 the row applies there. Otherwise it fails as stale, and its line number
 is moved by hand to the line that holds the same statement (M009, M011,
@@ -77,9 +77,9 @@ one row.
 Results
 -------
 
-In ``make mutants``, 48 of the 51 rows up to M058 are killed, 2 are proved
-equivalent and 1 is waived. Of M060 to M064, each run by
-``make build/mutants/ID/result``, 4 are killed and 1 is proved equivalent.
+In ``make mutants``, 57 of the 61 rows are killed, 3 are proved equivalent
+and 1 is waived. M060 to M070 were drawn and first run before they were
+committed, against the rule above.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.
