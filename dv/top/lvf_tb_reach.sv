@@ -11,6 +11,8 @@ module lvf_tb_reach
     input logic [7:0][63:0]      dlv_pc,
     input logic [7:0][6:0]       dlv_ftq_ptr,
     input logic [7:0][3:0]       dlv_ftq_offset,
+    input logic [7:0][31:0]      dlv_inst,
+    input logic [7:0][1:0]       dlv_fusion,
     input logic [7:0]            dlv_exc_valid,
     input logic [7:0][3:0]       dlv_exc_cause,
     input logic [7:0]            dlv_exc_second_half,
@@ -86,6 +88,21 @@ module lvf_tb_reach
     int          count;
   } cut_t;
 
+  // Blocks whose stale FTB entry ends them inside a fused pair
+  typedef struct {
+    string       name;
+    int          fusion;
+    bit          cut;
+    longint      block;
+    longint      pair;
+    longint      second;
+    longint      after;
+    bit          armed;
+    int          firsts;
+    int          count;
+    int          splits;
+  } pair_end_t;
+
   string       kind = "";
   int          verbosity = 0;
   bit          data_at_request = 0;
@@ -102,6 +119,14 @@ module lvf_tb_reach
 
   // Scenario state and counts
   cut_t        cuts[$];
+  pair_end_t   pair_ends[$];
+  int          op_fusion[int];
+  bit          op_fusible[int];
+  int          pair_last_ptr = -1;
+  longint      pair_last_pc = -1;
+  int          pair_last_offset = 0;
+  int          pair_last_fusion = 0;
+  bit          pair_last_fusible = 0;
   longint      sym_block = -1;
   longint      sym_branch = -1;
   longint      sym_taken = -1;
@@ -166,6 +191,25 @@ module lvf_tb_reach
           cuts.push_back(cut);
         end
       end
+      "pair_end": begin
+        string names[6] = '{"pair_first", "pair_second", "pair_jump", "pair_shift", "pair_rvc", "pair_cut"};
+        int kinds[6] = '{1, 1, 2, 3, 1, 1};
+        foreach (names[i]) begin
+          pair_end_t pair_end;
+          pair_end.name = names[i];
+          pair_end.fusion = kinds[i];
+          pair_end.cut = names[i] == "pair_cut";
+          pair_end.block = symbol({names[i], "_block"});
+          pair_end.pair = symbol({names[i], "_pair"});
+          pair_end.second = symbol({names[i], "_second"});
+          pair_end.after = symbol({names[i], "_after"});
+          pair_end.armed = 0;
+          pair_end.firsts = 0;
+          pair_end.count = 0;
+          pair_end.splits = 0;
+          pair_ends.push_back(pair_end);
+        end
+      end
       "spill_override": begin
         sym_block = symbol("override_block");
         sym_branch = symbol("override_branch");
@@ -179,6 +223,13 @@ module lvf_tb_reach
       default: tb_error($sformatf("reach: unknown scenario %s", kind));
     endcase
   endtask
+
+  // Return 1 for a lui, auipc or slli with rd not x0, which can start a fused pair
+  function automatic bit first_of_pair(logic [31:0] inst);
+    if (inst[11:7] == 5'd0) return 0;
+    return inst[6:0] == 7'b0110111 || inst[6:0] == 7'b0010111 ||
+           inst[6:0] == 7'b0010011 && inst[14:12] == 3'b001;
+  endfunction
 
   // Return 1 when pc is not canonical in Sv39 and does not fit in 50 bits
   function automatic bit beyond_fifty_bits(logic [63:0] pc);
@@ -204,6 +255,8 @@ module lvf_tb_reach
     int k = key(ptr, offset);
     op_pc[k] = pc;
     op_asid[k] = context_asid;
+    op_fusion[k] = int'(dlv_fusion[lane]);
+    op_fusible[k] = first_of_pair(dlv_inst[lane]);
     fault_key.delete(k);
 
     // Note the start of the entry delivered just before this one
@@ -245,6 +298,34 @@ module lvf_tb_reach
     pc = op_pc[k];
 
     case (kind)
+      "pair_end": begin
+        // Judge the first entry of each block after a fence.i as the next entry commits
+        if (pair_last_ptr >= 0 && ptr != pair_last_ptr) begin
+          longint last_start = pair_last_pc - 2 * pair_last_offset;
+          foreach (pair_ends[i]) begin
+            // Refuse a pair split over two entries
+            if (pair_last_pc == pair_ends[i].pair && pair_last_fusible && pc == pair_ends[i].second) begin
+              pair_ends[i].splits++;
+              tb_error($sformatf("reach: %s pair at %h split: its entry ended at the first instruction, next entry at %h",
+                                 pair_ends[i].name, pair_last_pc, pc));
+            end
+            if (!pair_ends[i].armed || last_start != pair_ends[i].block) continue;
+            pair_ends[i].armed = 0;
+            pair_ends[i].firsts++;
+            if (pair_last_pc == pair_ends[i].pair && pair_last_fusion == pair_ends[i].fusion &&
+                pc == pair_ends[i].after && offset == 0)
+              pair_ends[i].count++;
+            if (verbosity > 0)
+              $display("reach: %0d %s entry ended by %h fusion %0d, next op %h offset %0d", now, pair_ends[i].name,
+                       pair_last_pc, pair_last_fusion, pc, offset);
+          end
+        end
+        pair_last_ptr = ptr;
+        pair_last_pc = pc;
+        pair_last_offset = offset;
+        pair_last_fusion = op_fusion.exists(k) ? op_fusion[k] : 0;
+        pair_last_fusible = op_fusible.exists(k) ? op_fusible[k] : 0;
+      end
       "stale_fall_through": begin
         foreach (cuts[i]) begin
           if (pc == cuts[i].after && offset == 0 && cuts[i].stale_seen && op_previous_start.exists(k) &&
@@ -280,6 +361,9 @@ module lvf_tb_reach
     context_asid = int'(rd_satp_asid);
     last_ptr = -1;
     case (kind)
+      "pair_end": begin
+        if (rd_kind && rd_fence_i) foreach (pair_ends[i]) pair_ends[i].armed = 1;
+      end
       "spill_override": begin
         redirect_pending = rd_target == 64'(sym_block);
         pending_after_taken = last_taken;
@@ -429,6 +513,9 @@ module lvf_tb_reach
       foreach (reads[i]) reads[i].busy = 0;
       op_pc.delete();
       op_previous_start.delete();
+      op_fusion.delete();
+      op_fusible.delete();
+      pair_last_ptr = -1;
       last_ptr = -1;
       context_asid = 0;
       redirect_pending = 0;
@@ -445,8 +532,40 @@ module lvf_tb_reach
   end
 
   // Print what the scenario reached, and fail when it reached nothing
+  // Read the low word of a performance counter
+  task automatic read_counter(input logic [11:0] addr, output longint value);
+    logic [31:0] data;
+    bit slverr;
+    tb.apb.read(addr, data, slverr);
+    if (slverr) tb_error($sformatf("reach: counter at %h answered with PSLVERR", addr));
+    value = longint'(data);
+  endtask
+
   task automatic report();
     case (kind)
+      "pair_end": begin
+        longint false_hits, cut_ends;
+        int taken_total = 0, cut_total = 0;
+        foreach (pair_ends[i]) begin
+          $display("reached: %s blocks at %h ended after the fused pair at %h (kind %0d) on a stale %s: %0d of %0d first runs after fence.i",
+                   pair_ends[i].name, pair_ends[i].block, pair_ends[i].pair, pair_ends[i].fusion,
+                   pair_ends[i].cut ? "fall-through" : "taken offset", pair_ends[i].count, pair_ends[i].firsts);
+          if (pair_ends[i].count == 0)
+            tb_error($sformatf("reach: %s never ended after its fused pair on a stale prediction", pair_ends[i].name));
+          if (pair_ends[i].cut) cut_total += pair_ends[i].count;
+          else taken_total += pair_ends[i].count;
+        end
+        if (!rst_n) begin
+          tb_error("reach: the run ended in reset, counters not read");
+        end else begin
+          read_counter(12'h148, false_hits);
+          read_counter(12'h168, cut_ends);
+          $display("reached: IFU_FALSE_HITS %0d for %0d stale taken offsets in a pair, IFU_CUT_ENDS %0d for %0d stale fall-throughs in a pair",
+                   false_hits, taken_total, cut_ends, cut_total);
+          if (false_hits < taken_total) tb_error("reach: IFU_FALSE_HITS is below the false hits of the pairs");
+          if (cut_ends < cut_total) tb_error("reach: IFU_CUT_ENDS is below the cut ends of the pairs");
+        end
+      end
       "stale_fall_through": begin
         foreach (cuts[i]) begin
           $display("reached: %s blocks at %h cut after a stale fall-through to %h: %0d", cuts[i].name,
