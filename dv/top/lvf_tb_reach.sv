@@ -303,8 +303,9 @@ module lvf_tb_reach
         if (pair_last_ptr >= 0 && ptr != pair_last_ptr) begin
           longint last_start = pair_last_pc - 2 * pair_last_offset;
           foreach (pair_ends[i]) begin
-            // Refuse a pair split over two entries
-            if (pair_last_pc == pair_ends[i].pair && pair_last_fusible && pc == pair_ends[i].second) begin
+            // Refuse a pair split over two entries while fusion is on
+            if (tb.ctrl_value[CTRL_FUSION] && pair_last_pc == pair_ends[i].pair && pair_last_fusible &&
+                pc == pair_ends[i].second) begin
               pair_ends[i].splits++;
               tb_error($sformatf("reach: %s pair at %h split: its entry ended at the first instruction, next entry at %h",
                                  pair_ends[i].name, pair_last_pc, pc));
