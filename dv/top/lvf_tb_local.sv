@@ -88,6 +88,16 @@ module lvf_tb_local
 
   longint      cycles_compared = 0;
   longint      restarts = 0;
+
+  // Branch offsets each block start has shown in slot 1, and those of them
+  // later found in slot 0
+  string       reach = "";
+  logic [15:0] slot1_branches[longint];
+  logic [15:0] moved_branches[longint];
+  longint      lookups_moved = 0;
+  longint      restarts_moved = 0;
+  longint      restarts_slot1_first = 0;
+  longint      restarts_branch_ahead = 0;
   longint      packets = 0;
   int          mismatches = 0;
 
@@ -121,7 +131,37 @@ module lvf_tb_local
   initial begin
     lvf_local_ref_power_up();
     lvf_tb_local_pkg::monitors++;
+    void'($value$plusargs("local_reach=%s", reach));
   end
+
+  // Note branches that move from slot 1 into slot 0 of their block's entry
+  task automatic follow_slots();
+    longint pc = longint'(s2_pc);
+    if (!s2_ftb_hit) return;
+    if (s2_entry.slot[0].valid && s2_entry.slot[0].kind == CFI_BRANCH && slot1_branches.exists(pc) &&
+        slot1_branches[pc][s2_entry.slot[0].offset]) begin
+      if (!moved_branches.exists(pc)) moved_branches[pc] = '0;
+      moved_branches[pc][s2_entry.slot[0].offset] = 1'b1;
+      lookups_moved++;
+    end
+    if (s2_entry.slot[1].valid && s2_entry.slot[1].kind == CFI_BRANCH) begin
+      if (!slot1_branches.exists(pc)) slot1_branches[pc] = '0;
+      slot1_branches[pc][s2_entry.slot[1].offset] = 1'b1;
+    end
+  endtask
+
+  // Count restarts by where their bits come from
+  task automatic count_restart_shape();
+    longint pc = longint'(restart_start_pc);
+    bit below0 = restart_slot_valid[0] && restart_slot_offset[0] < restart_cfi_offset;
+    bit below1 = restart_slot_valid[1] && restart_slot_offset[1] < restart_cfi_offset;
+    if (restart_slot_valid[0] && moved_branches.exists(pc) && moved_branches[pc][restart_slot_offset[0]])
+      restarts_moved++;
+    if (below1 && !below0) restarts_slot1_first++;
+    if (restart_cfi_valid && restart_cfi_kind == CFI_BRANCH && restart_slot_valid[0] &&
+        restart_slot_offset[0] > restart_cfi_offset)
+      restarts_branch_ahead++;
+  endtask
 
   always @(posedge clk) begin
     bit     [191:0] exp_s1_ptr;
@@ -163,6 +203,7 @@ module lvf_tb_local
 
       // A block in s2 was enqueued last cycle with that cycle's s1_ptr
       if (s2_block) begin
+        follow_slots();
         s3_key = key_of(s2_pc, s1_ptr_before);
         looked_up[s3_key] = 1'b1;
         s3_pending = 1'b1;
@@ -171,6 +212,7 @@ module lvf_tb_local
       // A restart names a block that was looked up, with its snapshot
       if (restart_valid) begin
         restarts++;
+        count_restart_shape();
         if (!looked_up.exists(key_of(restart_start_pc, restart_ptr)))
           mismatch($sformatf("restart at %h with a snapshot that no lookup of that block had", restart_start_pc));
       end
@@ -193,6 +235,12 @@ module lvf_tb_local
     $display("local: %0d cycles compared with the model, %0d restarts and %0d packets matched to lookups, %0d mismatches",
              cycles_compared, restarts, packets, mismatches);
     if (packets == 0 || restarts == 0) $error("local: no packet or no restart was seen, so the checks did not run");
+    $display("local: lookups with a slot 0 branch that was in slot 1 %0d, restarts of such an entry %0d",
+             lookups_moved, restarts_moved);
+    $display("local: restarts with a bit of slot 1 alone ahead of the cfi %0d, with the cfi branch ahead of slot 0 %0d",
+             restarts_slot1_first, restarts_branch_ahead);
+    if (reach == "moved" && restarts_moved == 0)
+      $error("local: no restart of a block whose slot 0 branch was in slot 1 before");
   end
 
 endmodule

@@ -198,3 +198,6 @@ $(call lvf_top_local_test,top_local_direction,direction,1,+resolve_min=0 +resolv
 $(call lvf_top_local_test,top_local_patterns,patterns,1,+resolve_max=20 +replay_permille=5 +stall_pct=10)
 $(call lvf_top_local_test,top_local_random,random_1,1 2,+stall_pct=20 +commit_stall_pct=20 +replay_permille=10 +ctrl_toggle_permille=4)
 $(call lvf_top_local_test,top_local_full_queue,loops,1,+full_queue_every=1500 +resolve_max=20)
+# Branches removed from slot 0 or learned ahead of slot 0 by code rewritten
+# after fence.i, so that restarts find the block's branches in other slots
+$(call lvf_top_local_test,top_local_slots,local_slots,1 2,+local_reach=moved +resolve_max=20 +replay_permille=5)
