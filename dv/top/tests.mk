@@ -201,3 +201,14 @@ $(call lvf_top_local_test,top_local_full_queue,loops,1,+full_queue_every=1500 +r
 # Branches removed from slot 0 or learned ahead of slot 0 by code rewritten
 # after fence.i, so that restarts find the block's branches in other slots
 $(call lvf_top_local_test,top_local_slots,local_slots,1 2,+local_reach=moved +resolve_max=20 +replay_permille=5)
+
+# A cold jump chain whose every jump is found by the check stage, with line
+# fills from a slow L2 around the IFU redirects. The monitor, bound to the
+# IFU's memory-side port, needs a redirect target that mem.req_ready refused
+# and so was held by the IFU.
+define lvf_top_hold_test_rules
+$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+LVF_TOP_TESTS += $1
+endef
+$(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=any +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
