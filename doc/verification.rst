@@ -120,7 +120,12 @@ Monitor                                           Fails when
 ``lvf_tb_counters``                               a counter leaves its exact count or bounds
 ``lvf_tb_uop``, ``lvf_tb_evict``                  too few ``UOP_HITS`` per pass, or a hot
                                                   line read after eviction
+``lvf_tb_fetch_hold`` (``top_fetch_hold``)        no IFU redirect or back-end flush had its
+                                                  target refused by ``mem.req_ready``
 ================================================= ==========================================
+
+``lvf_tb_fetch_hold`` is bound to ``lvf_ifu`` and reads its ``ftq`` and
+``mem`` ports, so it is compiled for that test alone.
 
 The micro-op cache's tag word ``set`` holds way w from bit 64w, and data
 word ``{set, way[1:0]}`` of bank ``way[2]`` holds op k from bit 135k, each
@@ -133,6 +138,9 @@ In the ``top_local_*`` tests, ``lvf_tb_local`` runs the unit testbench's
 model beside ``lvf_local`` and compares ``full``, ``s1_ptr`` (outside
 restart and override cycles), ``s3_taken`` and ``s3_meta``. Every restart
 and packet must carry the start, snapshot and meta of a lookup of its block.
+``top_local_slots`` rewrites blocks after ``fence.i`` so that a branch moves
+from slot 1 to slot 0 of its block's FTB entry, as seen at the unit's s2
+lookups, and must restart such a block at least once.
 
 Measurements
 ------------
@@ -204,6 +212,12 @@ Tests                                                     Reach
                                                           before a trained loop
 ``top_uop_reset``, ``_full_stall``, ``_collide``          reset, full queue (U6), a replay as U3 decides
 ``top_uop_evict``, ``_parity_*``                          eviction, a parity drop and refill
+``top_pair_end``                                          stale taken offsets and fall-throughs inside
+                                                          a fused pair of each kind, ended after the
+                                                          pair and counted in ``IFU_FALSE_HITS`` or
+                                                          ``IFU_CUT_ENDS``, with no pair split
+``top_fetch_hold``                                        IFU redirects of a cold jump chain among line
+                                                          fills, for a held redirect fetch
 the other ``top_*`` tests                                 see Measurements and Local history
 ========================================================= ==============================================
 
@@ -273,5 +287,10 @@ Limits
 * No flip meets a fill or a kill, or hits a word twice.
 * Counter high words stay 0, memory-side and micro-op counters are checked
   against bounds, and micro-op hits per window, not per block.
+* The saturation of ``PARITY_ERRORS`` is not tested. The register is
+  read-only and resets to 0, so it cannot be preset, and reaching 0xFFFFFFFF
+  takes at least 2^31 cycles of parity events.
+* No test reaches a held redirect fetch (``top_fetch_hold`` is a known
+  issue).
 * ``make vl-test`` matched ``make test`` only on the 60 top-level runs
   that precede the return stack, TAGE-SC and ITTAGE tests.
