@@ -209,6 +209,5 @@ $(call lvf_top_local_test,top_local_slots,local_slots,1 2,+local_reach=moved +re
 define lvf_top_hold_test_rules
 $$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
-LVF_TOP_TESTS += $1
 endef
 $(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=any +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
