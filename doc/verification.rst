@@ -141,6 +141,9 @@ and packet must carry the start, snapshot and meta of a lookup of its block.
 ``top_local_slots`` rewrites blocks after ``fence.i`` so that a branch moves
 from slot 1 to slot 0 of its block's FTB entry, as seen at the unit's s2
 lookups, and must restart such a block at least once.
+``top_local_pair_end`` runs the fused pair program, in which a false hit on
+a pair after a stale ``jal`` restarts a block whose slot 0 is empty and whose
+slot 1 lies before the resolved offset, and needs one such restart.
 
 Measurements
 ------------
@@ -212,7 +215,7 @@ Tests                                                     Reach
                                                           before a trained loop
 ``top_uop_reset``, ``_full_stall``, ``_collide``          reset, full queue (U6), a replay as U3 decides
 ``top_uop_evict``, ``_parity_*``                          eviction, a parity drop and refill
-``top_pair_end``                                          stale taken offsets and fall-throughs inside
+``top_pair_end``                                          stale branches, jumps and fall-throughs inside
                                                           a fused pair of each kind, ended after the
                                                           pair and counted in ``IFU_FALSE_HITS`` or
                                                           ``IFU_CUT_ENDS``, with no pair split

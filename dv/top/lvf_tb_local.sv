@@ -241,6 +241,8 @@ module lvf_tb_local
              restarts_slot1_first, restarts_branch_ahead);
     if (reach == "moved" && restarts_moved == 0)
       $error("local: no restart of a block whose slot 0 branch was in slot 1 before");
+    if (reach == "slot1" && restarts_slot1_first == 0)
+      $error("local: no restart whose first bit came from slot 1");
   end
 
 endmodule

@@ -192,8 +192,8 @@ module lvf_tb_reach
         end
       end
       "pair_end": begin
-        string names[6] = '{"pair_first", "pair_second", "pair_jump", "pair_shift", "pair_rvc", "pair_cut"};
-        int kinds[6] = '{1, 1, 2, 3, 1, 1};
+        string names[7] = '{"pair_first", "pair_second", "pair_jump", "pair_shift", "pair_rvc", "pair_jal", "pair_cut"};
+        int kinds[7] = '{1, 1, 2, 3, 1, 1, 1};
         foreach (names[i]) begin
           pair_end_t pair_end;
           pair_end.name = names[i];

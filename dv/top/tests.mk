@@ -201,6 +201,9 @@ $(call lvf_top_local_test,top_local_full_queue,loops,1,+full_queue_every=1500 +r
 # Branches removed from slot 0 or learned ahead of slot 0 by code rewritten
 # after fence.i, so that restarts find the block's branches in other slots
 $(call lvf_top_local_test,top_local_slots,local_slots,1 2,+local_reach=moved +resolve_max=20 +replay_permille=5)
+# False hits of fused pairs after a stale jal, which restart blocks with slot 0
+# empty and slot 1 ahead of the resolved offset
+$(call lvf_top_local_test,top_local_pair_end,pair_end,1,+reach=pair_end +local_reach=slot1 +stall_pct=10 +resolve_max=20)
 
 # A cold jump chain whose every jump is found by the check stage, with line
 # fills from a slow L2 around the IFU redirects. The monitor, bound to the

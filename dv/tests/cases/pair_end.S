@@ -23,6 +23,22 @@
   .endr
 .endm
 
+// A jal at parcel 4, which the FTB keeps in slot 1 with slot 0 empty
+.macro image_jal4
+  addi a1, a1, 1          // 0
+  addi a1, a1, 1          // 2
+  jal zero, 1f            // 4
+  addi a2, a2, 1          // 6
+  addi a2, a2, 1          // 8
+  ret                     // 10
+1:
+  addi a3, a3, 1          // 12
+  ret                     // 14
+  .rept 8
+  nop
+  .endr
+.endm
+
 // lui and addi at parcels 4 and 6, the taken offset on the first
 .macro image_lui_first
   addi a1, a1, 1          // 0
@@ -153,11 +169,11 @@
   bnez s1, 1b
 .endm
 
-// Train the block on the branch image, then run the pair image on the stale entry
-.macro taken_case name, image
+// Train the block on an old image, then run the pair image on the stale entry
+.macro taken_case name, old, image
   la a0, \name\()_block
   li a3, 0
-  load_image branch4
+  load_image \old
   run_block TRAIN_CALLS
   li t0, TRAIN_CALLS
   bne a3, t0, fail
@@ -178,11 +194,12 @@ main:
 
 round:
   // Taken offsets on the first or second instruction of a pair
-  taken_case pair_first, lui_first
-  taken_case pair_second, lui_second
-  taken_case pair_jump, auipc_jalr
-  taken_case pair_shift, shift
-  taken_case pair_rvc, rvc
+  taken_case pair_first, branch4, lui_first
+  taken_case pair_second, branch4, lui_second
+  taken_case pair_jump, branch4, auipc_jalr
+  taken_case pair_shift, branch4, shift
+  taken_case pair_rvc, branch4, rvc
+  taken_case pair_jal, jal4, lui_first
 
   // Train the three-branch entry, one branch at a time
   la a0, pair_cut_block
@@ -223,6 +240,7 @@ copy_image:
   // must follow the pair in the next entry
   .balign 64
   .globl pair_first_block, pair_second_block, pair_jump_block, pair_shift_block, pair_rvc_block, pair_cut_block
+  .globl pair_jal_block
 pair_first_block:
   .fill 16, 4, 0x00000013
 pair_second_block:
@@ -234,6 +252,8 @@ pair_shift_block:
 pair_rvc_block:
   .fill 16, 4, 0x00000013
 pair_cut_block:
+  .fill 16, 4, 0x00000013
+pair_jal_block:
   .fill 16, 4, 0x00000013
 
   .globl pair_first_pair, pair_first_after, pair_second_pair, pair_second_after
@@ -259,11 +279,17 @@ pair_cut_block:
   .set pair_cut_pair, pair_cut_block + 20
   .set pair_cut_second, pair_cut_block + 24
   .set pair_cut_after, pair_cut_block + 28
+  .globl pair_jal_pair, pair_jal_second, pair_jal_after
+  .set pair_jal_pair, pair_jal_block + 8
+  .set pair_jal_second, pair_jal_block + 12
+  .set pair_jal_after, pair_jal_block + 16
 
   .section .rodata
   .balign 64
 branch4:
   image_branch4
+jal4:
+  image_jal4
 lui_first:
   image_lui_first
 lui_second:

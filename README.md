@@ -238,12 +238,13 @@ Misses and weaknesses:
   (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
   them out. The top-level tests reach both pieces.
 - `make coverage` left 20 lines and 20 branches unreached
-  (`build/coverage/holes.txt`) before `top_pair_end`, `top_local_slots` and
-  `top_fetch_hold` were added, and its figures were not measured again with
+  (`build/coverage/holes.txt`) before `top_pair_end`, `top_local_slots`,
+  `top_local_pair_end` and `top_fetch_hold` were added, and its figures were not measured again with
   them. Among the holes were the check stage's end on a prediction that
   falls between the two instructions of a fused pair (`END_PAIR_HIT`), now
   aimed at by `top_pair_end`, the local predictor's restart of a block whose
-  branch moved into the earlier slot, aimed at by `top_local_slots`, the
+  branch moved into the earlier slot, aimed at by `top_local_slots` and
+  `top_local_pair_end`, the
   IFU's pending fetch request, which `top_fetch_hold` does not reach (it
   fails as a known issue), and the saturation of `PARITY_ERRORS`, which no
   test can reach because the register is read-only from a reset value of 0
