@@ -239,18 +239,18 @@ Misses and weaknesses:
   them out. The top-level tests reach both pieces.
 - `make coverage` left 20 lines and 20 branches unreached
   (`build/coverage/holes.txt`) before `top_pair_end`, `top_local_slots`,
-  `top_local_pair_end` and `top_fetch_hold` were added, and its figures were not measured again with
-  them. Among the holes were the check stage's end on a prediction that
-  falls between the two instructions of a fused pair (`END_PAIR_HIT`), now
-  aimed at by `top_pair_end`, the local predictor's restart of a block whose
-  branch moved into the earlier slot, aimed at by `top_local_slots` and
-  `top_local_pair_end`, the
-  IFU's pending fetch request, which `top_fetch_hold` does not reach (it
-  fails as a known issue), and the saturation of `PARITY_ERRORS`, which no
-  test can reach because the register is read-only from a reset value of 0
-  and needs at least 2^31 cycles of parity events. `top_fetch_hold` adds a
-  coverage build of its own. In this landing's CI run the six checks took
-  30 minutes at `-j8` on a shared machine, the coverage builds most of it.
+  `top_local_pair_end` and `top_fetch_hold` were added, and its figures were
+  not measured again with them. Among the holes were the check stage's end
+  on a prediction that falls between the two instructions of a fused pair
+  (`END_PAIR_HIT`), now aimed at by `top_pair_end`, the local predictor's
+  restart of a block whose branch moved into the earlier slot, aimed at by
+  `top_local_slots` and `top_local_pair_end`, the IFU's pending fetch
+  request, which `top_fetch_hold` does not reach (it fails as a known
+  issue), and the saturation of `PARITY_ERRORS`, which no test can reach
+  because the register is read-only from a reset value of 0 and needs at
+  least 2^31 cycles of parity events. `top_fetch_hold` adds a coverage build
+  of its own. In this landing's CI run the six checks took 30 minutes at
+  `-j8` on a shared machine, the coverage builds most of it.
 - The counter tests check the instruction cache, ITLB, micro-op,
   prefetch and IFU redirect counters against bounds only, because their
   events are not seen at the ports (`doc/interface.rst`, Performance
