@@ -88,6 +88,8 @@ module lvf_tb_local
 
   longint      cycles_compared = 0;
   longint      restarts = 0;
+  longint      packets = 0;
+  int          mismatches = 0;
 
   // Branch offsets each block start has shown in slot 1, and those of them
   // later found in slot 0
@@ -98,8 +100,6 @@ module lvf_tb_local
   longint      restarts_moved = 0;
   longint      restarts_slot1_first = 0;
   longint      restarts_branch_ahead = 0;
-  longint      packets = 0;
-  int          mismatches = 0;
 
   function automatic void mismatch(string text);
     mismatches++;
@@ -132,6 +132,7 @@ module lvf_tb_local
     lvf_local_ref_power_up();
     lvf_tb_local_pkg::monitors++;
     void'($value$plusargs("local_reach=%s", reach));
+    if (reach != "" && reach != "moved" && reach != "slot1") $error("local: unknown +local_reach=%s", reach);
   end
 
   // Note branches that move from slot 1 into slot 0 of their block's entry

@@ -100,8 +100,10 @@ module lvf_tb_reach
     bit          armed;
     int          firsts;
     int          count;
-    int          splits;
   } pair_end_t;
+
+  localparam logic [11:0] REG_IFU_FALSE_HITS = 12'h148;
+  localparam logic [11:0] REG_IFU_CUT_ENDS = 12'h168;
 
   string       kind = "";
   int          verbosity = 0;
@@ -206,7 +208,6 @@ module lvf_tb_reach
           pair_end.armed = 0;
           pair_end.firsts = 0;
           pair_end.count = 0;
-          pair_end.splits = 0;
           pair_ends.push_back(pair_end);
         end
       end
@@ -305,11 +306,9 @@ module lvf_tb_reach
           foreach (pair_ends[i]) begin
             // Refuse a pair split over two entries while fusion is on
             if (tb.ctrl_value[CTRL_FUSION] && pair_last_pc == pair_ends[i].pair && pair_last_fusible &&
-                pc == pair_ends[i].second) begin
-              pair_ends[i].splits++;
+                pc == pair_ends[i].second)
               tb_error($sformatf("reach: %s pair at %h split: its entry ended at the first instruction, next entry at %h",
                                  pair_ends[i].name, pair_last_pc, pc));
-            end
             if (!pair_ends[i].armed || last_start != pair_ends[i].block) continue;
             pair_ends[i].armed = 0;
             pair_ends[i].firsts++;
@@ -532,7 +531,6 @@ module lvf_tb_reach
     end
   end
 
-  // Print what the scenario reached, and fail when it reached nothing
   // Read the low word of a performance counter
   task automatic read_counter(input logic [11:0] addr, output longint value);
     logic [31:0] data;
@@ -542,6 +540,7 @@ module lvf_tb_reach
     value = longint'(data);
   endtask
 
+  // Print what the scenario reached, and fail when it reached nothing
   task automatic report();
     case (kind)
       "pair_end": begin
@@ -559,8 +558,8 @@ module lvf_tb_reach
         if (!rst_n) begin
           tb_error("reach: the run ended in reset, counters not read");
         end else begin
-          read_counter(12'h148, false_hits);
-          read_counter(12'h168, cut_ends);
+          read_counter(REG_IFU_FALSE_HITS, false_hits);
+          read_counter(REG_IFU_CUT_ENDS, cut_ends);
           $display("reached: IFU_FALSE_HITS %0d for %0d stale taken offsets in a pair, IFU_CUT_ENDS %0d for %0d stale fall-throughs in a pair",
                    false_hits, taken_total, cut_ends, cut_total);
           if (false_hits < taken_total) tb_error("reach: IFU_FALSE_HITS is below the false hits of the pairs");
