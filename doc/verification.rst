@@ -272,8 +272,11 @@ Unit                       Lines               Branches
 Block                      4,083/4,103, 99.5%  1,375/1,395, 98.6%
 ========================== =================== ===================
 
-The check stage's end inside a fused pair (``END_PAIR_HIT``) is among the
-unreached lines, which ``holes.txt`` lists.
+The check stage's end inside a fused pair (``END_PAIR_HIT``) was among the
+unreached lines of that run. The added ``top_pair_end`` reaches it, 120 times
+in seed 1 run alone with the coverage build
+(``make build/coverage/runs/top_pair_end/seed1/result``). The figures above
+were not measured again with the added tests.
 
 
 Limits

@@ -242,7 +242,9 @@ Misses and weaknesses:
   `top_local_pair_end` and `top_fetch_hold` were added, and its figures were
   not measured again with them. Among the holes were the check stage's end
   on a prediction that falls between the two instructions of a fused pair
-  (`END_PAIR_HIT`), now aimed at by `top_pair_end`, the local predictor's
+  (`END_PAIR_HIT`), now reached by `top_pair_end` (120 times in a coverage
+  run of seed 1 alone, `make
+  build/coverage/runs/top_pair_end/seed1/result`), the local predictor's
   restart of a block whose branch moved into the earlier slot, aimed at by
   `top_local_slots` and `top_local_pair_end`, the IFU's pending fetch
   request, which `top_fetch_hold` does not reach (it fails as a known
