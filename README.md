@@ -243,11 +243,11 @@ Misses and weaknesses:
   not measured again with them. Among the holes were the check stage's end
   on a prediction that falls between the two instructions of a fused pair
   (`END_PAIR_HIT`), now reached by `top_pair_end` (120 times in a coverage
-  run of seed 1 alone, `make
-  build/coverage/runs/top_pair_end/seed1/result`), the local predictor's
-  restart of a block whose branch moved into the earlier slot, aimed at by
-  `top_local_slots` and `top_local_pair_end`, the IFU's pending fetch
-  request, which `top_fetch_hold` does not reach (it fails as a known
+  run of seed 1 alone,
+  `make build/coverage/runs/top_pair_end/seed1/result`), the local
+  predictor's restart of a block whose branch moved into the earlier slot,
+  aimed at by `top_local_slots` and `top_local_pair_end`, the IFU's pending
+  fetch request, which `top_fetch_hold` does not reach (it fails as a known
   issue), and the saturation of `PARITY_ERRORS`, which no test can reach
   because the register is read-only from a reset value of 0 and needs at
   least 2^31 cycles of parity events. `top_fetch_hold` adds a coverage build
