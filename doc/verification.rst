@@ -275,8 +275,13 @@ Block                      4,083/4,103, 99.5%  1,375/1,395, 98.6%
 The check stage's end inside a fused pair (``END_PAIR_HIT``) was among the
 unreached lines of that run. The added ``top_pair_end`` reaches it, 120 times
 in seed 1 run alone with the coverage build
-(``make build/coverage/runs/top_pair_end/seed1/result``). The figures above
-were not measured again with the added tests.
+(``make build/coverage/runs/top_pair_end/seed1/result``). Seed 1 of
+``top_local_pair_end``, run alone in the same way, reaches every line of
+``lvf_local`` and ``lvf_local_hist``, including a block that seed 1 of
+``top_local_slots`` leaves unreached. Three branch points of the two
+modules stay unreached in both runs. Whether these runs close the holes of
+``holes.txt`` was not checked against that file, and the figures above were
+not measured again with the added tests.
 
 
 Limits
