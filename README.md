@@ -248,14 +248,14 @@ Misses and weaknesses:
   predictor's restart of a block whose branch moved into the earlier slot,
   aimed at by `top_local_slots` and `top_local_pair_end` (seed 1 of the
   latter, run alone with the coverage build, reaches every line of
-  `lvf_local` and `lvf_local_hist`, one block of them in no other of these
-  runs), the IFU's pending fetch request, which `top_fetch_hold` does not
-  reach (it fails as a known issue), and the saturation of `PARITY_ERRORS`,
-  which no test can reach because the register is read-only from a reset
-  value of 0 and needs at least 2^31 cycles of parity events.
-  `top_fetch_hold` adds a coverage build of its own. In this landing's CI
-  run the six checks took 30 minutes at `-j8` on a shared machine, the
-  coverage builds most of it.
+  `lvf_local` and `lvf_local_hist`, among them a block that seed 1 of
+  `top_local_slots` misses), the IFU's pending fetch request, which
+  `top_fetch_hold` does not reach (it fails as a known issue), and the
+  saturation of `PARITY_ERRORS`, which no test can reach because the
+  register is read-only from a reset value of 0 and needs at least 2^31
+  cycles of parity events. `top_fetch_hold` adds a coverage build of its
+  own. In this landing's CI run the six checks took 30 minutes at `-j8` on a
+  shared machine, the coverage builds most of it.
 - The memory side's document (Window requests) gives `req_ready` low in a
   fill cycle, but a probe of the IFU's memory-side port on the cold jump
   chain of `top_fetch_hold` (L2 latency 30, prefetcher and micro-op cache
