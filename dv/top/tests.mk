@@ -149,6 +149,10 @@ LVF_TEST_RESULTS += $(BUILD)/top/model/result
 # Rewritten jump and branch targets that the FTB still predicts after fence.i
 $(call lvf_top_test,top_stale_target,stale_target,1 2,+stall_pct=10 +resolve_max=20)
 
+# Stale taken offsets and fall-throughs that end a block inside a fused pair,
+# which must end after the pair with the pair fused
+$(call lvf_top_test,top_pair_end,pair_end,1 2,+reach=pair_end +stall_pct=10 +resolve_max=20)
+
 # Parity errors flipped into the instruction cache arrays, and a run without flips
 $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=3FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=3FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
@@ -194,3 +198,19 @@ $(call lvf_top_local_test,top_local_direction,direction,1,+resolve_min=0 +resolv
 $(call lvf_top_local_test,top_local_patterns,patterns,1,+resolve_max=20 +replay_permille=5 +stall_pct=10)
 $(call lvf_top_local_test,top_local_random,random_1,1 2,+stall_pct=20 +commit_stall_pct=20 +replay_permille=10 +ctrl_toggle_permille=4)
 $(call lvf_top_local_test,top_local_full_queue,loops,1,+full_queue_every=1500 +resolve_max=20)
+# Branches removed from slot 0 or learned ahead of slot 0 by code rewritten
+# after fence.i, so that restarts find the block's branches in other slots
+$(call lvf_top_local_test,top_local_slots,local_slots,1 2,+local_reach=moved +resolve_max=20 +replay_permille=5)
+# False hits of fused pairs after a stale jal, which restart blocks with slot 0
+# empty and slot 1 ahead of the resolved offset
+$(call lvf_top_local_test,top_local_pair_end,pair_end,1,+reach=pair_end +local_reach=slot1 +stall_pct=10 +resolve_max=20)
+
+# A cold jump chain whose every jump is found by the check stage, with line
+# fills from a slow L2 around the IFU redirects. The monitor, bound to the
+# IFU's memory-side port, needs a redirect target that mem.req_ready refused
+# and so was held by the IFU.
+define lvf_top_hold_test_rules
+$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+endef
+$(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=any +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
