@@ -45,8 +45,9 @@ combinationally at t+2. ``resp_data`` holds the byte at ``resp_vaddr`` in bits
 without translation.
 
 ``req_ready`` is low until ``init_done``, while four requests are held, while
-a request replays, and in a fill cycle or while F2 holds the oldest request
-with ``resp_ready`` low. Requests that a kill of the cycle removes do not
+a request replays, and while the request in F1 cannot read the arrays because
+a fill owns them in that cycle or F2 holds the oldest request with
+``resp_ready`` low. Requests that a kill of the cycle removes do not
 count, so ``req_ready`` depends on ``resp_ready`` and the kill ports of its
 cycle, and those must not depend on ``req_ready``.
 

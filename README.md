@@ -263,13 +263,12 @@ Misses and weaknesses:
   cycles of parity events. `top_fetch_hold` adds a coverage build of its
   own. In this landing's CI run the six checks took 30 minutes at `-j8` on a
   shared machine, the coverage builds most of it.
-- The memory side's document (Window requests) gives `req_ready` low in a
-  fill cycle, but a probe of the IFU's memory-side port on the cold jump
-  chain of `top_fetch_hold` (L2 latency 30, prefetcher and micro-op cache
-  off) saw requests accepted in each of the five cycles after the last beat
-  of a lone L2 read, 322 of them in the cycle after it. Either fills land
-  later than that document says or the rule does not hold. This was not
-  resolved, and no redirect target was refused in these runs.
+- A probe of `top_fetch_hold` saw the memory side take requests in fill
+  cycles. The RTL refuses one only while the request in F1 cannot read the
+  arrays, and the memory side's document (Window requests), which said every
+  fill cycle, now says so. By reasoning, an IFU redirect's target is refused
+  only while a request older than the redirect replays or four such requests
+  are held, which no test program makes happen.
 - The counter tests check the instruction cache, ITLB, micro-op,
   prefetch and IFU redirect counters against bounds only, because their
   events are not seen at the ports (`doc/interface.rst`, Performance
