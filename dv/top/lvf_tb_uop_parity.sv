@@ -2,7 +2,7 @@
 
 `define LVF_TB_UOP tb.dut.u_ifu.u_uop_cache
 `define LVF_TB_UOP_DATA(b, c) \
-  `LVF_TB_UOP.g_data_bank[b].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro
+  `LVF_TB_UOP.g_data_bank[b].g_slice[0].u_data.gen_macros.gen_row[0].gen_column[c].gen_128x64.u_macro
 `define LVF_TB_UOP_TAG(c) \
   `LVF_TB_UOP.u_tags.gen_macros.gen_row[0].gen_column[c].gen_32x46.u_macro
 

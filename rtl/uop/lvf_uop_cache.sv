@@ -158,8 +158,6 @@ module lvf_uop_cache
   uop_tag_t  [             UOP_WAYS-1:0]                     tag_rdata;
   logic      [UOP_WAYS*UOP_TAG_BITS-1:0]                     tag_wdata;
   logic                                                      u1_take;
-  logic      [                      1:0]                     data_read;
-  logic      [                      1:0][UOP_BANK_ROW_W-1:0] data_read_row;
   uop_line_t [                      1:0]                     data_rdata;
 
   // Fill write stage, all from flops
@@ -194,23 +192,6 @@ module lvf_uop_cache
   );
 
   assign tag_wdata = {UOP_WAYS{w_tag}};
-
-  // Two data banks by the upper way bit, so that both lines of a block are read at once
-  for (genvar b = 0; b < 2; b++) begin : g_data_bank
-    lvf_sram_1r1w #(
-        .DEPTH(UOP_BANK_ROWS),
-        .WIDTH(UOP_LINE_BITS)
-    ) u_data (
-        .clk  (clk),
-        .ren  (data_read[b]),
-        .raddr(data_read_row[b]),
-        .rdata(data_rdata[b]),
-        .wen  (w_bank[b]),
-        .waddr(w_row[b]),
-        .wdata(w_line),
-        .wmask({UOP_LINE_BITS{1'b1}})
-    );
-  end
 
   // Line state in flops
   logic     [  UOP_WAYS-1:0][UOP_SETS-1:0] u1_set_hot;
@@ -488,15 +469,97 @@ module lvf_uop_cache
     end
   end
 
-  // Read both lines as the block moves on, each from its own bank
+  // Read both lines as the block moves on, each from its own bank. The reads of both skip forms
+  // are formed from the one-hot matches, and the skip choice selects between them last.
+  logic [UOP_WAYS-1:0]                     line_short;
+  logic [         1:0][1:0]                form_read;
+  logic [         1:0][1:0][UOP_WAY_W-2:0] form_row;
+
   always_comb begin
-    for (int b = 0; b < 2; b++) begin
-      logic line1_here;
-      line1_here = u1_block.two_lines && way1[UOP_WAY_W-1] == b[0];
-      data_read[b] = u1_move && found0 && (way0[UOP_WAY_W-1] == b[0] || line1_here);
-      data_read_row[b] = line1_here ?
-          {uop_set(u1_vaddr), way1[UOP_WAY_W-2:0]} : {uop_set(u1_vaddr), way0[UOP_WAY_W-2:0]};
+    for (int w = 0; w < UOP_WAYS; w++) begin
+      line_short[w] = tag_rdata[w].line_end < END_W'(BLOCK_PARCELS);
     end
+  end
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      logic form_two;
+      form_two = (match[0][s] & line_short) != '0;
+      for (int b = 0; b < 2; b++) begin
+        logic [UOP_BANK_WAYS-1:0] first;
+        logic [UOP_BANK_WAYS-1:0] second;
+        logic [UOP_BANK_WAYS-1:0] pick;
+        logic                     second_here;
+        first = match[0][s][b*UOP_BANK_WAYS+:UOP_BANK_WAYS];
+        second = match[1][s][b*UOP_BANK_WAYS+:UOP_BANK_WAYS];
+        second_here = form_two && second != '0;
+        pick = second_here ? second : first;
+        form_read[s][b] = first != '0 || second_here;
+        form_row[s][b] = '0;
+        for (int j = 0; j < UOP_BANK_WAYS; j++) begin
+          form_row[s][b] |= pick[j] ? (UOP_WAY_W - 1)'(j) : '0;
+        end
+      end
+    end
+  end
+
+  // Two data banks by the upper way bit, so that both lines of a block are read at once. Each
+  // bank is cut into slices of whole macro columns, and every slice forms its own read address
+  // and enable, so that no gate drives the pins of more than one slice.
+  logic [1:0][UOP_LINE_BITS-1:0] data_rdata_bits;
+  logic [UOP_LINE_BITS-1:0] w_line_bits;
+
+  assign w_line_bits = w_line;
+
+  for (genvar b = 0; b < 2; b++) begin : g_data_bank
+    (* dont_touch = "true" *)
+    uop_set_t read_set_q;
+    (* dont_touch = "true" *)
+    logic     bank_skip;
+    (* dont_touch = "true" *)
+    logic     bank_move;
+
+    always_ff @(posedge clk) begin
+      if (u1_take) begin
+        read_set_q <= tag_read_set;
+      end
+    end
+
+    assign bank_skip = expect_skip ? match[0][1] != '0 : match[0][0] == '0;
+    assign bank_move = u1_valid && u2_free && enable;
+
+    for (genvar c = 0; c < UOP_DATA_SLICES; c++) begin : g_slice
+      localparam int unsigned Low = c * UOP_DATA_SLICE_BITS;
+      localparam int unsigned Width =
+          (UOP_LINE_BITS - Low < UOP_DATA_SLICE_BITS) ? UOP_LINE_BITS - Low : UOP_DATA_SLICE_BITS;
+
+      (* dont_touch = "true" *)
+      logic [UOP_BANK_ROW_W-1:0] slice_raddr;
+      (* dont_touch = "true" *)
+      logic                      slice_ren;
+      logic [         Width-1:0] slice_rdata;
+
+      assign slice_raddr = {read_set_q, bank_skip ? form_row[1][b] : form_row[0][b]};
+      assign slice_ren   = bank_move && (bank_skip ? form_read[1][b] : form_read[0][b]);
+
+      lvf_sram_1r1w #(
+          .DEPTH(UOP_BANK_ROWS),
+          .WIDTH(Width)
+      ) u_data (
+          .clk  (clk),
+          .ren  (slice_ren),
+          .raddr(slice_raddr),
+          .rdata(slice_rdata),
+          .wen  (w_bank[b]),
+          .waddr(w_row[b]),
+          .wdata(w_line_bits[Low+:Width]),
+          .wmask({Width{1'b1}})
+      );
+
+      assign data_rdata_bits[b][Low+:Width] = slice_rdata;
+    end
+
+    assign data_rdata[b] = data_rdata_bits[b];
   end
 
   always_ff @(posedge clk) begin

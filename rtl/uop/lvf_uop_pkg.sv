@@ -13,6 +13,7 @@ package lvf_uop_pkg;
   localparam int unsigned UOP_LINES = UOP_SETS * UOP_WAYS;
   localparam int unsigned UOP_BANK_ROWS = UOP_LINES / 2;
   localparam int unsigned UOP_BANK_ROW_W = UOP_ROW_W - 1;
+  localparam int unsigned UOP_BANK_WAYS = UOP_WAYS / 2;
   localparam int unsigned UOP_PLRU_W = UOP_WAYS - 1;
   localparam int unsigned UOP_INDEX_LOW = 5;
   localparam int unsigned UOP_PC_TAG_W = VADDR_W - UOP_INDEX_LOW - UOP_SET_W + 4;
@@ -71,6 +72,11 @@ package lvf_uop_pkg;
 
   localparam int unsigned UOP_TAG_BITS = $bits(uop_tag_t);
   localparam int unsigned UOP_LINE_BITS = $bits(uop_line_t);
+
+  // Data RAM slices are whole 64-bit macro columns, so that the cut adds no macro
+  localparam int unsigned UOP_DATA_SLICE_BITS = 256;
+  localparam int unsigned UOP_DATA_SLICES =
+      (UOP_LINE_BITS + UOP_DATA_SLICE_BITS - 1) / UOP_DATA_SLICE_BITS;
 
   // Context of the fetches, from the last back-end redirect
   typedef struct packed {
