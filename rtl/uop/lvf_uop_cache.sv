@@ -263,6 +263,7 @@ module lvf_uop_cache
   logic                      u3_killed;
   logic                      u1_move;
   logic                      u2_move;
+  (* keep *)
   logic                      u2_free;
   logic                      u3_free;
   logic                      u3_leave;
@@ -470,16 +471,24 @@ module lvf_uop_cache
   end
 
   // Read both lines as the block moves on, each from its own bank. The reads of both skip forms
-  // are formed from the one-hot matches, and the skip choice selects between them last.
+  // are formed from the one-hot matches, and the skip choice selects between them last. These
+  // selects and U2's free flag are kept as single nets, where the per-slice copies begin.
   logic [UOP_WAYS-1:0]                     line_short;
+  (* keep *)
   logic [         1:0][1:0]                form_read;
+  (* keep *)
   logic [         1:0][1:0][UOP_WAY_W-2:0] form_row;
+  (* keep *)
+  logic [         1:0]                     form_found;
 
   always_comb begin
     for (int w = 0; w < UOP_WAYS; w++) begin
       line_short[w] = tag_rdata[w].line_end < END_W'(BLOCK_PARCELS);
     end
   end
+
+  assign form_found[0] = match[0][0] != '0;
+  assign form_found[1] = match[0][1] != '0;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -525,7 +534,7 @@ module lvf_uop_cache
       end
     end
 
-    assign bank_skip = expect_skip ? match[0][1] != '0 : match[0][0] == '0;
+    assign bank_skip = expect_skip ? form_found[1] : !form_found[0];
     assign bank_move = u1_valid && u2_free && enable;
 
     for (genvar c = 0; c < UOP_DATA_SLICES; c++) begin : g_slice
