@@ -319,8 +319,10 @@ module lvf_uop_cache
     end
   end
 
+  // Load the skid register with every lookup, which keeps the kills off its enable. A lookup
+  // that U1 takes leaves the register invalid, so its copy there is never read.
   always_ff @(posedge clk) begin
-    if (lookup_valid && !new_read) begin
+    if (lookup_valid) begin
       skid_ptr   <= lookup_ptr;
       skid_vaddr <= lookup_vaddr;
     end
