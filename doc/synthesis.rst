@@ -51,7 +51,8 @@ Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. The runs were made on the RTL of this release.
+loads by fan-out. The runs were made on the RTL of this release, but
+``lvf_top`` was run before the micro-op cache's data read was sliced.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
@@ -65,11 +66,10 @@ Top                Cells     Flops    Slack (ps)  Worst path
 ``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
 ``lvf_regs``       11,347    1,711    -173        ``apb_paddr`` to a counter
 ``lvf_fetch_mem``  124,546   20,619   88          ``f2_tlb_q`` to the MSHR state
-``lvf_ifu``        122,341   20,012   -435        micro-op cache ``u1_vaddr`` to
-                                                  the data macro's read enable
+``lvf_ifu``        122,877   20,022   48          micro-op cache ``u3_block`` to
+                                                  ``f5_target``
 ``lvf_ibuf``       70,429    11,802   456         ``rd_bank`` to ``dlv_pc``
-``lvf_uop_cache``  58,710    14,755   -537        ``u1_vaddr`` to the data
-                                                  macro's address pins
+``lvf_uop_cache``  58,918    14,765   382         ``w_set`` to ``u1_written``
 =================  ========  =======  ==========  ===============================
 
 The whole block has 144 macros. Its worst endpoint groups are the micro-op
@@ -80,12 +80,11 @@ APB address (-477 ps, 384 endpoints) and the local predictor's s2 lookup
 Known issues
 ------------
 
-1. The block misses 333 MHz. The micro-op cache's U1 stage selects the hit
-   way, the skip form and the written-way exclusion before the data RAM
-   address, the writable counters merge the APB write into the 64-bit
-   increment in the access cycle, and the local predictor reads a 16-bit
-   history by a rotate of its entry's buffer and a 1,024-row table in s2.
-   Each must be split over two cycles or precomputed in the RTL.
+1. The block misses 333 MHz. The writable counters merge the APB write into
+   the 64-bit increment in the access cycle, and the local predictor reads a
+   16-bit history by a rotate of its entry's buffer and a 1,024-row table in
+   s2. Each must be split over two cycles or precomputed in the RTL. The
+   micro-op cache's data read now meets the clock alone.
 2. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.

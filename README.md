@@ -76,12 +76,12 @@ named beside it, on the RTL of this commit.
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size misses 333 MHz at the ASAP7 slow
-corner by 653 ps before layout (`make synth`): the micro-op cache's data
-read address, the counter write from the APB and the local predictor's s2
-lookup are each longer than a cycle. The commit unit, fetch memory side and
-instruction buffer meet it alone (`make synth-UNIT`). The tables are in
-`doc/synthesis.rst`.
+Synthesis of the whole block missed 333 MHz at the ASAP7 slow
+corner by 653 ps before layout (`make synth`, run before the micro-op
+cache's data read was sliced): that read, the counter write from the APB and
+the local predictor's s2 lookup were each longer than a cycle. The commit
+unit, fetch memory side, IFU, instruction buffer and micro-op cache meet it
+alone (`make synth-UNIT`). The tables are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
 config and SDC (`syn/layout`), because the block is about 810,000 cells, and
@@ -189,8 +189,8 @@ Misses and weaknesses:
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
-  The micro-op cache's U1 stage, the counter write and the local
-  predictor's s2 lookup must each be split over two cycles.
+  The counter write and the local predictor's s2 lookup must each be split
+  over two cycles.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
