@@ -66,8 +66,8 @@ one reset cycle, the proof claims equal outputs in every cycle for every
 input, with RAM macros compared at their pins and registers not paired by
 name. Jobs run through ``make`` (commands in ``tools/mutant_equiv.sh``)
 within ``MUTANT_EQUIV_TIMEOUT`` (1,800 s). The jobs are ``lvf_fetch_rq``,
-``lvf_bpu``, ``lvf_prefetch`` and ``lvf_ifu_ftq_pair`` (the FTQ and IFU as
-joined in ``lvf_top``).
+``lvf_bpu``, ``lvf_prefetch``, ``lvf_uop_cache`` and ``lvf_ifu_ftq_pair``
+(the FTQ and IFU as joined in ``lvf_top``).
 
 ``make mutants`` runs every row, ``make mutants-ci`` the units in
 ``units_in_ci.txt`` (all of them), and ``make build/mutants/M020/result``
@@ -77,7 +77,8 @@ Results
 -------
 
 In ``make mutants``, 48 of the 51 rows are killed, 2 are proved equivalent
-and 1 is waived.
+and 1 is waived. Of M059 to M063, run alone, ``top_uop_paths`` kills all
+but M060.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.
@@ -86,3 +87,5 @@ and 1 is waived.
   micro-op cache clears every line in the first cycle after reset, when no
   line is valid and no fill or hit can occur. ``top_uop_smc`` survives it,
   and the equivalence checker gives no answer within 360 s.
+* M060 is waived. Its four-bit cast of a way index below 4 changes no bit.
+  ``top_uop_paths`` survives it, and the checker gives no answer in 1,800 s.
