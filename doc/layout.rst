@@ -39,8 +39,9 @@ Results
 -------
 
 The figures were measured on the RTL before this release's counter writes,
-local predictor meta and micro-op lookup verdict, which change ``lvf_regs``,
-``lvf_commit`` and the fetch memory side but not ``lvf_ibuf`` or the FTB.
+local predictor meta and micro-op lookup verdict and data read, which change
+``lvf_regs``, ``lvf_commit``, the fetch memory side and the micro-op cache
+but not ``lvf_ibuf`` or the FTB.
 Slacks are in picoseconds. Units marked (e) are timed with parasitics
 estimated from the global route. Free registers start from any value in the
 proof.

@@ -20,9 +20,7 @@ Running synthesis
 Target                       What it does
 ===========================  ==================================================
 ``make synth``               the whole block, ``lvf_top``, at full size
-``make synth-TOP``           one unit top (``lvf_bpu``, ``lvf_ftq``,
-                             ``lvf_commit``, ``lvf_regs``, ``lvf_fetch_mem``,
-                             ``lvf_ifu``, ``lvf_ibuf``, ``lvf_uop_cache``)
+``make synth-TOP``           one unit top of the results table
 ``make -j4 synth-units``     every unit top, and one table of them all
 ``make synth-table``         the table of the runs already in ``build/syn``
 ===========================  ==================================================
@@ -51,8 +49,8 @@ Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. The runs were made on the RTL of this release, but
-``lvf_top`` was run before the micro-op cache's data read was sliced.
+loads by fan-out. ``lvf_top`` was run before the micro-op data read was
+sliced, the other tops on the RTL of this release.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
@@ -83,8 +81,7 @@ Known issues
 1. The block misses 333 MHz. The writable counters merge the APB write into
    the 64-bit increment in the access cycle, and the local predictor reads a
    16-bit history by a rotate of its entry's buffer and a 1,024-row table in
-   s2. Each must be split over two cycles or precomputed in the RTL. The
-   micro-op cache's data read now meets the clock alone.
+   s2. Each must be split over two cycles or precomputed in the RTL.
 2. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
