@@ -66,9 +66,9 @@ one reset cycle, the proof claims equal outputs in every cycle for every
 input, with RAM macros compared at their pins and registers not paired by
 name. Jobs run through ``make`` (commands in ``tools/mutant_equiv.sh``)
 within ``MUTANT_EQUIV_TIMEOUT`` (1,800 s). The jobs are ``lvf_fetch_rq``,
-``lvf_bpu``, ``lvf_prefetch``, ``lvf_ifu_ftq_pair`` (the FTQ and IFU as
-joined in ``lvf_top``) and ``lvf_regs_apb`` (the registers behind a legal APB
-master).
+``lvf_bpu``, ``lvf_prefetch``, ``lvf_uop_cache``, ``lvf_ifu_ftq_pair`` (the
+FTQ and IFU as joined in ``lvf_top``) and ``lvf_regs_apb`` (the registers
+behind a legal APB master).
 
 ``make mutants`` runs every row, ``make mutants-ci`` the units in
 ``units_in_ci.txt`` (all of them), and ``make build/mutants/M020/result``
@@ -77,14 +77,16 @@ one row.
 Results
 -------
 
-In ``make mutants``, 57 of the 61 rows are killed, 3 are proved equivalent
-and 1 is waived. M060 to M070 were drawn and first run before they were
-committed, against the rule above.
+In ``make mutants``, 61 of the 66 rows are killed, 3 are proved equivalent
+and 2 are waived. M060 to M064 were first run before they were committed,
+against the rule above.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.
 * M044 (``equiv:lvf_prefetch``) inverts the input of a lint sink.
 * M062 (``equiv:lvf_regs_apb``) changes the reset value of the registered
   write data, which every setup phase loads before it is read.
-* M042 is waived with the reason in ``waivers.tsv``. It makes the micro-op
-  cache clear every line in the first cycle after reset, when none is valid.
+* M042 and M072 are waived with the reasons in ``waivers.tsv``. M042 makes
+  the micro-op cache clear every line in the first cycle after reset, when
+  none is valid. M072 casts a way index below 4 to four bits instead of two,
+  which changes no bit, and the checker gave no answer in 1,800 s.

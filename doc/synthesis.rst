@@ -20,9 +20,7 @@ Running synthesis
 Target                       What it does
 ===========================  ==================================================
 ``make synth``               the whole block, ``lvf_top``, at full size
-``make synth-TOP``           one unit top (``lvf_bpu``, ``lvf_ftq``,
-                             ``lvf_commit``, ``lvf_regs``, ``lvf_fetch_mem``,
-                             ``lvf_ifu``, ``lvf_ibuf``, ``lvf_uop_cache``)
+``make synth-TOP``           one unit top of the results table
 ``make -j4 synth-units``     every unit top, and one table of them all
 ``make synth-table``         the table of the runs already in ``build/syn``
 ===========================  ==================================================
@@ -51,8 +49,9 @@ Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. The ``lvf_top`` figures predate the setup-phase counter
-decode and the local lookup's per-entry history registers.
+loads by fan-out. ``lvf_top`` was run before the fixes of the micro-op data
+read, the counter write and the local lookup, the other tops on the RTL of
+this release.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
@@ -67,11 +66,10 @@ Top                Cells     Flops    Slack (ps)  Worst path
 ``lvf_regs``       9,217     1,783    575         ``counter_index_q`` to a
                                                   counter
 ``lvf_fetch_mem``  124,546   20,619   88          ``f2_tlb_q`` to the MSHR state
-``lvf_ifu``        122,341   20,012   -435        micro-op cache ``u1_vaddr`` to
-                                                  the data macro's read enable
+``lvf_ifu``        122,877   20,022   48          micro-op cache ``u3_block`` to
+                                                  ``f5_target``
 ``lvf_ibuf``       70,429    11,802   456         ``rd_bank`` to ``dlv_pc``
-``lvf_uop_cache``  58,710    14,755   -537        ``u1_vaddr`` to the data
-                                                  macro's address pins
+``lvf_uop_cache``  58,918    14,765   382         ``w_set`` to ``u1_written``
 =================  ========  =======  ==========  ===============================
 
 The whole block has 144 macros. Its worst endpoint groups are the micro-op
@@ -82,9 +80,8 @@ APB address (-477 ps, 384 endpoints) and the local predictor's s2 lookup
 Known issues
 ------------
 
-1. The block misses 333 MHz. The micro-op cache's U1 stage selects the hit
-   way, the skip form and the written-way exclusion before the data RAM
-   address. It must be split over two cycles or precomputed in the RTL.
+1. The whole block missed 333 MHz before the three fixes and has not been
+   run since.
 2. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
