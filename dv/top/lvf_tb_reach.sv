@@ -191,10 +191,10 @@ module lvf_tb_reach
           pair_end.name = names[i];
           pair_end.fusion = kinds[i];
           pair_end.cut = names[i] == "pair_cut";
-          pair_end.block = symbol({names[i], "_block"});
-          pair_end.pair = symbol({names[i], "_pair"});
-          pair_end.second = symbol({names[i], "_second"});
-          pair_end.after = symbol({names[i], "_after"});
+          pair_end.block = program_symbol("reach", {names[i], "_block"});
+          pair_end.pair = program_symbol("reach", {names[i], "_pair"});
+          pair_end.second = program_symbol("reach", {names[i], "_second"});
+          pair_end.after = program_symbol("reach", {names[i], "_after"});
           pair_end.armed = 0;
           pair_end.firsts = 0;
           pair_end.count = 0;
