@@ -18,9 +18,10 @@ PNR_EQUIV_TIMEOUT ?= 1800
 # Units and BPU parts that make pnr lays out, smallest first
 # The BPU is far past the size that one run takes, so its largest parts are
 # laid out as tops of their own. lvf_bpu keeps its target for a whole run.
+# The FTQ is laid out at reduced size (SYN_REDUCED).
 PNR_UNITS ?= lvf_regs lvf_ittage lvf_commit lvf_ftb lvf_ibuf lvf_uop_cache \
-  lvf_fetch_mem lvf_ifu lvf_ftq lvf_tage_sc
-PNR_TOPS := $(sort $(PNR_UNITS) $(SYN_UNITS) $(SYN_PARTS))
+  lvf_ftq_8 lvf_fetch_mem lvf_ifu lvf_tage_sc
+PNR_TOPS := $(sort $(PNR_UNITS) $(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED))
 
 # Libraries of the two corners for the figures
 PNR_WC_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
@@ -28,13 +29,14 @@ PNR_BC_LIBS = $(subst _SS_,_FF_,$(SYN_CELL_LIBS)) $(SYN_MACRO_LIBS)
 export PNR_WC_LIBS PNR_BC_LIBS
 
 # One unit: synthesis with stages for the checker, layout, equivalence
+# A reduced top is laid out under its own name, with the module of its unit.
 #   $(call lvf_pnr_rules,TOP)
 define lvf_pnr_rules
 $(SYN_DIR)/$1/run.txt: SYN_STAGES := 1
 $(PNR_DIR)/$1/run.txt: $(SYN_DIR)/$1/run.txt
-	@$(PNR_RUN) $1 $(SYN_DIR)/$1 $(PNR_DIR)/$1 $(PNR_TIMEOUT)
+	@$(PNR_RUN) $1 $(SYN_DIR)/$1 $(PNR_DIR)/$1 $(PNR_TIMEOUT) $(or $(SYN_MODULE_$1),$1)
 $(PNR_DIR)/$1/equiv/verdict: $(PNR_DIR)/$1/run.txt
-	@$(PNR_EQUIV) $1 $(SYN_DIR)/$1 $(PNR_DIR)/$1/flow/results/asap7/$1/base/6_final.v $(PNR_DIR)/$1/equiv $(PNR_EQUIV_TIMEOUT)
+	@$(PNR_EQUIV) $1 $(SYN_DIR)/$1 $(PNR_DIR)/$1/flow/results/asap7/$1/base/6_final.v $(PNR_DIR)/$1/equiv $(PNR_EQUIV_TIMEOUT) $(or $(SYN_MODULE_$1),$1)
 .PHONY: pnr-$1
 pnr-$1: $(PNR_DIR)/$1/equiv/verdict
 	@$(PNR_TABLE) $(PNR_DIR)/$1

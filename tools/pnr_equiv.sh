@@ -1,8 +1,9 @@
 #!/usr/bin/env bash
 # Equivalence of a routed netlist
 #
-# Usage: pnr_equiv.sh TOP SYN_DIR NETLIST DIR TIMEOUT_S
+# Usage: pnr_equiv.sh TOP SYN_DIR NETLIST DIR TIMEOUT_S [MODULE]
 #
+# MODULE (TOP by default) is the top module of both netlists.
 # Proves the routed NETLIST against the gatesyn reference of the RTL in
 # SYN_DIR (written with --stages, whose files guide the search) by one eqcheck
 # run in reset mode, and writes DIR/verdict. Only eqcheck's exit 0 counts as
@@ -11,7 +12,7 @@ set -uo pipefail
 
 source "$(dirname "$0")/equiv_job.sh"
 
-top=$1 syn_dir=$2 netlist=$3 dir=$4 limit=$5
+top=$1 syn_dir=$2 netlist=$3 dir=$4 limit=$5 module=${6:-$1}
 
 mkdir -p "$dir"
 dir=$(cd "$dir" && realpath .)
@@ -44,7 +45,7 @@ cp -r "$syn_dir/stages" "$dir/in/stages"
 cp "$netlist" "$dir/in/routed.v"
 
 # Write the job
-write_equiv_job "$dir/job.yaml" "$top" in/reference.v in/routed.v "$limit" "${libs[@]}"
+write_equiv_job "$dir/job.yaml" "$module" in/reference.v in/routed.v "$limit" "${libs[@]}"
 
 # Let registers that the reset leaves unset start from any value
 # A unit with data registers out of reset has no register relation from a

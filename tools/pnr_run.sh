@@ -1,14 +1,16 @@
 #!/usr/bin/env bash
 # Layout of one unit
 #
-# Usage: pnr_run.sh TOP SYN_DIR DIR TIMEOUT_S
+# Usage: pnr_run.sh TOP SYN_DIR DIR TIMEOUT_S [MODULE]
 #
-# Runs laypnr under the stock OpenROAD-flow-scripts on the gatesyn netlist in
-# SYN_DIR, with syn/layout/config.mk, and writes DIR/run.txt with the outcome.
+# TOP names the run and the flow's folders, and MODULE (TOP by default) the
+# netlist's top module. Runs laypnr under the stock OpenROAD-flow-scripts on
+# the gatesyn netlist in SYN_DIR, with syn/layout/config.mk, and writes
+# DIR/run.txt with the outcome.
 # It exits 0 whenever run.txt was written; tools/pnr_table.py judges the run.
 set -uo pipefail
 
-top=$1 syn_dir=$2 dir=$3 limit=$4
+top=$1 syn_dir=$2 dir=$3 limit=$4 module=${5:-$1}
 here=$(cd "$(dirname "$0")/.." && pwd)
 started=$(date -u +%Y-%m-%dT%H:%M:%SZ)
 start_ns=$(date +%s%N)
@@ -53,7 +55,7 @@ echo "pnr $top: flow started, log in $dir/flow.log"
 (cd "$dir" && timeout --kill-after=30 "$limit" make -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$here/syn/layout/config.mk" \
   WORK_HOME="$dir/flow" \
-  LAYOUT_TOP="$top" LAYOUT_NETLIST="$syn_dir/netlist.v" LAYOUT_ROOT="$here" \
+  LAYOUT_TOP="$top" LAYOUT_MODULE="$module" LAYOUT_NETLIST="$syn_dir/netlist.v" LAYOUT_ROOT="$here" \
   OPENROAD_EXE="$(command -v laypnr)" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish) >"$dir/flow.log" 2>&1

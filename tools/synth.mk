@@ -1,8 +1,8 @@
 # Synthesis and timing (gatesyn)
 #
 #   make synth             the whole block, lvf_top, at full size
-#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS), or one part
-#                          in $(SYN_PARTS)
+#   make synth-TOP         one unit top, for TOP in $(SYN_UNITS), one part in
+#                          $(SYN_PARTS) or one reduced top in $(SYN_REDUCED)
 #   make -j4 synth-units   every unit top, then one table of them all
 #   make synth-table       the table of the runs already in $(BUILD)/syn
 #
@@ -21,17 +21,20 @@ export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_LEFS SYN_WIRE_RC SYN_DONT_USE SYN_SDC SY
 export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES
 
 # One run a top
+# A reduced top names its module (SYN_MODULE_TOP) and its parameters
+# (SYN_PARAMETERS_TOP).
 #   $(call lvf_synth_rules,TOP,TARGET)
 define lvf_synth_rules
 $(SYN_DIR)/$1/run.txt: FORCE
-	@$(SYN_RUN) $1 $(SYN_DIR)/$1 $2 $(SYN_TIMEOUT) $(SYN_LISTS_$1)
+	@SYN_MODULE=$(or $(SYN_MODULE_$1),$1) SYN_PARAMETERS="$(SYN_PARAMETERS_$1)" \
+	  $(SYN_RUN) $1 $(SYN_DIR)/$1 $2 $(SYN_TIMEOUT) $(SYN_LISTS_$1)
 .PHONY: $2
 $2: $(SYN_DIR)/$1/run.txt
 	@$(SYN_TABLE) --macros "$(SYN_MACROS)" $(SYN_DIR)/$1
 endef
 
 $(eval $(call lvf_synth_rules,lvf_top,synth))
-$(foreach t,$(SYN_UNITS) $(SYN_PARTS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
+$(foreach t,$(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED),$(eval $(call lvf_synth_rules,$t,synth-$t)))
 
 .PHONY: synth-units
 synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)

@@ -50,7 +50,16 @@ foreach line [split [read $channel] "\n"] {
 }
 close $channel
 puts "synth $top: [llength $sources] source files"
-read_rtl -top $top -ignore_assertions {*}$includes {*}$defines {*}$sources
+
+# Set the top's parameters, for a top synthesized at reduced size
+set parameters {}
+if {[info exists ::env(SYN_PARAMETERS)]} {
+  foreach parameter $::env(SYN_PARAMETERS) {
+    lappend parameters -parameter $parameter
+    puts "synth $top: parameter $parameter"
+  }
+}
+read_rtl -top $top -ignore_assertions {*}$includes {*}$defines {*}$parameters {*}$sources
 
 # Settings
 # Registers keep the polarity of the source, so that equivalence checks can

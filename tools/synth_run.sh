@@ -3,12 +3,16 @@
 #
 # Usage: synth_run.sh TOP DIR TARGET TIMEOUT_S LISTS...
 #
+# TOP names the run. SYN_MODULE gives the module when it differs, and
+# SYN_PARAMETERS its parameter settings (NAME=VALUE, separated by spaces).
 # Runs gatesyn with tools/synth.tcl in DIR and writes DIR/run.txt with the
 # outcome. It exits 0 whenever run.txt was written, so that make carries on
 # with the other tops; tools/synth_table.py judges the run.
 set -uo pipefail
 
 top=$1 dir=$2 target=$3 limit=$4
+module=${SYN_MODULE:-$top}
+parameters=${SYN_PARAMETERS:-}
 shift 4
 lists=("$@")
 here=$(cd "$(dirname "$0")/.." && pwd)
@@ -26,6 +30,8 @@ finish() {
   {
     printf 'top\t%s\n' "$top"
     printf 'target\t%s\n' "$target"
+    printf 'module\t%s\n' "$module"
+    printf 'parameters\t%s\n' "${parameters:--}"
     printf 'started\t%s\n' "$started"
     printf 'seconds\t%s\n' "$seconds"
     printf 'status\t%s\n' "$status"
@@ -54,7 +60,7 @@ fi
 printf 'synth %s: %s files from %s\n' "$top" "$(grep -cv '^[+-]' "$dir/files.f")" "${lists[*]}"
 
 # Run synthesis
-export SYN_TOP=$top SYN_OUT=$dir SYN_FILES=$dir/files.f
+export SYN_TOP=$module SYN_PARAMETERS=$parameters SYN_OUT=$dir SYN_FILES=$dir/files.f
 export SYN_SDC=$here/$SYN_SDC SYN_THREADS=${SYN_THREADS:-2}
 (cd "$dir" && timeout --kill-after=10 "$limit" gatesyn "$here/tools/synth.tcl") >"$dir/synth.log" 2>&1
 rc=$?
