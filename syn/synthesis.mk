@@ -11,12 +11,21 @@ SYN_UNITS := lvf_bpu lvf_ftq lvf_commit lvf_regs lvf_fetch_mem lvf_ifu lvf_ibuf 
 # Parts of the BPU, which is laid out part by part
 SYN_PARTS := lvf_tage_sc lvf_ftb lvf_ittage
 
+# Tops at reduced size, which are laid out in place of their full-size units
+# The full FTQ is far past the size of one router run, so its layout top holds
+# 8 of its 64 entries. Every entry has the same logic, but the read
+# multiplexers and index decoders are three levels shallower than at full size.
+SYN_REDUCED := lvf_ftq_8
+SYN_MODULE_lvf_ftq_8     := lvf_ftq
+SYN_PARAMETERS_lvf_ftq_8 := ENTRIES=8
+
 # File lists each top reads
 # The FTQ and commit unit store predictor state, so they read the BPU list
 # for its package. Modules that a top does not instantiate are not built.
 SYN_LISTS_lvf_top       ?= rtl/lvf_top.f
 SYN_LISTS_lvf_bpu       ?= rtl/common/common.f rtl/bpu/bpu.f
 SYN_LISTS_lvf_ftq       ?= rtl/common/common.f rtl/bpu/bpu.f rtl/ftq/ftq.f
+SYN_LISTS_lvf_ftq_8     ?= $(SYN_LISTS_lvf_ftq)
 SYN_LISTS_lvf_commit    ?= rtl/common/common.f rtl/bpu/bpu.f rtl/commit/commit.f
 SYN_LISTS_lvf_regs      ?= rtl/common/common.f rtl/regs/regs.f
 SYN_LISTS_lvf_fetch_mem ?= rtl/common/common.f rtl/mem/mem.f

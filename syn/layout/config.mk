@@ -1,9 +1,10 @@
 # Lavenham-FE layout settings
 
-# The caller gives the unit top, its synthesized netlist and the repository
-# root (LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_ROOT).
+# The caller gives the run's name, its top module, the synthesized netlist and
+# the repository root (LAYOUT_TOP, LAYOUT_MODULE, LAYOUT_NETLIST, LAYOUT_ROOT).
+# A reduced top has a name of its own and the module of its unit.
 export PLATFORM            = asap7
-export DESIGN_NAME         = $(LAYOUT_TOP)
+export DESIGN_NAME         = $(LAYOUT_MODULE)
 export DESIGN_NICKNAME     = $(LAYOUT_TOP)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
 export SDC_FILE            = $(LAYOUT_ROOT)/syn/layout/constraints.sdc
@@ -32,6 +33,13 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export MACRO_PLACE_HALO = 2 2
 export PLACE_DENSITY_LB_ADDON = 0.10
+
+# Spread the reduced FTQ further
+# It keeps the 5,369 ports of the full queue, which need a longer die edge
+# than its cells fill at 45 %.
+ifeq ($(LAYOUT_TOP),lvf_ftq_8)
+export CORE_UTILIZATION = 40
+endif
 
 # Threads of one run
 # The machine is shared, so one run takes three at most.
