@@ -6,6 +6,11 @@ are laid out alone on ASAP7 at 333 MHz. A unit passes when every net is
 routed, DRC is clean, no slack is negative and the routed netlist is proved
 equal to the RTL.
 
+The FTQ is laid out at 8 of its 64 entries as ``lvf_ftq_8``, the size of the
+``ftq8_*`` tests, with ``ENTRIES`` set in synthesis. Its read multiplexers
+and index decoders are three levels deeper at full size, which misses the
+clock in synthesis (Synthesis, Known issues).
+
 Running the layout
 ------------------
 
@@ -30,20 +35,19 @@ Set ``FLOW_HOME`` to the flow scripts. Results go to ``build/layout/UNIT``.
 Settings
 --------
 
-Every unit uses ``syn/layout/config.mk``, with the WC and BC corners, and
-``syn/layout/constraints.sdc``, with a 3,000 ps clock, 600 ps maximum input
-and output delays, 50 ps minimum input delay and -30 ps minimum output delay.
-There are no timing exceptions.
+Every unit uses ``syn/layout/config.mk`` (WC and BC corners) and
+``syn/layout/constraints.sdc``, a copy of the synthesis constraints. The
+reduced FTQ keeps all 5,369 ports, so its core utilization is 40 % instead
+of 45 %.
 
 Results
 -------
 
-The figures were measured on the RTL before this release's counter writes,
-local predictor meta and micro-op lookup verdict, which change ``lvf_regs``,
-``lvf_commit`` and the fetch memory side but not ``lvf_ibuf`` or the FTB.
-Slacks are in picoseconds. Units marked (e) are timed with parasitics
-estimated from the global route. Free registers start from any value in the
-proof.
+The ``lvf_commit`` and ``lvf_ftq_8`` rows are from the RTL of this release.
+The others predate its changes to ``lvf_regs`` and the fetch memory side, and
+``lvf_ibuf`` and the FTB have not changed since. Slacks are in picoseconds.
+Units marked (e) are timed with parasitics estimated from the global route.
+Free registers start from any value in the proof.
 
 .. list-table::
    :header-rows: 1
@@ -76,12 +80,12 @@ proof.
      - not run
      - ``make pnr-lvf_ittage``
    * - lvf_commit
-     - 13034
+     - 18473
      - 0
-     - 1469.5 / 1617.0
-     - 33.8 / 14.5
+     - 1390.0 / 1602.7
+     - 42.4 / 21.0
      - 0
-     - 13860/13860
+     - 19575/19575
      - undecided
      - ``make pnr-lvf_commit``
    * - lvf_ftb
@@ -93,6 +97,15 @@ proof.
      - 30220/30220
      - equivalent (3,360 free)
      - ``make pnr-lvf_ftb``
+   * - lvf_ftq_8
+     - 63022
+     - 0
+     - 723.7 / 1295.8
+     - 65.5 / 23.7
+     - 0
+     - 64692/64692
+     - undecided
+     - ``make pnr-lvf_ftq_8``
    * - lvf_ibuf
      - 92908
      - 0
@@ -122,9 +135,8 @@ proof.
      - ``make pnr-lvf_fetch_mem``
 
 The whole block and the BPU (299,246 cells) are too large for one router
-run, and the rest of the BPU (uBTB, NLP, bimodal table, history, return stack)
-has no top of its own. The FTQ and the IFU are not laid out yet, and TAGE-SC
-waits on known issue 2.
+run, and the BPU's smaller parts have no top. The IFU is not
+laid out, and TAGE-SC waits on known issue 2.
 
 Known issues
 ------------
@@ -132,13 +144,13 @@ Known issues
 1. Uniform port delays are optimistic for a late crossing path (the s1
    loop into TAGE-SC).
 2. TAGE-SC missed the clock by 197 ps in synthesis
-   (``make synth-lvf_tage_sc``), measured before this release's TAGE changes
-   and not run again.
-3. ITTAGE leaves 400 DRC violations and the micro-op cache 3,314 and 15
-   wiring faults at the ``fakeregfile`` pin edges, and the micro-op cache
+   (``make synth-lvf_tage_sc``) before this release's TAGE changes.
+3. ITTAGE and the micro-op cache leave DRC violations at the
+   ``fakeregfile`` pin edges, and the micro-op cache has 15 wiring faults and
    misses hold.
-4. The equivalence of ``lvf_commit`` (1,800 s) and of the fetch
-   memory side (780 s, 23,865 points) is undecided.
+4. The equivalence of ``lvf_commit`` (600 s, with
+   ``PNR_EQUIV_TIMEOUT=600``), ``lvf_ftq_8`` (1,800 s) and the fetch memory
+   side (780 s) is undecided.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
 6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and

@@ -10,8 +10,7 @@ checkers and the macro simulation models are not read. Registers keep the
 polarity of the RTL, so that an equivalence check can pair them. An array of
 up to 4,096 bits is built of flops, and a larger one must sit behind a RAM
 wrapper. The cells that the platform keeps out of designs (``*x1p*``,
-``*xp*``, ``SDF*`` and ``ICG*``) are not used, and the ``keep`` and
-``dont_touch`` attributes of the RTL are honoured.
+``*xp*``, ``SDF*`` and ``ICG*``) are not used.
 
 Running synthesis
 -----------------
@@ -20,9 +19,7 @@ Running synthesis
 Target                       What it does
 ===========================  ==================================================
 ``make synth``               the whole block, ``lvf_top``, at full size
-``make synth-TOP``           one unit top (``lvf_bpu``, ``lvf_ftq``,
-                             ``lvf_commit``, ``lvf_regs``, ``lvf_fetch_mem``,
-                             ``lvf_ifu``, ``lvf_ibuf``, ``lvf_uop_cache``)
+``make synth-TOP``           one top listed in ``syn/synthesis.mk``
 ``make -j4 synth-units``     every unit top, and one table of them all
 ``make synth-table``         the table of the runs already in ``build/syn``
 ===========================  ==================================================

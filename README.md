@@ -85,18 +85,21 @@ instruction buffer meet it alone (`make synth-UNIT`). The tables are in
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
 config and SDC (`syn/layout`), because the block is about 810,000 cells, and
-the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
-(9,236 cells), `lvf_ibuf` (92,908 cells) and `lvf_commit` (13,034 cells)
-route every net with no router DRC violation and no negative setup or hold
-slack at the WC and BC corners (`make pnr-UNIT`), and so do the FTB (29,069
-cells, 24 macros) and the fetch memory side (164,731 cells, 40 macros). The
+the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). The FTQ is laid out
+at reduced size, 8 of its 64 entries (`make pnr-lvf_ftq_8`). `lvf_regs`
+(9,236 cells), `lvf_ibuf` (92,908 cells), `lvf_commit` (18,473 cells) and the
+8-entry FTQ (63,022 cells) route every net with no router DRC violation and
+no negative setup or hold slack at the WC and BC corners (`make pnr-UNIT`),
+and so do the FTB (29,069 cells, 24 macros) and the fetch memory side
+(164,731 cells, 40 macros). The
 routed netlists of `lvf_regs`, `lvf_ibuf` and the FTB are proved equal to
 their RTL. ITTAGE and the
 micro-op cache leave router DRC violations at the pins of their fakeregfile
 macros. The whole block's synthesized netlist passes `top_straight` and
 leaves reset with every control output known from X (`make pnr-gates-test`,
 `make pnr-gates-reset`). Results and the units not laid out yet are in
-`doc/layout.rst`. These layouts and the two gate-level checks were made on
+`doc/layout.rst`. The layouts of `lvf_commit` and the FTQ were made on the
+RTL of this release, the others and the two gate-level checks on
 the RTL before this release's counter writes, local predictor and micro-op
 lookup verdict, which change `lvf_regs`, `lvf_commit`, the fetch memory side
 and the whole block. `lvf_ibuf` and the FTB are unchanged since.
@@ -180,9 +183,12 @@ Misses and weaknesses:
   the FTB pass every check. ITTAGE leaves 400 router DRC violations and the
   micro-op cache 3,314, at the pins of their fakeregfile macros, and the
   micro-op cache also misses hold with estimated parasitics. The routed
-  netlists of `lvf_commit` and the fetch memory side are not proved equal
-  to their RTL (no answer in 1,800 s and 780 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
-  out. TAGE-SC alone missed the clock by 197 ps in synthesis
+  netlists of `lvf_commit`, the 8-entry FTQ and the fetch memory side are
+  not proved equal to their RTL (no answer in 600 s, 1,800 s and 780 s).
+  The FTQ is laid out at 8 of 64 entries, so the full queue's back-end
+  redirect path, which misses by 122 ps in synthesis, is not timed after
+  layout. TAGE-SC, the IFU and the
+  rest of the BPU are not laid out. TAGE-SC alone missed the clock by 197 ps in synthesis
   (`make synth-lvf_tage_sc`) before this release's TAGE changes and was not
   run again. The unit port delays are the uniform
   synthesis budgets, not derived port by port from the whole block.
