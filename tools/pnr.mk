@@ -19,8 +19,8 @@ PNR_EQUIV_TIMEOUT ?= 1800
 # The BPU is far past the size that one run takes, so its largest parts are
 # laid out as tops of their own. lvf_bpu keeps its target for a whole run.
 # The FTQ is laid out at reduced size (SYN_REDUCED).
-PNR_UNITS ?= lvf_regs lvf_ittage lvf_commit lvf_ftb lvf_ibuf lvf_uop_cache \
-  lvf_ftq_8 lvf_fetch_mem lvf_ifu lvf_tage_sc
+PNR_UNITS ?= lvf_regs lvf_ittage lvf_commit lvf_ftb lvf_ftq_8 lvf_ibuf \
+  lvf_uop_cache lvf_fetch_mem lvf_ifu lvf_tage_sc
 PNR_TOPS := $(sort $(PNR_UNITS) $(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED))
 
 # Libraries of the two corners for the figures
