@@ -148,9 +148,9 @@ Known issues
 3. ITTAGE and the micro-op cache leave DRC violations at the
    ``fakeregfile`` pin edges, and the micro-op cache has 15 wiring faults and
    misses hold.
-4. The equivalence of ``lvf_commit`` (600 s, with
-   ``PNR_EQUIV_TIMEOUT=600``), ``lvf_ftq_8`` (1,800 s) and the fetch memory
-   side (780 s) is undecided.
+4. The equivalence of ``lvf_commit`` (``PNR_EQUIV_TIMEOUT=600``),
+   ``lvf_ftq_8`` (1,800 s and 3,600 s) and the fetch memory side (780 s) is
+   undecided.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
 6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and

@@ -184,7 +184,9 @@ Misses and weaknesses:
   micro-op cache 3,314, at the pins of their fakeregfile macros, and the
   micro-op cache also misses hold with estimated parasitics. The routed
   netlists of `lvf_commit`, the 8-entry FTQ and the fetch memory side are
-  not proved equal to their RTL (no answer in 600 s, 1,800 s and 780 s).
+  not proved equal to their RTL (no answer in 600 s, 3,600 s and 780 s).
+  Among the FTQ's registers without a partner the checker lists the
+  pointers' upper index bits, which are constant at 8 entries.
   The FTQ is laid out at 8 of 64 entries, so the full queue's back-end
   redirect path, which misses by 122 ps in synthesis, is not timed after
   layout. TAGE-SC, the IFU and the
