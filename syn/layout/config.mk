@@ -31,6 +31,7 @@ export CORE_UTILIZATION = 45
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN      = 2
 export MACRO_PLACE_HALO = 2 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_snap.tcl
 export PLACE_DENSITY_LB_ADDON = 0.10
 
 # Threads of one run
