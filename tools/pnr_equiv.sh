@@ -4,9 +4,9 @@
 # Usage: pnr_equiv.sh TOP SYN_DIR NETLIST DIR TIMEOUT_S
 #
 # Proves the routed NETLIST against the gatesyn reference of the RTL in
-# SYN_DIR (written with --stages, whose files guide the search) by one eqcheck
-# run in reset mode, and writes DIR/verdict. Only eqcheck's exit 0 counts as
-# equivalent.
+# SYN_DIR (written with --stages, whose files guide the search) by eqcheck in
+# reset mode, or in replace mode where synthesis merged registers, and writes
+# DIR/verdict. Only eqcheck's exit 0 counts as equivalent.
 set -uo pipefail
 
 source "$(dirname "$0")/equiv_job.sh"
@@ -79,6 +79,20 @@ if ((rc == 2)) && grep -q 'control-hazard the paired registers step alike' "$dir
   mv "$dir/eqcheck.out" "$dir/eqcheck_pulse_rule.out"
   echo "control_rule: off" >>"$dir/job.yaml"
   caveat="$caveat; pulses at the ports unchecked"
+  prove
+fi
+
+# Prove the one way that a netlist must meet where synthesis merged registers
+# that load the same value. Out of reset the RTL may hold two values in such
+# a pair and the netlist one, so reset mode, which asks both ways, ends with
+# no answer. Mode replace proves that each power-up of the netlist acts as
+# one of the RTL.
+if ((rc == 2)) && grep -q 'registers without partner (merged)' "$dir/eqcheck.out"; then
+  merged=$(grep -o 'registers without partner (merged):.*' "$dir/eqcheck.out" | head -1 | cut -c1-160)
+  echo "equivalence $top: $merged; proving one way in mode replace"
+  mv "$dir/eqcheck.out" "$dir/eqcheck_reset_mode.out"
+  sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$dir/job.yaml"
+  caveat="${caveat/; $unset_count registers out of reset chosen after reset/}; mode replace, as synthesis merged registers"
   prove
 fi
 
