@@ -12,19 +12,32 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 set data_inputs [all_inputs -no_clocks]
 set data_outputs [all_outputs]
 
+# Find the flip-flop clock pin that stands for the peers' registers
+# The peers hang on the same tree as this unit, so port delays count from the
+# clock's arrival at one of its flip-flops, in each corner. Counted from the
+# root, inputs would launch hundreds of picoseconds before the leaves of a
+# large unit capture them.
+set reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_macro]} {
+    set reference $pin
+    break
+  }
+}
+
 # Input delays
 # The peers launch from their own registers on clk. The latest input leaves
 # a fifth of the period to their clock-to-output delay and the wire, and the
 # earliest arrives after the fastest clock-to-output delay of an ASAP7 flop.
-set_input_delay -max 600 -clock clk $data_inputs
-set_input_delay -min 50 -clock clk $data_inputs
+set_input_delay -max 600 -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min 50 -clock clk -reference_pin $reference $data_inputs
 
 # Output delays
 # The peers capture in their own registers on clk. The latest output leaves a
 # fifth of the period to the wire and their setup time. The earliest must
 # still cover a peer hold time of 30 ps with no credit for the wire.
-set_output_delay -max 600 -clock clk $data_outputs
-set_output_delay -min -30 -clock clk $data_outputs
+set_output_delay -max 600 -clock clk -reference_pin $reference $data_outputs
+set_output_delay -min -30 -clock clk -reference_pin $reference $data_outputs
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
