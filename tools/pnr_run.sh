@@ -48,6 +48,11 @@ mkdir -p "$results"
 cp "$syn_dir/netlist.v" "$results/1_2_yosys.v"
 cp "$here/syn/layout/constraints.sdc" "$results/1_2_yosys.sdc"
 
+# Hold the clock tree's skew to 60 ps
+# laypnr's default limit is a tenth of the period, under which the micro-op
+# cache's tree clocked the RAM macros about 300 ps before its registers.
+tree_args="-sink_clustering_enable -repair_clock_nets -max_skew 60"
+
 # Run the flow to the final reports
 echo "pnr $top: flow started, log in $dir/flow.log"
 (cd "$dir" && timeout --kill-after=30 "$limit" make -f "$FLOW_HOME/Makefile" \
@@ -55,6 +60,7 @@ echo "pnr $top: flow started, log in $dir/flow.log"
   WORK_HOME="$dir/flow" \
   LAYOUT_TOP="$top" LAYOUT_NETLIST="$syn_dir/netlist.v" LAYOUT_ROOT="$here" \
   OPENROAD_EXE="$(command -v laypnr)" \
+  CTS_ARGS="$tree_args" \
   -o "$results/1_2_yosys.v" -o "$results/1_2_yosys.sdc" \
   finish) >"$dir/flow.log" 2>&1
 rc=$?
