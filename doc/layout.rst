@@ -1,8 +1,7 @@
 Layout
 ======
 
-Each unit top of ``syn/synthesis.mk`` and the TAGE-SC, FTB and ITTAGE parts
-are laid out alone on ASAP7 at 333 MHz. A unit passes when every net is
+Each unit top and the TAGE-SC, FTB and ITTAGE parts are laid out alone on ASAP7 at 333 MHz. A unit passes when every net is
 routed, DRC is clean, no slack is negative and the routed netlist is proved
 equal to the RTL.
 
@@ -31,19 +30,22 @@ Settings
 --------
 
 Every unit uses ``syn/layout/config.mk``, with the WC and BC corners, and
-``syn/layout/constraints.sdc``, with a 3,000 ps clock, 600 ps maximum input
-and output delays, 50 ps minimum input delay and -30 ps minimum output delay.
-There are no timing exceptions.
+``syn/layout/constraints.sdc``, with the clock and port delays of synthesis.
+These count from the clock at one of the unit's flip-flops in each corner,
+as the peers share the tree, and skew is held to 60 ps. There are no timing
+exceptions. ``syn/layout/macro_snap.tcl`` moves each RAM macro by under half
+a track so that its pin edge lies on an M5 track, or the router's vias in
+its 24 nm pins come too near the supply straps.
 
 Results
 -------
 
-The figures were measured on the RTL before this release's counter writes,
-local predictor meta and micro-op lookup verdict, which change ``lvf_regs``,
-``lvf_commit`` and the fetch memory side but not ``lvf_ibuf`` or the FTB.
-Slacks are in picoseconds. Units marked (e) are timed with parasitics
-estimated from the global route. Free registers start from any value in the
-proof.
+Rows marked (n) use these settings and this release's RTL, before the
+micro-op cache's setup changes. The others predate both. Slacks
+are in picoseconds, (e) marks parasitics estimated from the global route, and
+free registers start from any value. Where synthesis merged registers, the
+proof is one way (replace), so each power-up of the netlist acts as one of
+the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -66,23 +68,23 @@ proof.
      - 9308/9308
      - equivalent
      - ``make pnr-lvf_regs``
-   * - lvf_ittage (e)
-     - 7244
+   * - lvf_ittage (n)
+     - 6109
      - 6
-     - 1332.6 / 1856.0
-     - 57.6 / 25.9
-     - 400
-     - 7851/7851
-     - not run
+     - 1159.7 / 1762.8
+     - 45.8 / 22.2
+     - 0
+     - 6716/6716
+     - equivalent
      - ``make pnr-lvf_ittage``
-   * - lvf_commit
-     - 13034
+   * - lvf_commit (n)
+     - 13745
      - 0
-     - 1469.5 / 1617.0
-     - 33.8 / 14.5
+     - 1396.1 / 1641.9
+     - 40.4 / 20.2
      - 0
-     - 13860/13860
-     - undecided
+     - 14847/14847
+     - equivalent (replace)
      - ``make pnr-lvf_commit``
    * - lvf_ftb
      - 29069
@@ -102,14 +104,14 @@ proof.
      - 96206/96206
      - equivalent (6,600 free)
      - ``make pnr-lvf_ibuf``
-   * - lvf_uop_cache (e)
-     - 106403
+   * - lvf_uop_cache (n, e)
+     - 73745
      - 46
-     - 877.4 / 1365.4
-     - -369.7 / -196.6
-     - 3314
-     - 112364/112364
-     - not run
+     - 1141.6 / 1593.0
+     - 44.0 / 13.0
+     - 118
+     - 79706/79706
+     - undecided (600 s)
      - ``make pnr-lvf_uop_cache``
    * - lvf_fetch_mem
      - 164731
@@ -122,9 +124,7 @@ proof.
      - ``make pnr-lvf_fetch_mem``
 
 The whole block and the BPU (299,246 cells) are too large for one router
-run, and the rest of the BPU (uBTB, NLP, bimodal table, history, return stack)
-has no top of its own. The FTQ and the IFU are not laid out yet, and TAGE-SC
-waits on known issue 2.
+run. The FTQ, the IFU and the other BPU parts are not laid out.
 
 Known issues
 ------------
@@ -132,13 +132,13 @@ Known issues
 1. Uniform port delays are optimistic for a late crossing path (the s1
    loop into TAGE-SC).
 2. TAGE-SC missed the clock by 197 ps in synthesis
-   (``make synth-lvf_tage_sc``), measured before this release's TAGE changes
-   and not run again.
-3. ITTAGE leaves 400 DRC violations and the micro-op cache 3,314 and 15
-   wiring faults at the ``fakeregfile`` pin edges, and the micro-op cache
-   misses hold.
-4. The equivalence of ``lvf_commit`` (1,800 s) and of the fetch
-   memory side (780 s, 23,865 points) is undecided.
+   (``make synth-lvf_tage_sc``) before this release's TAGE changes.
+3. The micro-op cache leaves 118 router DRC violations, 103 within 0.2 um
+   of a macro pin edge, after the 20 router iterations of its run
+   (``DETAILED_ROUTE_END_ITERATION=20``).
+4. The fetch memory side is undecided in reset mode (780 s, 23,865
+   points), as synthesis merged registers, and was not laid out again for
+   the replace mode.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
 6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and

@@ -86,20 +86,27 @@ instruction buffer meet it alone (`make synth-UNIT`). The tables are in
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
 config and SDC (`syn/layout`), because the block is about 810,000 cells, and
 the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
-(9,236 cells), `lvf_ibuf` (92,908 cells) and `lvf_commit` (13,034 cells)
-route every net with no router DRC violation and no negative setup or hold
-slack at the WC and BC corners (`make pnr-UNIT`), and so do the FTB (29,069
-cells, 24 macros) and the fetch memory side (164,731 cells, 40 macros). The
-routed netlists of `lvf_regs`, `lvf_ibuf` and the FTB are proved equal to
-their RTL. ITTAGE and the
-micro-op cache leave router DRC violations at the pins of their fakeregfile
-macros. The whole block's synthesized netlist passes `top_straight` and
+(9,236 cells), `lvf_ibuf` (92,908 cells), `lvf_commit` (13,745 cells) and
+ITTAGE (6,109 cells, 6 macros) route every net with no router DRC violation
+and no negative setup or hold slack at the WC and BC corners
+(`make pnr-UNIT`), and so do the FTB (29,069 cells, 24 macros) and the fetch
+memory side (164,731 cells, 40 macros). The routed netlists of `lvf_regs`,
+`lvf_ibuf`, ITTAGE and the FTB are proved equal to their RTL, and that of
+`lvf_commit` one way (replace mode), as synthesis merged registers.
+The micro-op cache (73,745 cells, 46 macros) meets setup and hold at both
+corners with estimated parasitics, but leaves 118 router DRC violations,
+most at its fakeregfile pin edges, after the 20 router iterations of its
+run, and the proof of its routed netlist found no answer in 600 s. The whole block's synthesized netlist passes `top_straight` and
 leaves reset with every control output known from X (`make pnr-gates-test`,
 `make pnr-gates-reset`). Results and the units not laid out yet are in
-`doc/layout.rst`. These layouts and the two gate-level checks were made on
-the RTL before this release's counter writes, local predictor and micro-op
-lookup verdict, which change `lvf_regs`, `lvf_commit`, the fetch memory side
-and the whole block. `lvf_ibuf` and the FTB are unchanged since.
+`doc/layout.rst`. `lvf_commit`, ITTAGE and the micro-op cache were laid out
+on this release's RTL, before the micro-op cache's setup changes, with the
+port delays counted from a flip-flop's clock, a 60 ps skew limit and the RAM
+macros' pin edges on tracks. The other layouts and the two gate-level checks
+were made before these settings and before this release's counter writes,
+local predictor and micro-op lookup verdict, which change `lvf_regs`, the
+fetch memory side and the whole block. `lvf_ibuf` and the FTB are unchanged
+since.
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -176,12 +183,13 @@ Checks not built yet:
 
 Misses and weaknesses:
 
-- Layout (`doc/layout.rst`, Known issues): only `lvf_regs`, `lvf_ibuf` and
-  the FTB pass every check. ITTAGE leaves 400 router DRC violations and the
-  micro-op cache 3,314, at the pins of their fakeregfile macros, and the
-  micro-op cache also misses hold with estimated parasitics. The routed
-  netlists of `lvf_commit` and the fetch memory side are not proved equal
-  to their RTL (no answer in 1,800 s and 780 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
+- Layout (`doc/layout.rst`, Known issues): `lvf_regs`, `lvf_ibuf`,
+  `lvf_commit`, ITTAGE and the FTB pass every check. The micro-op cache
+  leaves 118 router DRC violations after 20 router iterations, most within
+  0.2 um of a macro pin edge. The routed
+  netlist of the fetch memory side has no answer in reset mode (780 s), as
+  synthesis merged registers, and was not laid out again for the one-way
+  proof. The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
   out. TAGE-SC alone missed the clock by 197 ps in synthesis
   (`make synth-lvf_tage_sc`) before this release's TAGE changes and was not
   run again. The unit port delays are the uniform
