@@ -1,9 +1,9 @@
 Layout
 ======
 
-Each unit top and the TAGE-SC, FTB and ITTAGE parts are laid out alone on ASAP7 at 333 MHz. A unit passes when every net is
-routed, DRC is clean, no slack is negative and the routed netlist is proved
-equal to the RTL.
+Each unit top and the TAGE-SC, FTB and ITTAGE parts are laid out alone on
+ASAP7 at 333 MHz. A unit passes when every net is routed, DRC is clean, no
+slack is negative and the routed netlist is proved equal to the RTL.
 
 Running the layout
 ------------------
@@ -134,11 +134,11 @@ Known issues
 2. TAGE-SC missed the clock by 197 ps in synthesis
    (``make synth-lvf_tage_sc``) before this release's TAGE changes.
 3. The micro-op cache leaves 118 router DRC violations, 103 within 0.2 um
-   of a macro pin edge, after the 20 router iterations of its run
+   of a macro pin edge, after its 20 router iterations
    (``DETAILED_ROUTE_END_ITERATION=20``).
 4. The fetch memory side is undecided in reset mode (780 s, 23,865
-   points), as synthesis merged registers, and was not laid out again for
-   the replace mode.
+   points). Synthesis merged registers there, and it was not laid out again
+   for the replace mode.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
 6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
