@@ -86,13 +86,13 @@ the RTL.
      - 14847/14847
      - equivalent (replace)
      - ``make pnr-lvf_commit``
-   * - lvf_ftb
-     - 29069
+   * - lvf_ftb (n)
+     - 23435
      - 24
-     - 436.5 / 1204.5
-     - 71.2 / 26.8
+     - 649.0 / 1196.5
+     - 40.1 / 24.9
      - 0
-     - 30220/30220
+     - 24586/24586
      - equivalent (3,360 free)
      - ``make pnr-lvf_ftb``
    * - lvf_ibuf

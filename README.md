@@ -89,7 +89,7 @@ the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
 (9,236 cells), `lvf_ibuf` (92,908 cells), `lvf_commit` (13,745 cells) and
 ITTAGE (6,109 cells, 6 macros) route every net with no router DRC violation
 and no negative setup or hold slack at the WC and BC corners
-(`make pnr-UNIT`), and so do the FTB (29,069 cells, 24 macros) and the fetch
+(`make pnr-UNIT`), and so do the FTB (23,435 cells, 24 macros) and the fetch
 memory side (164,731 cells, 40 macros). The routed netlists of `lvf_regs`,
 `lvf_ibuf`, ITTAGE and the FTB are proved equal to their RTL, and that of
 `lvf_commit` one way (replace mode), as synthesis merged registers.
@@ -99,14 +99,13 @@ most at its fakeregfile pin edges, after the 20 router iterations of its
 run, and the proof of its routed netlist found no answer in 600 s. The whole block's synthesized netlist passes `top_straight` and
 leaves reset with every control output known from X (`make pnr-gates-test`,
 `make pnr-gates-reset`). Results and the units not laid out yet are in
-`doc/layout.rst`. `lvf_commit`, ITTAGE and the micro-op cache were laid out
+`doc/layout.rst`. `lvf_commit`, ITTAGE, the FTB and the micro-op cache were laid out
 on this release's RTL, before the micro-op cache's setup changes, with the
 port delays counted from a flip-flop's clock, a 60 ps skew limit and the RAM
 macros' pin edges on tracks. The other layouts and the two gate-level checks
 were made before these settings and before this release's counter writes,
 local predictor and micro-op lookup verdict, which change `lvf_regs`, the
-fetch memory side and the whole block. `lvf_ibuf` and the FTB are unchanged
-since.
+fetch memory side and the whole block. `lvf_ibuf` is unchanged since.
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
