@@ -1,10 +1,9 @@
 Layout
 ======
 
-Each unit top of ``syn/synthesis.mk`` and the TAGE-SC, FTB and ITTAGE parts
-are laid out alone on ASAP7 at 333 MHz. A unit passes when every net is
-routed, DRC is clean, no slack is negative and the routed netlist is proved
-equal to the RTL.
+Each unit top and the TAGE-SC, FTB and ITTAGE parts are laid out alone on
+ASAP7 at 333 MHz. A unit passes when every net is routed, DRC is clean, no
+slack is negative and the routed netlist is proved equal to the RTL.
 
 The FTQ is laid out at 8 of its 64 entries as ``lvf_ftq_8``, the size of the
 ``ftq8_*`` tests, with ``ENTRIES`` set in synthesis. Its read multiplexers
@@ -35,19 +34,25 @@ Set ``FLOW_HOME`` to the flow scripts. Results go to ``build/layout/UNIT``.
 Settings
 --------
 
-Every unit uses ``syn/layout/config.mk`` (WC and BC corners) and
-``syn/layout/constraints.sdc``, a copy of the synthesis constraints. The
-reduced FTQ keeps all 5,369 ports, so its core utilization is 40 % instead
-of 45 %.
+Every unit uses ``syn/layout/config.mk``, with the WC and BC corners, and
+``syn/layout/constraints.sdc``, with the clock and port delays of synthesis.
+These count from the clock at one of the unit's flip-flops in each corner,
+as the peers share the tree, and skew is held to 60 ps. There are no timing
+exceptions. ``syn/layout/macro_snap.tcl`` moves each RAM macro by under half
+a track so that its pin edge lies on an M5 track, or the router's vias in
+its 24 nm pins come too near the supply straps. The reduced FTQ keeps all
+5,369 ports, so its core utilization is 40 % instead of 45 %.
 
 Results
 -------
 
-The ``lvf_commit`` and ``lvf_ftq_8`` rows are from the RTL of this release.
-The others predate its changes to ``lvf_regs``, the fetch memory side and the
-micro-op cache, and ``lvf_ibuf`` and the FTB have not changed since. Slacks
-are in picoseconds. Units marked (e) are timed with parasitics estimated from
-the global route. Free registers start from any value in the proof.
+Rows marked (n) use these settings and this release's RTL, before the
+micro-op cache's setup changes. ``lvf_ftq_8`` uses this release's RTL and the
+earlier settings. The others predate both. Slacks
+are in picoseconds, (e) marks parasitics estimated from the global route, and
+free registers start from any value. Where synthesis merged registers, the
+proof is one way (replace), so each power-up of the netlist acts as one of
+the RTL.
 
 .. list-table::
    :header-rows: 1
@@ -70,31 +75,31 @@ the global route. Free registers start from any value in the proof.
      - 9308/9308
      - equivalent
      - ``make pnr-lvf_regs``
-   * - lvf_ittage (e)
-     - 7244
+   * - lvf_ittage (n)
+     - 6109
      - 6
-     - 1332.6 / 1856.0
-     - 57.6 / 25.9
-     - 400
-     - 7851/7851
-     - not run
+     - 1159.7 / 1762.8
+     - 45.8 / 22.2
+     - 0
+     - 6716/6716
+     - equivalent
      - ``make pnr-lvf_ittage``
-   * - lvf_commit
-     - 18473
+   * - lvf_commit (n)
+     - 13745
      - 0
-     - 1390.0 / 1602.7
-     - 42.4 / 21.0
+     - 1396.1 / 1641.9
+     - 40.4 / 20.2
      - 0
-     - 19575/19575
-     - undecided
+     - 14847/14847
+     - equivalent (replace)
      - ``make pnr-lvf_commit``
-   * - lvf_ftb
-     - 29069
+   * - lvf_ftb (n)
+     - 23435
      - 24
-     - 436.5 / 1204.5
-     - 71.2 / 26.8
+     - 649.0 / 1196.5
+     - 40.1 / 24.9
      - 0
-     - 30220/30220
+     - 24586/24586
      - equivalent (3,360 free)
      - ``make pnr-lvf_ftb``
    * - lvf_ftq_8
@@ -115,14 +120,14 @@ the global route. Free registers start from any value in the proof.
      - 96206/96206
      - equivalent (6,600 free)
      - ``make pnr-lvf_ibuf``
-   * - lvf_uop_cache (e)
-     - 106403
+   * - lvf_uop_cache (n, e)
+     - 73745
      - 46
-     - 877.4 / 1365.4
-     - -369.7 / -196.6
-     - 3314
-     - 112364/112364
-     - not run
+     - 1141.6 / 1593.0
+     - 44.0 / 13.0
+     - 118
+     - 79706/79706
+     - undecided (600 s)
      - ``make pnr-lvf_uop_cache``
    * - lvf_fetch_mem
      - 164731
@@ -135,8 +140,7 @@ the global route. Free registers start from any value in the proof.
      - ``make pnr-lvf_fetch_mem``
 
 The whole block and the BPU (299,246 cells) are too large for one router
-run, and the BPU's smaller parts have no top. The IFU is not
-laid out, and TAGE-SC waits on known issue 2.
+run. The IFU and the other BPU parts are not laid out.
 
 Known issues
 ------------
@@ -145,12 +149,14 @@ Known issues
    loop into TAGE-SC).
 2. TAGE-SC missed the clock by 197 ps in synthesis
    (``make synth-lvf_tage_sc``) before this release's TAGE changes.
-3. ITTAGE and the micro-op cache leave DRC violations at the
-   ``fakeregfile`` pin edges, and the micro-op cache has 15 wiring faults and
-   misses hold.
-4. The equivalence of ``lvf_commit`` (``PNR_EQUIV_TIMEOUT=600``),
-   ``lvf_ftq_8`` (1,800 s and 3,600 s) and the fetch memory side (780 s) is
-   undecided.
+3. The micro-op cache leaves 118 router DRC violations, 103 within 0.2 um
+   of a macro pin edge, after its 20 router iterations
+   (``DETAILED_ROUTE_END_ITERATION=20``).
+4. The fetch memory side is undecided in reset mode (780 s, 23,865
+   points). Synthesis merged registers there, and it was not laid out again
+   for the replace mode. ``lvf_ftq_8`` is undecided after 1,800 s and
+   3,600 s; among its registers without a partner the checker lists the
+   pointers' upper index bits, which are constant at 8 entries.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
 6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
