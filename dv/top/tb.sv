@@ -184,9 +184,14 @@ module tb;
       .apb_pslverr         (apb_pslverr)
   );
 
-  // Micro-op hit events, for the latency of redirects to hot targets
+  // Micro-op hit events, for the latency of redirects to hot targets. A
+  // synthesized netlist does not name them, so it measures no hit latency.
   logic uop_hit;
+`ifdef LVF_TB_NETLIST
+  assign uop_hit = 1'b0;
+`else
   assign uop_hit = dut.uop_events.hit;
+`endif
 
   lvf_tb_backend backend (.*);
 
