@@ -5,6 +5,8 @@
 #                          in $(SYN_PARTS)
 #   make -j4 synth-units   every unit top, then one table of them all
 #   make synth-table       the table of the runs already in $(BUILD)/syn
+#   make synth-kept        the whole block with every unit top and BPU part
+#                          kept as hierarchy, for the units' port delays
 #
 # Each run leaves its netlist, reports and log in $(BUILD)/syn/TOP.
 
@@ -18,7 +20,7 @@ SYN_EFFORT   ?= medium
 SYN_TIMEOUT  ?= 1800
 
 export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_LEFS SYN_WIRE_RC SYN_DONT_USE SYN_SDC SYN_THREADS
-export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES
+export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES SYN_KEEP
 
 # One run a top
 #   $(call lvf_synth_rules,TOP,TARGET)
@@ -32,6 +34,14 @@ endef
 
 $(eval $(call lvf_synth_rules,lvf_top,synth))
 $(foreach t,$(SYN_UNITS) $(SYN_PARTS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
+
+# The whole block with its units as hierarchy
+$(SYN_DIR)/lvf_top_kept/run.txt: SYN_KEEP := $(SYN_UNITS) $(SYN_PARTS)
+$(SYN_DIR)/lvf_top_kept/run.txt: FORCE
+	@$(SYN_RUN) lvf_top $(SYN_DIR)/lvf_top_kept synth-kept $(SYN_TIMEOUT) $(SYN_LISTS_lvf_top)
+.PHONY: synth-kept
+synth-kept: $(SYN_DIR)/lvf_top_kept/run.txt
+	@$(SYN_TABLE) --macros "$(SYN_MACROS)" $(SYN_DIR)/lvf_top_kept
 
 .PHONY: synth-units
 synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)

@@ -50,6 +50,11 @@ foreach line [split [read $channel] "\n"] {
 }
 close $channel
 puts "synth $top: [llength $sources] source files"
+# Keep the named modules as hierarchy with the ports of their text
+if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
+  puts "synth $top: keeping [llength $::env(SYN_KEEP)] modules as hierarchy"
+  set_keep_hierarchy -ports {*}$::env(SYN_KEEP)
+}
 read_rtl -top $top -ignore_assertions {*}$includes {*}$defines {*}$sources
 
 # Settings
