@@ -46,7 +46,11 @@ grep -q '^status	done' "$syn_dir/run.txt" 2>/dev/null || finish failed - "synthe
 results=$dir/flow/results/asap7/$top/base
 mkdir -p "$results"
 cp "$syn_dir/netlist.v" "$results/1_2_yosys.v"
-cp "$here/syn/layout/constraints.sdc" "$results/1_2_yosys.sdc"
+# The unit's own port delays where syn/layout has them, as the config picks
+sdc=$here/syn/layout/$top.sdc
+[[ -f $sdc ]] || sdc=$here/syn/layout/constraints.sdc
+echo "pnr $top: constraints ${sdc#"$here"/}"
+cp "$sdc" "$results/1_2_yosys.sdc"
 
 # Run the flow to the final reports
 echo "pnr $top: flow started, log in $dir/flow.log"
