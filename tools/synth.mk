@@ -41,7 +41,8 @@ $(SYN_DIR)/lvf_top_kept/run.txt: FORCE
 	@$(SYN_RUN) lvf_top $(SYN_DIR)/lvf_top_kept synth-kept $(SYN_TIMEOUT) $(SYN_LISTS_lvf_top)
 .PHONY: synth-kept
 synth-kept: $(SYN_DIR)/lvf_top_kept/run.txt
-	@$(SYN_TABLE) --macros "$(SYN_MACROS)" $(SYN_DIR)/lvf_top_kept
+	@grep -q '^status	done' $< || { echo "synth-kept: synthesis did not finish"; exit 1; }
+	@grep -E '^(cells|worst slack) ' $(SYN_DIR)/lvf_top_kept/results.txt | sed 's/^/synth-kept: /'
 
 .PHONY: synth-units
 synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)
