@@ -25,6 +25,7 @@ export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES SYN_KEEP
 # One run a top
 #   $(call lvf_synth_rules,TOP,TARGET)
 define lvf_synth_rules
+$(SYN_DIR)/$1/run.txt: SYN_SDC := $(call syn_sdc,$1)
 $(SYN_DIR)/$1/run.txt: FORCE
 	@$(SYN_RUN) $1 $(SYN_DIR)/$1 $2 $(SYN_TIMEOUT) $(SYN_LISTS_$1)
 .PHONY: $2
