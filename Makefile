@@ -131,6 +131,31 @@ $(BUILD)/elab/result: FORCE
 	  $(ELAB_LINT) --top $(ELAB_TOP) $(addprefix -G ,$(ELAB_PARAMS)) $(ELAB_BLACKBOX) -f $(@D)/files.f
 
 # ---------------------------------------------------------------------------
+# layout-sdc: port delays of each unit from the whole block's synthesis
+# ---------------------------------------------------------------------------
+
+PORT_UNITS  ?= $(SYN_UNITS) $(SYN_PARTS)
+PORT_KEPT   := $(SYN_DIR)/lvf_top_kept
+PORT_LOG    := $(BUILD)/layout_sdc.log
+
+# Margins added to the maximum delays and taken off the minimum delays
+PORT_SETUP_MARGIN ?= 100
+PORT_HOLD_MARGIN  ?= 20
+
+.PHONY: layout-sdc
+layout-sdc:
+	@grep -qs '^status	done' $(PORT_KEPT)/run.txt || \
+	  { echo "layout-sdc: no finished run of make synth-kept in $(PORT_KEPT)"; exit 1; }
+	@mkdir -p $(BUILD)
+	@echo "layout-sdc: timing $(PORT_KEPT)/netlist.v, log in $(PORT_LOG)"
+	@PORT_NETLIST=$(PORT_KEPT)/netlist.v PORT_BLOCK_SDC=$(SYN_SDC) \
+	  PORT_UNIT_SDC=syn/layout/clock.sdc PORT_OUT=syn/layout PORT_TARGET=layout-sdc \
+	  PORT_UNITS="$(PORT_UNITS)" PORT_PERIOD=3000 \
+	  PORT_SETUP_MARGIN=$(PORT_SETUP_MARGIN) PORT_HOLD_MARGIN=$(PORT_HOLD_MARGIN) \
+	  PORT_CELL_LIBS="$(SYN_CELL_LIBS)" PORT_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	  sta -no_init -exit syn/layout/port_delays.tcl 2>&1 | tee $(PORT_LOG) | grep '^port_delays'
+
+# ---------------------------------------------------------------------------
 # mutants: each row of the table applied to a copy of the tree and run
 # ---------------------------------------------------------------------------
 

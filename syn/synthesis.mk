@@ -2,6 +2,9 @@
 
 SYN_SDC := syn/constraints.sdc
 
+# Constraints of one top: its generated port delays where they exist
+syn_sdc = $(firstword $(wildcard syn/layout/$1.sdc) $(SYN_SDC))
+
 # Reset input of every top
 SYN_RESET := rst_n
 

@@ -1,12 +1,14 @@
 # Lavenham-FE layout settings
 
 # The caller gives the unit top, its synthesized netlist and the repository
-# root (LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_ROOT).
+# root (LAYOUT_TOP, LAYOUT_NETLIST, LAYOUT_ROOT). A unit takes its generated
+# port delays (make layout-sdc) where they exist, else the uniform budget.
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(LAYOUT_TOP)
 export DESIGN_NICKNAME     = $(LAYOUT_TOP)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
-export SDC_FILE            = $(LAYOUT_ROOT)/syn/layout/constraints.sdc
+export SDC_FILE            = $(firstword $(wildcard $(LAYOUT_ROOT)/syn/layout/$(LAYOUT_TOP).sdc) \
+                               $(LAYOUT_ROOT)/syn/layout/constraints.sdc)
 
 # RAM macros that the RAM wrappers place
 LAYOUT_MACROS = \
