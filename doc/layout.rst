@@ -30,17 +30,23 @@ Set ``FLOW_HOME`` to the flow scripts. Results go to ``build/layout/UNIT``.
 Settings
 --------
 
-Every unit uses ``syn/layout/config.mk``, with the WC and BC corners, and
-``syn/layout/constraints.sdc``, with a 3,000 ps clock, 600 ps maximum input
-and output delays, 50 ps minimum input delay and -30 ps minimum output delay.
+Every unit uses ``syn/layout/config.mk`` (WC and BC corners, 3,000 ps clock)
+and its own ``syn/layout/UNIT.sdc``, which ``make layout-sdc`` derives from
+``make synth-kept``, the block synthesized with its units kept as hierarchy.
+Input delays are the latest and earliest arrival at the unit's edge, and
+output delays the setup and hold need beyond it, with 100 ps added to each
+maximum and 20 ps taken off each minimum. Other ports keep the uniform budget
+of ``syn/layout/constraints.sdc`` (600 ps maximum, 50 ps and -30 ps minimum).
 There are no timing exceptions.
 
 Results
 -------
 
-The figures were measured on the RTL before this release's counter writes,
-local predictor meta and micro-op lookup verdict, which change ``lvf_regs``,
-``lvf_commit`` and the fetch memory side but not ``lvf_ibuf`` or the FTB.
+Rows marked (g) were measured on this release's RTL with generated port
+delays, the others with the uniform budget before this release's counter
+writes, local predictor meta and micro-op lookup verdict, which change
+``lvf_regs``, ``lvf_commit`` and the fetch memory side but not ``lvf_ibuf``
+or the FTB.
 Slacks are in picoseconds. Units marked (e) are timed with parasitics
 estimated from the global route. Free registers start from any value in the
 proof.
@@ -120,26 +126,34 @@ proof.
      - 168775/168775
      - undecided
      - ``make pnr-lvf_fetch_mem``
+   * - lvf_ifu (g, e)
+     - 122562
+     - 46
+     - -381.5 / not timed
+     - not timed
+     - 3218
+     - 84 open
+     - not run
+     - ``make pnr-lvf_ifu``
 
 The whole block and the BPU (299,246 cells) are too large for one router
 run, and the rest of the BPU (uBTB, NLP, bimodal table, history, return stack)
-has no top of its own. The FTQ and the IFU are not laid out yet, and TAGE-SC
-waits on known issue 2.
+has no top of its own. The FTQ is not laid out yet. The router stopped on the
+IFU with open nets, so its cells are counted in synthesis and its slack after
+global route.
 
 Known issues
 ------------
 
-1. Uniform port delays are optimistic for a late crossing path (the s1
-   loop into TAGE-SC).
-2. TAGE-SC missed the clock by 197 ps in synthesis
-   (``make synth-lvf_tage_sc``), measured before this release's TAGE changes
-   and not run again.
-3. ITTAGE leaves 400 DRC violations and the micro-op cache 3,314 and 15
-   wiring faults at the ``fakeregfile`` pin edges, and the micro-op cache
-   misses hold.
-4. The equivalence of ``lvf_commit`` (1,800 s) and of the fetch
+1. The IFU misses setup by 381 ps at ``ftq.wb_redirect``, which leaves
+   ``f5_pred`` and crosses into the FTQ's target queue without a register.
+2. ITTAGE leaves 400 DRC violations and the micro-op cache 3,314 at the
+   ``fakeregfile`` pin edges, and the micro-op cache misses hold. The IFU
+   leaves 3,218 (mostly M4 spacing) and 84 open nets, where the router
+   reports pins hemmed in by obstructions or supply wires.
+3. The equivalence of ``lvf_commit`` (1,800 s) and of the fetch
    memory side (780 s, 23,865 points) is undecided.
-5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
+4. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
-6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+5. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.

@@ -7,11 +7,9 @@ maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
 place the fakeram7 and fakeregfile macros, which synthesis reads as black
 boxes with the platform's one timing model, at typical conditions. The bound
 checkers and the macro simulation models are not read. Registers keep the
-polarity of the RTL, so that an equivalence check can pair them. An array of
-up to 4,096 bits is built of flops, and a larger one must sit behind a RAM
-wrapper. The cells that the platform keeps out of designs (``*x1p*``,
-``*xp*``, ``SDF*`` and ``ICG*``) are not used, and the ``keep`` and
-``dont_touch`` attributes of the RTL are honoured.
+polarity of the RTL, so that an equivalence check can pair them. The cells
+that the platform keeps out of designs (``*x1p*``, ``*xp*``, ``SDF*`` and
+``ICG*``) are not used.
 
 Running synthesis
 -----------------
@@ -20,11 +18,10 @@ Running synthesis
 Target                       What it does
 ===========================  ==================================================
 ``make synth``               the whole block, ``lvf_top``, at full size
-``make synth-TOP``           one unit top (``lvf_bpu``, ``lvf_ftq``,
-                             ``lvf_commit``, ``lvf_regs``, ``lvf_fetch_mem``,
-                             ``lvf_ifu``, ``lvf_ibuf``, ``lvf_uop_cache``)
+``make synth-TOP``           one unit top or BPU part of ``syn/synthesis.mk``
 ``make -j4 synth-units``     every unit top, and one table of them all
 ``make synth-table``         the table of the runs already in ``build/syn``
+``make synth-kept``          the block with its unit tops kept as hierarchy
 ===========================  ==================================================
 
 Each run leaves its netlist, reports and log in ``build/syn/TOP``. A target
@@ -43,15 +40,15 @@ One clock, ``clk``, has a period of 3,000 ps, with 60 ps of setup and 10 ps
 of hold uncertainty. Every input has a maximum delay of 600 ps and a minimum
 of 50 ps, every output a maximum of 600 ps and a minimum of -30 ps, inputs
 are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 4 fF. There are no
-timing exceptions. A unit top gets the same port budgets as the block, so a
-path that crosses units without a register is timed correctly only in
-``make synth``.
+timing exceptions. A unit top with a generated ``syn/layout/UNIT.sdc``
+reads it instead, with the port delays that the Layout guide describes.
 
 Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. The runs were made on the RTL of this release.
+loads by fan-out. The runs were made on the RTL of this release. Tops marked
+(g) read their generated port delays.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
@@ -60,38 +57,31 @@ Top                Cells     Flops    Slack (ps)  Worst path
                                                   the data macro's address pins
 ``lvf_bpu``        263,449   47,114   -70         ``s2_pc_q`` to the local
                                                   predictor's s3 registers
-``lvf_ftq``        243,867   51,042   -122        back-end redirect port to
-                                                  ``u_redirect.restart_data``
+``lvf_ftq`` (g)    244,423   51,042   -177        ``ifu.wb_redirect`` to
+                                                  ``u_targets.entries``
 ``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
 ``lvf_regs``       11,347    1,711    -173        ``apb_paddr`` to a counter
 ``lvf_fetch_mem``  124,546   20,619   88          ``f2_tlb_q`` to the MSHR state
-``lvf_ifu``        122,341   20,012   -435        micro-op cache ``u1_vaddr`` to
-                                                  the data macro's read enable
+``lvf_ifu`` (g)    122,562   20,012   -890        ``ftq.flush`` to the micro-op
+                                                  cache's ``u1_set_hot``
 ``lvf_ibuf``       70,429    11,802   456         ``rd_bank`` to ``dlv_pc``
 ``lvf_uop_cache``  58,710    14,755   -537        ``u1_vaddr`` to the data
                                                   macro's address pins
 =================  ========  =======  ==========  ===============================
 
-The whole block has 144 macros. Its worst endpoint groups are the micro-op
-cache's data read address (-653 ps, 68 endpoints), the counter write from the
-APB address (-477 ps, 384 endpoints) and the local predictor's s2 lookup
-(-243 ps). No TAGE address pin is among the worst endpoints.
-
 Known issues
 ------------
 
-1. The block misses 333 MHz. The micro-op cache's U1 stage selects the hit
-   way, the skip form and the written-way exclusion before the data RAM
-   address, the writable counters merge the APB write into the 64-bit
-   increment in the access cycle, and the local predictor reads a 16-bit
-   history by a rotate of its entry's buffer and a 1,024-row table in s2.
-   Each must be split over two cycles or precomputed in the RTL.
+1. The block misses 333 MHz. Its worst endpoint groups are the micro-op
+   cache's data read address (-653 ps, 68 endpoints), where U1 first selects
+   the hit way, the skip form and the written-way exclusion, the counter
+   write (-477 ps, 384 endpoints), which merges the APB write into the 64-bit
+   increment, and the local predictor's s2 lookup (-243 ps), which rotates a
+   16-bit history out of its entry's buffer before a 1,024-row table. Each
+   must be split over two cycles or precomputed in the RTL.
 2. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-3. The FTQ and the BPU also miss alone, on paths whose input ports have the
-   full 600 ps budget in the unit run.
-4. Synthesis warns that the FTB ways' address copies share the gates that
-   read their bank's write buffer, which is off the s1 loop, and that the
-   FTQ's kept copy of the back-end fire takes the flush port's name. Both
-   are expected.
+3. Two warnings are expected. The FTB ways' address copies share the gates
+   that read their bank's write buffer (off the s1 loop), and the FTQ's kept
+   copy of the back-end fire takes the flush port's name.

@@ -181,11 +181,13 @@ Misses and weaknesses:
   micro-op cache 3,314, at the pins of their fakeregfile macros, and the
   micro-op cache also misses hold with estimated parasitics. The routed
   netlists of `lvf_commit` and the fetch memory side are not proved equal
-  to their RTL (no answer in 1,800 s and 780 s). The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
-  out. TAGE-SC alone missed the clock by 197 ps in synthesis
-  (`make synth-lvf_tage_sc`) before this release's TAGE changes and was not
-  run again. The unit port delays are the uniform
-  synthesis budgets, not derived port by port from the whole block.
+  to their RTL (no answer in 1,800 s and 780 s). Unit port delays are
+  derived from the whole block (`make synth-kept`, then `make layout-sdc`).
+  With them the IFU's router stops with 3,218 DRC violations and 84 open
+  nets, and the IFU misses setup by 381 ps after global route on
+  `ftq.wb_redirect`, a path into the FTQ without a register. The FTQ and
+  the IFU also miss in synthesis on such crossing paths (-177 ps and
+  -890 ps). The FTQ and the rest of the BPU are not laid out.
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
