@@ -32,7 +32,7 @@ Settings
 
 Every unit uses ``syn/layout/config.mk`` (WC and BC corners, 3,000 ps clock)
 and its own ``syn/layout/UNIT.sdc``, which ``make layout-sdc`` derives from
-``make synth-kept``, the block synthesized with its units kept as hierarchy.
+the block's run of ``make synth-kept``.
 Input delays are the latest and earliest arrival at the unit's edge, and
 output delays the setup and hold need beyond it, with 100 ps added to each
 maximum and 20 ps taken off each minimum. Other ports keep the uniform budget
@@ -135,24 +135,34 @@ proof.
      - 84 open
      - not run
      - ``make pnr-lvf_ifu``
+   * - lvf_tage_sc (g, e)
+     - 65302
+     - 16
+     - 50.0 / 283.4
+     - 40.5 / 0.3
+     - 1799
+     - 66745/66745
+     - different
+     - ``make pnr-lvf_tage_sc``
 
 The whole block and the BPU (299,246 cells) are too large for one router
 run, and the rest of the BPU (uBTB, NLP, bimodal table, history, return stack)
-has no top of its own. The FTQ is not laid out yet. The router stopped on the
-IFU with open nets, so its cells are counted in synthesis and its slack after
-global route.
+has no top of its own. The FTQ is not laid out. The IFU's cells are
+counted in synthesis and its slack after global route.
 
 Known issues
 ------------
 
-1. The IFU misses setup by 381 ps at ``ftq.wb_redirect``, which leaves
-   ``f5_pred`` and crosses into the FTQ's target queue without a register.
+1. The IFU misses setup by 381 ps at ``ftq.wb_redirect``, a path from
+   ``f5_pred`` into the FTQ's target queue without a register.
 2. ITTAGE leaves 400 DRC violations and the micro-op cache 3,314 at the
    ``fakeregfile`` pin edges, and the micro-op cache misses hold. The IFU
-   leaves 3,218 (mostly M4 spacing) and 84 open nets, where the router
-   reports pins hemmed in by obstructions or supply wires.
+   leaves 3,218 and 84 open nets, and TAGE-SC 1,799, which extraction
+   refuses, mostly M4 spacing at pins hemmed in by obstructions or supply
+   wires.
 3. The equivalence of ``lvf_commit`` (1,800 s) and of the fetch
-   memory side (780 s, 23,865 points) is undecided.
+   memory side (780 s, 23,865 points) is undecided. TAGE-SC is found
+   different (301 registers without a partner).
 4. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
 5. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and

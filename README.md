@@ -187,7 +187,11 @@ Misses and weaknesses:
   nets, and the IFU misses setup by 381 ps after global route on
   `ftq.wb_redirect`, a path into the FTQ without a register. The FTQ and
   the IFU also miss in synthesis on such crossing paths (-177 ps and
-  -890 ps). The FTQ and the rest of the BPU are not laid out.
+  -890 ps). TAGE-SC routes every net and meets setup and hold at both corners
+  with parasitics estimated after global route, but leaves 1,799 router DRC
+  violations, so extraction refuses it, and the equivalence checker finds
+  it different, with 301 registers that have no partner. The FTQ and the rest of the BPU are
+  not laid out.
 - `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
   issues). Before the micro-op release rule, the lookup verdict, the counter
   writes and the local predictor were merged, the block met it by 85 ps.
