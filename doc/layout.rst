@@ -138,6 +138,24 @@ the RTL.
      - 168775/168775
      - undecided
      - ``make pnr-lvf_fetch_mem``
+   * - lvf_ifu (g, e)
+     - 122562
+     - 46
+     - -381.5 / not timed
+     - not timed
+     - 3218
+     - 84 open
+     - not run
+     - ``make pnr-lvf_ifu``
+   * - lvf_tage_sc (g, e)
+     - 65302
+     - 16
+     - 50.0 / 283.4
+     - 40.5 / 0.3
+     - 1799
+     - 66745/66745
+     - different
+     - ``make pnr-lvf_tage_sc``
 
 The whole block and the BPU (299,246 cells) are too large for one router
 run. The IFU and the other BPU parts are not laid out.
@@ -159,5 +177,5 @@ Known issues
    pointers' upper index bits, which are constant at 8 entries.
 5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
    pulse between edges.
-6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+5. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.

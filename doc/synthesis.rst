@@ -22,6 +22,7 @@ Target                       What it does
 ``make synth-TOP``           one top listed in ``syn/synthesis.mk``
 ``make -j4 synth-units``     every unit top, and one table of them all
 ``make synth-table``         the table of the runs already in ``build/syn``
+``make synth-kept``          the block with its unit tops kept as hierarchy
 ===========================  ==================================================
 
 Each run leaves its netlist, reports and log in ``build/syn/TOP``. A target
@@ -40,9 +41,8 @@ One clock, ``clk``, has a period of 3,000 ps, with 60 ps of setup and 10 ps
 of hold uncertainty. Every input has a maximum delay of 600 ps and a minimum
 of 50 ps, every output a maximum of 600 ps and a minimum of -30 ps, inputs
 are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 4 fF. There are no
-timing exceptions. A unit top gets the same port budgets as the block, so a
-path that crosses units without a register is timed correctly only in
-``make synth``.
+timing exceptions. A unit top with a generated ``syn/layout/UNIT.sdc``
+reads it instead, with the port delays that the Layout guide describes.
 
 Results
 -------
