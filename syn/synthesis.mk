@@ -2,8 +2,10 @@
 
 SYN_SDC := syn/constraints.sdc
 
-# Constraints of one top: its generated port delays where they exist
-syn_sdc = $(firstword $(wildcard syn/layout/$1.sdc) $(SYN_SDC))
+# Constraints of one top
+# Every top keeps the block's uniform port budgets. The generated port delays
+# in syn/layout count from a flip-flop's clock, which only layout builds.
+syn_sdc = $(SYN_SDC)
 
 # Reset input of every top
 SYN_RESET := rst_n

@@ -341,11 +341,11 @@ proc port_write_unit {module instance file} {
         }
       }
       if {$d eq "input"} {
-        puts $channel "set_input_delay -max [port_ps $late] -clock clk $object"
-        puts $channel "set_input_delay -min [port_ps $early] -clock clk $object"
+        puts $channel "set_input_delay -max [port_ps $late] -clock clk -reference_pin \$reference $object"
+        puts $channel "set_input_delay -min [port_ps $early] -clock clk -reference_pin \$reference $object"
       } else {
-        puts $channel "set_output_delay -max [port_ps $late] -clock clk $object"
-        puts $channel "set_output_delay -min [port_ps $early] -clock clk $object"
+        puts $channel "set_output_delay -max [port_ps $late] -clock clk -reference_pin \$reference $object"
+        puts $channel "set_output_delay -min [port_ps $early] -clock clk -reference_pin \$reference $object"
       }
     }
   }
