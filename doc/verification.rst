@@ -254,34 +254,29 @@ the FIFO harness writes twice in the time step a reset ends. Runs that fail
 only under Verilator are in ``dv/coverage/known_issues.txt``.
 
 The 40 cover points in ``dv/coverage`` include every redirect source and
-pair, override kind, fused pair on each path and parity error. In 283 runs
-all 40 were hit, and two runs failed as listed issues.
+pair, override kind, fused pair on each path and parity error. In 290 runs
+all 40 were hit, and four runs failed as listed issues. The figures below
+are from the pre-landing run of this release.
 
 ========================== =================== ===================
 Unit                       Lines               Branches
 ========================== =================== ===================
-``rtl/bpu``                1,311/1,318, 99.5%  419/425, 98.6%
+``rtl/bpu``                1,353/1,354, 99.9%  426/431, 98.8%
 ``rtl/ftq``                409/409, 100%       154/154, 100%
 ``rtl/commit``             229/229, 100%       56/59, 94.9%
 ``rtl/mem``                741/741, 100%       290/293, 99.0%
-``rtl/ifu``                768/777, 98.8%      248/253, 98.0%
-``rtl/uop``                418/420, 99.5%      134/136, 98.5%
-``rtl/regs``               128/130, 98.5%      46/47, 97.9%
+``rtl/ifu``                770/777, 99.1%      249/253, 98.4%
+``rtl/uop``                435/437, 99.5%      138/140, 98.6%
+``rtl/regs``               149/151, 98.7%      53/54, 98.1%
 ``rtl/common``, ``rtl/if`` 47/47, 100%         28/28, 100%
 ``rtl/top``                32/32, 100%         none
-Block                      4,083/4,103, 99.5%  1,375/1,395, 98.6%
+Block                      4,165/4,177, 99.7%  1,394/1,412, 98.7%
 ========================== =================== ===================
 
-The check stage's end inside a fused pair (``END_PAIR_HIT``) was among the
-unreached lines of that run. The added ``top_pair_end`` reaches it, 120 times
-in seed 1 run alone with the coverage build
-(``make build/coverage/runs/top_pair_end/seed1/result``). Seed 1 of
-``top_local_pair_end``, run alone in the same way, reaches every line of
-``lvf_local`` and ``lvf_local_hist``, including a block that seed 1 of
-``top_local_slots`` leaves unreached. Three branch points of the two
-modules stay unreached in both runs. Whether these runs close the holes of
-``holes.txt`` was not checked against that file, and the figures above were
-not measured again with the added tests.
+``top_pair_end`` reaches the check stage's end inside a fused pair
+(``END_PAIR_HIT``). Among the lines still unreached are the IFU's held
+redirect fetch, one of the check stage's two false-hit arms, the saturation of ``PARITY_ERRORS`` and a
+carry of the micro-op unpack's target add.
 
 
 Limits
