@@ -41,22 +41,23 @@ One clock, ``clk``, has a period of 3,000 ps, with 60 ps of setup and 10 ps
 of hold uncertainty. Every input has a maximum delay of 600 ps and a minimum
 of 50 ps, every output a maximum of 600 ps and a minimum of -30 ps, inputs
 are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 4 fF. There are no
-timing exceptions. A unit top with a generated ``syn/layout/UNIT.sdc``
-reads it instead, with the port delays that the Layout guide describes.
+timing exceptions. Unit tops get the same budgets. Layout reads the port
+delays generated from ``make synth-kept`` instead (Layout guide).
 
 Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. ``lvf_top`` was run before the fixes of the micro-op data
-read, the counter write and the local lookup, the other tops on the RTL of
-this release.
+loads by fan-out. ``lvf_top`` and ``lvf_top_kept`` were run on the RTL of
+this release, and the unit tops on the RTL of their last change.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
 =================  ========  =======  ==========  ===============================
-``lvf_top``        832,867   153,028  -653        micro-op cache ``u1_vaddr`` to
-                                                  the data macro's address pins
+``lvf_top``        842,957   153,753  78          ``sc_train_meta_q`` to the
+                                                  corrector's ``theta_q``
+``lvf_top_kept``   834,974   156,389  -740        ``s3_ftb_entry_q`` to the uBTB's
+                                                  replacement state
 ``lvf_bpu``        272,986   47,627   49          ``ftq.restart`` port to the
                                                   return stack state
 ``lvf_ftq``        243,867   51,042   -122        back-end redirect port to
@@ -71,22 +72,24 @@ Top                Cells     Flops    Slack (ps)  Worst path
 ``lvf_uop_cache``  58,918    14,765   382         ``w_set`` to ``u1_written``
 =================  ========  =======  ==========  ===============================
 
-The whole block has 144 macros. Its worst endpoint groups are the micro-op
-cache's data read address (-653 ps, 68 endpoints), the counter write from the
-APB address (-477 ps, 384 endpoints) and the local predictor's s2 lookup
-(-243 ps).
+The whole block has 144 macros. Its next worst endpoints are the FTQ's
+target queue from the PC read index (83 ps) and the fetch memory side's F1
+address from the BPU's s3 pointer (111 ps). ``lvf_top_kept`` keeps every unit
+top and BPU part as hierarchy, so no logic moves across a unit's edge, and
+its paths through the FTB part and from the IFU's F5 prediction into the
+FTQ miss by up to 740 ps where the flat block meets. Its arrival times give
+the layout's port delays.
 
 Known issues
 ------------
 
-1. The whole block missed 333 MHz before the three fixes and has not been
-   run since.
-2. Slack moves by up to about 200 ps with edits elsewhere in the block,
+1. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-3. The FTQ also misses alone, on paths whose input ports have the full
-   600 ps budget in the unit run.
-4. Synthesis warns that the FTB ways' address copies share the gates that
-   read their bank's write buffer, which is off the s1 loop, and that the
-   FTQ's kept copy of the back-end fire takes the flush port's name. Both
-   are expected.
+2. The FTQ misses alone, on paths from input ports that have the full
+   600 ps budget in the unit run. In the whole block these paths meet.
+3. Synthesis warns that the FTB ways' address copies share the gates that
+   read their bank's write buffer, which is off the s1 loop, that the FTQ's
+   kept copy of the back-end fire takes the flush port's name, and that the
+   micro-op cache's slice address copies are one net with ``read_set_q``.
+   These are expected.

@@ -72,16 +72,14 @@ named beside it, on the RTL of this commit.
 | Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 76.91% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 16.5% fewer empty cycles, 15.2% fewer cycles | `make test-top_pf_cold` |
 | Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.37 and 7.31 without, no read of its lines | `make test-top_uop_evict` |
-| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (registers) to 100% per unit, 99.5% (4,083 of 4,103) for the block; branches 94.9% (commit) to 100%, 98.6% (1,375 of 1,395) for the block | `make coverage` |
+| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.7% (registers) to 100% per unit, 99.7% (4,165 of 4,177) for the block; branches 94.9% (commit) to 100%, 98.7% (1,394 of 1,412) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size missed 333 MHz at the ASAP7 slow
-corner by 653 ps before layout (`make synth`, on the RTL before the three
-fixes below): the micro-op cache's data read address, the counter write from
-the APB and the local predictor's s2 lookup were each longer than a cycle.
-Each unit meets it alone after its fix (`make synth-UNIT`). The tables are in
-`doc/synthesis.rst`.
+Synthesis of the whole block at full size (842,957 cells, 153,753 flops,
+144 RAM macros) meets 333 MHz at the ASAP7 slow corner before layout with
+78 ps of slack (`make synth`). The unit tops, each timed alone with the
+block's port budgets, are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
 config and SDC (`syn/layout`), because the block is about 810,000 cells, and
@@ -193,10 +191,6 @@ Misses and weaknesses:
   (`make synth-lvf_tage_sc`) before this release's TAGE changes and was not
   run again. The unit port delays are the uniform
   synthesis budgets, not derived port by port from the whole block.
-- `make synth` misses 333 MHz by 653 ps (`doc/synthesis.rst`, Known
-  issues). Before the micro-op release rule, the lookup verdict, the counter
-  writes and the local predictor were merged, the block met it by 85 ps.
-  The three paths are fixed, and the whole block is not run again yet.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
