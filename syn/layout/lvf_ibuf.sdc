@@ -17,32 +17,43 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
+# Find the flip-flop clock pin that stands for the peers' registers
+# The peers hang on the same tree as this unit, so port delays count from the
+# clock's arrival at one of its flip-flops, in each corner.
+set reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_macro]} {
+    set reference $pin
+    break
+  }
+}
+
 # Input delays
-set_input_delay -max 600 -clock clk [get_ports {rst_n}]
-set_input_delay -min 50 -clock clk [get_ports {rst_n}]
-set_input_delay -max 2066 -clock clk [get_ports {flush}]
-set_input_delay -min 72 -clock clk [get_ports {flush}]
-set_input_delay -max 600 -clock clk [get_ports {redirect_target}]
-set_input_delay -min 50 -clock clk [get_ports {redirect_target}]
-set_input_delay -max 600 -clock clk [get_ports {dlv_ready}]
-set_input_delay -min 50 -clock clk [get_ports {dlv_ready}]
-set_input_delay -max 2393 -clock clk [get_ports {ifu.enq_valid}]
-set_input_delay -min 155 -clock clk [get_ports {ifu.enq_valid}]
-set_input_delay -max 2531 -clock clk [get_ports {ifu.enq_mask}]
-set_input_delay -min 120 -clock clk [get_ports {ifu.enq_mask}]
-set_input_delay -max 1004 -clock clk [get_ports {ifu.enq_ops}]
-set_input_delay -min 63 -clock clk [get_ports {ifu.enq_ops}]
-set_input_delay -max 226 -clock clk [get_ports {ifu.dlv_hold}]
-set_input_delay -min 75 -clock clk [get_ports {ifu.dlv_hold}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -max 1985 -clock clk -reference_pin $reference [get_ports {flush}]
+set_input_delay -min 72 -clock clk -reference_pin $reference [get_ports {flush}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {redirect_target}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {redirect_target}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
+set_input_delay -max 2122 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
+set_input_delay -min 155 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
+set_input_delay -max 2237 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
+set_input_delay -min 126 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
+set_input_delay -max 828 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
+set_input_delay -min 62 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
+set_input_delay -max 226 -clock clk -reference_pin $reference [get_ports {ifu.dlv_hold}]
+set_input_delay -min 75 -clock clk -reference_pin $reference [get_ports {ifu.dlv_hold}]
 
 # Output delays
-set_output_delay -max 700 -clock clk [get_ports {dlv_valid}]
-set_output_delay -min -50 -clock clk [get_ports {dlv_valid}]
-set_output_delay -max 600 -clock clk [get_ports {dlv_op}]
-set_output_delay -min -30 -clock clk [get_ports {dlv_op}]
-set_output_delay -max 600 -clock clk [get_ports {dlv_pc}]
-set_output_delay -min -30 -clock clk [get_ports {dlv_pc}]
-set_output_delay -max 1763 -clock clk [get_ports {ifu.enq_ready}]
-set_output_delay -min 78 -clock clk [get_ports {ifu.enq_ready}]
-set_output_delay -max 714 -clock clk [get_ports {ifu.empty}]
-set_output_delay -min 61 -clock clk [get_ports {ifu.empty}]
+set_output_delay -max 700 -clock clk -reference_pin $reference [get_ports {dlv_valid}]
+set_output_delay -min -50 -clock clk -reference_pin $reference [get_ports {dlv_valid}]
+set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_op}]
+set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {dlv_op}]
+set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
+set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
+set_output_delay -max 1660 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
+set_output_delay -min 82 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
+set_output_delay -max 715 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
+set_output_delay -min 71 -clock clk -reference_pin $reference [get_ports {ifu.empty}]

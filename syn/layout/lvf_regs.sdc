@@ -17,36 +17,47 @@ set_clock_uncertainty -hold 10 [get_clocks clk]
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y [all_inputs -no_clocks]
 set_load 4 [all_outputs]
 
+# Find the flip-flop clock pin that stands for the peers' registers
+# The peers hang on the same tree as this unit, so port delays count from the
+# clock's arrival at one of its flip-flops, in each corner.
+set reference ""
+foreach pin [all_registers -edge_triggered -clock_pins] {
+  if {![get_property [get_cells -of_objects $pin] is_macro]} {
+    set reference $pin
+    break
+  }
+}
+
 # Input delays
-set_input_delay -max 600 -clock clk [get_ports {rst_n}]
-set_input_delay -min 50 -clock clk [get_ports {rst_n}]
-set_input_delay -max 600 -clock clk [get_ports {apb_psel}]
-set_input_delay -min 50 -clock clk [get_ports {apb_psel}]
-set_input_delay -max 600 -clock clk [get_ports {apb_penable}]
-set_input_delay -min 50 -clock clk [get_ports {apb_penable}]
-set_input_delay -max 600 -clock clk [get_ports {apb_pwrite}]
-set_input_delay -min 50 -clock clk [get_ports {apb_pwrite}]
-set_input_delay -max 600 -clock clk [get_ports {apb_paddr}]
-set_input_delay -min 50 -clock clk [get_ports {apb_paddr}]
-set_input_delay -max 600 -clock clk [get_ports {apb_pwdata}]
-set_input_delay -min 50 -clock clk [get_ports {apb_pwdata}]
-set_input_delay -max 600 -clock clk [get_ports {apb_pstrb}]
-set_input_delay -min 50 -clock clk [get_ports {apb_pstrb}]
-set_input_delay -max 563 -clock clk [get_ports {init_done}]
-set_input_delay -min 155 -clock clk [get_ports {init_done}]
-set_input_delay -max 2202 -clock clk [get_ports {top_events}]
-set_input_delay -min 66 -clock clk [get_ports {top_events}]
-set_input_delay -max 1729 -clock clk [get_ports {mem_events}]
-set_input_delay -min 64 -clock clk [get_ports {mem_events}]
-set_input_delay -max 2359 -clock clk [get_ports {uop_events}]
-set_input_delay -min 64 -clock clk [get_ports {uop_events}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_psel}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_psel}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_penable}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_penable}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pwrite}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_pwrite}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_paddr}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_paddr}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pwdata}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_pwdata}]
+set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pstrb}]
+set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_pstrb}]
+set_input_delay -max 313 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_input_delay -min 102 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_input_delay -max 2131 -clock clk -reference_pin $reference [get_ports {top_events}]
+set_input_delay -min 53 -clock clk -reference_pin $reference [get_ports {top_events}]
+set_input_delay -max 1907 -clock clk -reference_pin $reference [get_ports {mem_events}]
+set_input_delay -min 65 -clock clk -reference_pin $reference [get_ports {mem_events}]
+set_input_delay -max 2230 -clock clk -reference_pin $reference [get_ports {uop_events}]
+set_input_delay -min 64 -clock clk -reference_pin $reference [get_ports {uop_events}]
 
 # Output delays
-set_output_delay -max 600 -clock clk [get_ports {apb_prdata}]
-set_output_delay -min -30 -clock clk [get_ports {apb_prdata}]
-set_output_delay -max 600 -clock clk [get_ports {apb_pready}]
-set_output_delay -min -30 -clock clk [get_ports {apb_pready}]
-set_output_delay -max 600 -clock clk [get_ports {apb_pslverr}]
-set_output_delay -min -30 -clock clk [get_ports {apb_pslverr}]
-set_output_delay -max 1904 -clock clk [get_ports {cfg}]
-set_output_delay -min -2 -clock clk [get_ports {cfg}]
+set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_prdata}]
+set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {apb_prdata}]
+set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pready}]
+set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {apb_pready}]
+set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pslverr}]
+set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {apb_pslverr}]
+set_output_delay -max 1914 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_output_delay -min 14 -clock clk -reference_pin $reference [get_ports {cfg}]
