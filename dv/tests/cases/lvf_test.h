@@ -127,4 +127,21 @@ trap_entry:
   bne s11, \scratch, fail
 .endm
 
+// Copy the image at label to the block at a0, then fence.i
+.macro load_image label
+  la a1, \label
+  call copy_image
+  fence.i
+.endm
+
+// Emit the copy_image routine, which copies the 64-byte image at a1 to a0
+.macro copy_image_routine
+copy_image:
+  .irp offset, 0, 8, 16, 24, 32, 40, 48, 56
+  ld t0, \offset(a1)
+  sd t0, \offset(a0)
+  .endr
+  ret
+.endm
+
 #endif

@@ -153,13 +153,6 @@
 #define TRAIN_CALLS 5
 #define STALE_CALLS 3
 
-// Copy the image at label to the block at a0, then fence.i
-.macro load_image label
-  la a1, \label
-  call copy_image
-  fence.i
-.endm
-
 // Call the block at a0 count times
 .macro run_block count
   li s1, \count
@@ -228,13 +221,8 @@ round:
   li a0, 0
   ret
 
-// Copy the 64-byte image at a1 to a0
-copy_image:
-  .irp offset, 0, 8, 16, 24, 32, 40, 48, 56
-  ld t0, \offset(a1)
-  sd t0, \offset(a0)
-  .endr
-  ret
+// Copy a 64-byte image to a block
+  copy_image_routine
 
   // The blocks, with the two instructions of each pair and the op that
   // must follow the pair in the next entry

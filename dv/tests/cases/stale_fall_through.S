@@ -191,13 +191,8 @@ round:
   li a0, 0
   ret
 
-// Copy the 64-byte image at a1 to a0
-copy_image:
-  .irp offset, 0, 8, 16, 24, 32, 40, 48, 56
-  ld t0, \offset(a1)
-  sd t0, \offset(a0)
-  .endr
-  ret
+// Copy a 64-byte image to a block
+  copy_image_routine
 
   .balign 64
   .globl cut12_block

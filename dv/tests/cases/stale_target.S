@@ -47,13 +47,6 @@
 #define TRAIN_CALLS 5
 #define STALE_CALLS 3
 
-// Copy the image at label to the block at a0, then fence.i
-.macro load_image label
-  la a1, \label
-  call copy_image
-  fence.i
-.endm
-
 // Call the block count times and check how often each landing was reached
 .macro run_block count, first, second
   li a3, 0
@@ -113,13 +106,8 @@ round:
   li a0, 0
   ret
 
-// Copy the 64-byte image at a1 to a0
-copy_image:
-  .irp offset, 0, 8, 16, 24, 32, 40, 48, 56
-  ld t0, \offset(a1)
-  sd t0, \offset(a0)
-  .endr
-  ret
+// Copy a 64-byte image to a block
+  copy_image_routine
 
   .balign 64
   .globl jal_block
