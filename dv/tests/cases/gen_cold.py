@@ -1,28 +1,20 @@
 #!/usr/bin/env python3
 """Write the cold-code program for the prefetcher as assembly"""
 
-import argparse
-import random
+from jump_chain import chain_order, parse_args, segment_lines, write
 
 SEGMENTS = 128
 SEGMENT_STRIDE = 128
-SEGMENT_OPS = 8
 STRAIGHT_OPS = 2048
 PASSES = 5
 SPIN = 200
 
 
 def main():
-    parser = argparse.ArgumentParser(description=__doc__)
-    parser.add_argument("--seed", type=int, required=True)
-    parser.add_argument("--out", required=True)
-    args = parser.parse_args()
-    rng = random.Random(args.seed)
+    args = parse_args(__doc__)
 
     # Jump chain order over the segments
-    order = list(range(SEGMENTS))
-    rng.shuffle(order)
-    following = {order[i]: order[i + 1] for i in range(SEGMENTS - 1)}
+    order, following = chain_order(args.seed, SEGMENTS)
 
     lines = [
         "// Cold-code passes for the prefetcher, written by gen_cold.py --seed %d" % args.seed,
@@ -51,15 +43,7 @@ def main():
         "  // Jump chain, one block in each of its own lines, then straight code",
         "  .section .cold, \"ax\"",
     ]
-    for segment in range(SEGMENTS):
-        lines.append("  .balign %d" % SEGMENT_STRIDE)
-        lines.append("segment_%d:" % segment)
-        for _ in range(SEGMENT_OPS - 1):
-            lines.append("  addi a1, a1, 1")
-        if segment in following:
-            lines.append("  j segment_%d" % following[segment])
-        else:
-            lines.append("  j pf_straight")
+    lines += segment_lines(SEGMENTS, SEGMENT_STRIDE, following, "pf_straight")
     lines += [
         "  .balign 64",
         "  .globl pf_straight",
@@ -75,8 +59,7 @@ def main():
         "  j pass_check",
         "",
     ]
-    with open(args.out, "w") as out:
-        out.write("\n".join(lines))
+    write(args.out, lines)
 
 
 if __name__ == "__main__":
