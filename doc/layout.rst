@@ -1,181 +1,101 @@
 Layout
 ======
 
-Each unit top and the TAGE-SC, FTB and ITTAGE parts are laid out alone on
-ASAP7 at 333 MHz. A unit passes when every net is routed, DRC is clean, no
-slack is negative and the routed netlist is proved equal to the RTL.
-
-The FTQ is laid out at 8 of its 64 entries as ``lvf_ftq_8``, the size of the
-``ftq8_*`` tests, with ``ENTRIES`` set in synthesis. Its read multiplexers
-and index decoders are three levels deeper at full size, which misses the
-clock in synthesis (Synthesis, Known issues).
+Each unit top and the TAGE-SC, FTB and ITTAGE parts of the BPU are laid out
+alone on ASAP7 at 333 MHz. A unit passes when every net is routed, the
+router leaves no DRC violation, no slack is negative at the WC and BC
+corners, and the routed netlist is proved equal to the RTL. The BPU's
+smaller parts have no top of their own. The FTQ is laid out at 8 of its 64
+entries (``lvf_ftq_8``, ``ENTRIES`` set in synthesis).
 
 Running the layout
 ------------------
 
 Set ``FLOW_HOME`` to the flow scripts. Results go to ``build/layout/UNIT``.
 
-.. list-table::
-   :header-rows: 1
-
-   * - Target
-     - Runs
-   * - ``make pnr-UNIT``
-     - One unit, with figures and equivalence
-   * - ``make pnr``
-     - Every unit, gate-level checks and table
-   * - ``make pnr-table``
-     - Table only
-   * - ``make pnr-gates-test``
-     - ``top_straight`` on the block's netlist (pass)
-   * - ``make pnr-gates-reset``
-     - Reset from X on the block's netlist (pass)
+=====================================  ======================================
+Target                                 What it does
+=====================================  ======================================
+``make pnr-UNIT``                      one unit: synthesis, layout, figures
+                                       and equivalence
+``make pnr``                           every unit, the gate-level checks and
+                                       the table
+``make pnr-table``                     the table only
+``make synth-kept``, ``layout-sdc``    the block with its units kept as
+                                       hierarchy, and the port delays from it
+``make pnr-gates-test``                ``top_straight`` on the block's
+                                       synthesized netlist
+``make pnr-gates-reset``               reset from X on that netlist
+=====================================  ======================================
 
 Settings
 --------
 
-Every unit uses ``syn/layout/config.mk``, with the WC and BC corners, and
-``syn/layout/constraints.sdc``, with the clock and port delays of synthesis.
-These count from the clock at one of the unit's flip-flops in each corner,
-as the peers share the tree, and skew is held to 60 ps. There are no timing
-exceptions. ``syn/layout/macro_snap.tcl`` moves each RAM macro by under half
-a track so that its pin edge lies on an M5 track, or the router's vias in
-its 24 nm pins come too near the supply straps. The reduced FTQ keeps all
-5,369 ports, so its core utilization is 40 % instead of 45 %.
+Every unit uses ``syn/layout/config.mk`` (WC and BC corners) and
+``syn/layout/UNIT.sdc``, which ``make layout-sdc`` generates from
+``make synth-kept``. An internal input gets the latest and earliest arrival
+at the unit's edge, and an internal output the setup and hold need of its
+loads, with 100 ps added to each maximum and 20 ps taken off each minimum.
+Ports of the whole block keep the uniform budgets of
+``syn/layout/constraints.sdc`` (600/50 ps in, 600/-30 ps out). Delays count
+from the clock at one of the unit's flip-flops, as the peers share the tree,
+and skew is held to 60 ps. There are no timing exceptions.
+``syn/layout/macro_snap.tcl`` puts each RAM macro's pin edge on an M5 track,
+or the router's vias come too near the supply straps. The 8-entry FTQ keeps
+all 5,369 ports, so its core utilization is 40 % instead of 45 %.
 
 Results
 -------
 
-Rows marked (n) use these settings and this release's RTL, before the
-micro-op cache's setup changes. ``lvf_ftq_8`` uses this release's RTL and the
-earlier settings. The others predate both. Slacks
-are in picoseconds, (e) marks parasitics estimated from the global route, and
-free registers start from any value. Where synthesis merged registers, the
-proof is one way (replace), so each power-up of the netlist acts as one of
-the RTL.
+Slacks are in picoseconds. (g) marks the generated port delays on this
+release's RTL. (r) marks the uniform budgets from a flip-flop's clock with
+the skew limit and macro snap, before the micro-op data read slices. (u)
+marks the uniform budgets from the clock root without them, where
+``lvf_ftq_8`` and ``lvf_ibuf`` match this release's RTL and
+``lvf_fetch_mem`` predates the micro-op lookup verdict. (o) marks delays
+generated from the RTL before this release's timing fixes, and (e)
+parasitics estimated from the global route. Free registers start from any
+value in the proof, and where synthesis merged registers the proof is one
+way (replace).
 
-.. list-table::
-   :header-rows: 1
+====================  =======  ======  ===========  ==========  =====  =======  ===============
+Unit                  Cells    Macros  Setup WC/BC  Hold WC/BC  DRC    Routed   Equivalence
+====================  =======  ======  ===========  ==========  =====  =======  ===============
+lvf_regs (g)          9,692    0       225 / 473    54 / 25     0      all      equivalent
+lvf_ittage (g)        6,152    6       705 / 838    78 / 10     0      all      equivalent
+lvf_commit (g)        13,584   0       374 / 467    54 / 21     0      all      replace
+lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      equivalent [1]_
+lvf_ftq_8 (u)         63,022   0       724 / 1296   66 / 24     0      all      undecided
+lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
+lvf_uop_cache (r, e)  73,745   46      1142 / 1593  44 / 13     118    all      undecided
+lvf_fetch_mem (u)     164,731  40      245 / 1178   59 / 21     0      all      undecided
+lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
+lvf_tage_sc (o, e)    65,302   16      50 / 283     41 / 0      1,799  all      different
+====================  =======  ======  ===========  ==========  =====  =======  ===============
 
-   * - Unit
-     - Cells
-     - Macros
-     - Setup WC / BC
-     - Hold WC / BC
-     - DRC
-     - Routed nets
-     - Equivalence
-     - Target
-   * - lvf_regs
-     - 9236
-     - 0
-     - 854.2 / 1338.7
-     - 63.8 / 24.3
-     - 0
-     - 9308/9308
-     - equivalent
-     - ``make pnr-lvf_regs``
-   * - lvf_ittage (n)
-     - 6109
-     - 6
-     - 1159.7 / 1762.8
-     - 45.8 / 22.2
-     - 0
-     - 6716/6716
-     - equivalent
-     - ``make pnr-lvf_ittage``
-   * - lvf_commit (n)
-     - 13745
-     - 0
-     - 1396.1 / 1641.9
-     - 40.4 / 20.2
-     - 0
-     - 14847/14847
-     - equivalent (replace)
-     - ``make pnr-lvf_commit``
-   * - lvf_ftb (n)
-     - 23435
-     - 24
-     - 649.0 / 1196.5
-     - 40.1 / 24.9
-     - 0
-     - 24586/24586
-     - equivalent (3,360 free)
-     - ``make pnr-lvf_ftb``
-   * - lvf_ftq_8
-     - 63022
-     - 0
-     - 723.7 / 1295.8
-     - 65.5 / 23.7
-     - 0
-     - 64692/64692
-     - undecided
-     - ``make pnr-lvf_ftq_8``
-   * - lvf_ibuf
-     - 92908
-     - 0
-     - 1563.8 / 1649.9
-     - 27.0 / 16.2
-     - 0
-     - 96206/96206
-     - equivalent (6,600 free)
-     - ``make pnr-lvf_ibuf``
-   * - lvf_uop_cache (n, e)
-     - 73745
-     - 46
-     - 1141.6 / 1593.0
-     - 44.0 / 13.0
-     - 118
-     - 79706/79706
-     - undecided (600 s)
-     - ``make pnr-lvf_uop_cache``
-   * - lvf_fetch_mem
-     - 164731
-     - 40
-     - 244.8 / 1177.9
-     - 59.1 / 21.0
-     - 0
-     - 168775/168775
-     - undecided
-     - ``make pnr-lvf_fetch_mem``
-   * - lvf_ifu (g, e)
-     - 122562
-     - 46
-     - -381.5 / not timed
-     - not timed
-     - 3218
-     - 84 open
-     - not run
-     - ``make pnr-lvf_ifu``
-   * - lvf_tage_sc (g, e)
-     - 65302
-     - 16
-     - 50.0 / 283.4
-     - 40.5 / 0.3
-     - 1799
-     - 66745/66745
-     - different
-     - ``make pnr-lvf_tage_sc``
+Each row's target is ``make pnr-UNIT``.
 
-The whole block and the BPU (299,246 cells) are too large for one router
-run. The IFU and the other BPU parts are not laid out.
+.. [1] With the pulse rule off, because ``s1_entry[100]`` can pulse between
+   edges.
 
 Known issues
 ------------
 
-1. Uniform port delays are optimistic for a late crossing path (the s1
-   loop into TAGE-SC).
-2. TAGE-SC missed the clock by 197 ps in synthesis
-   (``make synth-lvf_tage_sc``) before this release's TAGE changes.
-3. The micro-op cache leaves 118 router DRC violations, 103 within 0.2 um
-   of a macro pin edge, after its 20 router iterations
-   (``DETAILED_ROUTE_END_ITERATION=20``).
-4. The fetch memory side is undecided in reset mode (780 s, 23,865
-   points). Synthesis merged registers there, and it was not laid out again
-   for the replace mode. ``lvf_ftq_8`` is undecided after 1,800 s and
-   3,600 s; among its registers without a partner the checker lists the
-   pointers' upper index bits, which are constant at 8 entries.
-5. The FTB is proved with the pulse rule off, because ``s1_entry[100]`` can
-   pulse between edges.
-5. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+1. Only ``lvf_regs``, ITTAGE and ``lvf_commit`` pass every check with the
+   generated port delays on this release's RTL.
+2. The IFU's router stopped with 84 open nets and 3,218 DRC violations, and
+   ``ftq.wb_redirect`` (from ``f5_pred`` into the FTQ with no register
+   between) missed setup by 381 ps after global route.
+3. TAGE-SC leaves 1,799 router DRC violations near its register file
+   macros, and its routed netlist was found different, with 301 registers
+   that have no partner. The cause was not found.
+4. The micro-op cache leaves 118 router DRC violations near its macro pin
+   edges after 20 router iterations.
+5. The proofs of ``lvf_fetch_mem`` (reset mode, merged registers) and
+   ``lvf_ftq_8`` (3,600 s) gave no answer.
+6. The full-size FTQ's back-end redirect path is timed only in synthesis.
+7. ``make synth-kept`` misses by 740 ps on paths that the flat block meets,
+   so the port delays are pessimistic for the BPU parts, the IFU and the
+   FTQ, and the 100 ps wire margin is a chosen value.
+8. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.

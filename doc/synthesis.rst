@@ -1,16 +1,12 @@
 Synthesis
 =========
 
-The block is synthesized for the ASAP7 reference flow at 333 MHz. Synthesis
-maps the RTL onto the RVT standard cells at the slow corner (SS, 0.63 V,
-100 C) and times the netlist against ``syn/constraints.sdc``. The RAM wrappers
-place the fakeram7 and fakeregfile macros, which synthesis reads as black
-boxes with the platform's one timing model, at typical conditions. The bound
-checkers and the macro simulation models are not read. Registers keep the
-polarity of the RTL, so that an equivalence check can pair them. An array of
-up to 4,096 bits is built of flops, and a larger one must sit behind a RAM
-wrapper. The cells that the platform keeps out of designs (``*x1p*``,
-``*xp*``, ``SDF*`` and ``ICG*``) are not used.
+The block is synthesized onto the ASAP7 RVT cells at the slow corner (SS,
+0.63 V, 100 C) and timed against ``syn/constraints.sdc``. The RAM macros are
+black boxes with the platform's one timing model. Checkers and macro models
+are not read, registers keep the RTL's polarity for equivalence checks, and
+the platform's excluded cells (``*x1p*``, ``*xp*``, ``SDF*``, ``ICG*``) are
+not used.
 
 Running synthesis
 -----------------
@@ -25,14 +21,12 @@ Target                       What it does
 ``make synth-kept``          the block with its unit tops kept as hierarchy
 ===========================  ==================================================
 
-Each run leaves its netlist, reports and log in ``build/syn/TOP``. A target
-fails when synthesis fails, when a report cannot be read in full, or when the
-worst setup slack is negative. ``FLOW_HOME`` must point at the OpenROAD flow
-scripts, whose ASAP7 platform holds the libraries. The file lists, libraries,
-macros and flop-array limit are in ``syn/synthesis.mk``. ``SYN_THREADS`` (2)
-and ``SYN_TIMEOUT`` (1,800 s) set the threads and time limit of one run. A
-unit top keeps its interface ports, each modport member becoming a port named
-``interface.member``.
+Each run leaves its netlist, reports and log in ``build/syn/TOP`` and fails
+when synthesis fails, a report cannot be read in full, or the worst setup
+slack is negative. ``FLOW_HOME`` must point at the flow scripts.
+``syn/synthesis.mk`` holds the file lists, libraries and macros,
+``SYN_THREADS`` (2) and ``SYN_TIMEOUT`` (1,800 s) set one run, and a unit
+top's interface ports are named ``interface.member``.
 
 Constraints
 -----------

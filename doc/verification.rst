@@ -124,9 +124,6 @@ Monitor                                           Fails when
                                                   target refused by ``mem.req_ready``
 ================================================= ==========================================
 
-``lvf_tb_fetch_hold`` is bound to ``lvf_ifu`` and reads its ``ftq`` and
-``mem`` ports, so it is compiled for that test alone.
-
 The micro-op cache's tag word ``set`` holds way w from bit 64w, and data
 word ``{set, way[1:0]}`` of bank ``way[2]`` holds op k from bit 135k, each
 with parity in its first bit.
@@ -138,12 +135,9 @@ In the ``top_local_*`` tests, ``lvf_tb_local`` runs the unit testbench's
 model beside ``lvf_local`` and compares ``full``, ``s1_ptr`` (outside
 restart and override cycles), ``s3_taken`` and ``s3_meta``. Every restart
 and packet must carry the start, snapshot and meta of a lookup of its block.
-``top_local_slots`` rewrites blocks after ``fence.i`` so that a branch moves
-from slot 1 to slot 0 of its block's FTB entry, as seen at the unit's s2
-lookups, and must restart such a block at least once.
-``top_local_pair_end`` runs the fused pair program, in which a false hit on
-a pair after a stale ``jal`` restarts a block whose slot 0 is empty and whose
-slot 1 lies before the resolved offset, and needs one such restart.
+``top_local_slots`` (a branch moved from slot 1 to slot 0 after
+``fence.i``) and ``top_local_pair_end`` (a restart with slot 0 empty and
+slot 1 before the resolved offset) must each restart such a block once.
 
 Measurements
 ------------
@@ -215,12 +209,9 @@ Tests                                                     Reach
                                                           before a trained loop
 ``top_uop_reset``, ``_full_stall``, ``_collide``          reset, full queue (U6), a replay as U3 decides
 ``top_uop_evict``, ``_parity_*``                          eviction, a parity drop and refill
-``top_pair_end``                                          stale branches, jumps and fall-throughs inside
-                                                          a fused pair of each kind, ended after the
-                                                          pair and counted in ``IFU_FALSE_HITS`` or
-                                                          ``IFU_CUT_ENDS``, with no pair split
-``top_fetch_hold``                                        IFU redirects of a cold jump chain among line
-                                                          fills, for a held redirect fetch
+``top_pair_end``                                          stale block ends inside fused pairs, no pair
+                                                          split
+``top_fetch_hold``                                        a held redirect fetch (not reached)
 the other ``top_*`` tests                                 see Measurements and Local history
 ========================================================= ==============================================
 
@@ -293,10 +284,7 @@ Limits
 * No flip meets a fill or a kill, or hits a word twice.
 * Counter high words stay 0, memory-side and micro-op counters are checked
   against bounds, and micro-op hits per window, not per block.
-* The saturation of ``PARITY_ERRORS`` is not tested. The register is
-  read-only and resets to 0, so it cannot be preset, and reaching 0xFFFFFFFF
-  takes at least 2^31 cycles of parity events.
-* No test reaches a held redirect fetch (``top_fetch_hold`` is a known
-  issue).
+* The saturation of ``PARITY_ERRORS`` is not tested, as the read-only
+  register would need 2^31 cycles of parity events.
 * ``make vl-test`` matched ``make test`` only on the 60 top-level runs
   that precede the return stack, TAGE-SC and ITTAGE tests.

@@ -6,7 +6,8 @@ three-level overriding branch prediction unit writes fetch blocks into a
 64 KiB instruction cache, or takes their expanded ops from a 2,048-op micro-op
 cache, checks them against the prediction, and an instruction buffer delivers
 up to eight ops per cycle to the back end. Commits retire FTQ entries, and the
-commit unit trains the predictors once per block.
+commit unit trains the predictors once per block. This is release 1.0, and
+the `VERSION` register reads 0x00010000, as `include/lvf_regs.h` gives.
 
 ```
             redirect        commit x8       PC read x4
@@ -72,6 +73,9 @@ named beside it, on the RTL of this commit.
 | Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 76.91% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 16.5% fewer empty cycles, 15.2% fewer cycles | `make test-top_pf_cold` |
 | Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.37 and 7.31 without, no read of its lines | `make test-top_uop_evict` |
+| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 78 ps of slack | `make synth` |
+| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of ten units and parts laid out, only `lvf_regs`, ITTAGE and `lvf_commit` pass every check on this release's RTL with the generated port delays (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
+| Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass, `top_straight` and reset from X | `make pnr-gates-test`, `make pnr-gates-reset` |
 | Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.7% (registers) to 100% per unit, 99.7% (4,165 of 4,177) for the block; branches 94.9% (commit) to 100%, 98.7% (1,394 of 1,412) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
@@ -82,28 +86,26 @@ Synthesis of the whole block at full size (842,957 cells, 153,753 flops,
 block's port budgets, are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
-config and SDC (`syn/layout`), because the block is about 810,000 cells, and
-the BPU as three parts of its own (TAGE-SC, FTB, ITTAGE). `lvf_regs`
-(9,236 cells), `lvf_ibuf` (92,908 cells), `lvf_commit` (13,745 cells) and
-ITTAGE (6,109 cells, 6 macros) route every net with no router DRC violation
-and no negative setup or hold slack at the WC and BC corners
-(`make pnr-UNIT`), and so do the FTB (23,435 cells, 24 macros) and the fetch
-memory side (164,731 cells, 40 macros). The routed netlists of `lvf_regs`,
-`lvf_ibuf`, ITTAGE and the FTB are proved equal to their RTL, and that of
-`lvf_commit` one way (replace mode), as synthesis merged registers.
-The micro-op cache (73,745 cells, 46 macros) meets setup and hold at both
-corners with estimated parasitics, but leaves 118 router DRC violations,
-most at its fakeregfile pin edges, after the 20 router iterations of its
-run, and the proof of its routed netlist found no answer in 600 s. The whole block's synthesized netlist passes `top_straight` and
-leaves reset with every control output known from X (`make pnr-gates-test`,
-`make pnr-gates-reset`). Results and the units not laid out yet are in
-`doc/layout.rst`. `lvf_commit`, ITTAGE, the FTB and the micro-op cache were laid out
-on this release's RTL, before the micro-op cache's setup changes, with the
-port delays counted from a flip-flop's clock, a 60 ps skew limit and the RAM
-macros' pin edges on tracks. The other layouts and the two gate-level checks
-were made before these settings and before this release's counter writes,
-local predictor and micro-op lookup verdict, which change `lvf_regs`, the
-fetch memory side and the whole block. `lvf_ibuf` is unchanged since.
+config (`syn/layout`), because the block is about 843,000 cells. The BPU is
+laid out as its TAGE-SC, FTB and ITTAGE parts, and the FTQ at 8 of its 64
+entries. The port delays of each unit are generated from the block's
+synthesis with the units kept as hierarchy. The whole block's synthesized
+netlist passes `top_straight` and leaves reset with every control output
+known from X. `doc/layout.rst` gives every figure and the settings of each
+run.
+
+| Unit | Cells | Result | RTL and constraints |
+|---|---|---|---|
+| `lvf_regs` | 9,692 | passes every check | this release, generated port delays |
+| ITTAGE | 6,152 | passes every check | this release, generated port delays |
+| `lvf_commit` | 13,584 | passes every check, proved one way as synthesis merged registers | this release, generated port delays |
+| FTB | 23,435 | passes every check | this release, uniform port budgets |
+| FTQ at 8 entries | 63,022 | routed, no DRC violation, timing met; no proof answer | this release, uniform port budgets |
+| `lvf_ibuf` | 92,908 | passes every check | this release, uniform port budgets |
+| micro-op cache | 73,745 | timing met with estimated parasitics; 118 DRC violations, no proof answer | before the data read slices |
+| `lvf_fetch_mem` | 164,731 | routed, no DRC violation, timing met; no proof answer | before the micro-op lookup verdict |
+| `lvf_ifu` | 122,562 | router stopped: 84 open nets, 3,218 DRC violations, setup -381 ps | port delays from the RTL before the timing fixes |
+| TAGE-SC | 65,302 | routed, timing met with estimated parasitics; 1,799 DRC violations, proof found it different | port delays from the RTL before the timing fixes |
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -113,9 +115,10 @@ request queue's deferred kills and micro-op verdicts (a served request is
 never replayed and leaves from the head, a parked one replays only after its
 verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
-for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 61 rows of the mutant table, 57 are
-killed by their tests, three are proved equivalent and one is waived with
-its reason (`make mutants`, `doc/mutants.rst`).
+for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 66 rows
+of the mutant table, 61 are killed by their tests, three are proved
+equivalent and two are waived with their reasons (`make mutants`,
+`doc/mutants.rst`).
 
 ## Running
 
@@ -180,17 +183,21 @@ Checks not built yet:
 
 Misses and weaknesses:
 
-- Layout (`doc/layout.rst`, Known issues): `lvf_regs`, `lvf_ibuf`,
-  `lvf_commit`, ITTAGE and the FTB pass every check. The micro-op cache
-  leaves 118 router DRC violations after 20 router iterations, most within
-  0.2 um of a macro pin edge. The routed
-  netlist of the fetch memory side has no answer in reset mode (780 s), as
-  synthesis merged registers, and was not laid out again for the one-way
-  proof. The FTQ, TAGE-SC, the IFU and the rest of the BPU are not laid
-  out. TAGE-SC alone missed the clock by 197 ps in synthesis
-  (`make synth-lvf_tage_sc`) before this release's TAGE changes and was not
-  run again. The unit port delays are the uniform
-  synthesis budgets, not derived port by port from the whole block.
+- Layout (`doc/layout.rst`, Known issues) misses the requirements' figure
+  after two attempts: only `lvf_regs`, ITTAGE and `lvf_commit` pass every
+  check on this release's RTL with the generated port delays. The IFU's
+  router stopped with 84 open nets and 3,218 DRC violations and missed setup
+  by 381 ps on a path from the check stage into the FTQ with no register
+  between, TAGE-SC leaves 1,799 router DRC violations and its routed netlist
+  was found different from its RTL (cause not found), and the micro-op cache
+  leaves 118 at its register file pins. The proofs of the fetch memory side
+  and the 8-entry FTQ gave no answer. The FTB, the fetch memory side, the
+  instruction buffer, the micro-op cache and the 8-entry FTQ were laid out
+  with the uniform port budgets, the fetch memory side on the RTL before the
+  micro-op lookup verdict and the micro-op cache before its data read
+  slices. The rest of the BPU has no top, and the full-size FTQ's back-end
+  redirect path is timed only in synthesis, where it misses alone by 122 ps
+  and meets in the whole block.
 - The local history holds s1 while one of its entries has 45 outcomes in
   flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
   about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
@@ -244,25 +251,14 @@ Misses and weaknesses:
 - `plru`, `fifo` and `fifo_random_init` do not run under Verilator 5.052
   (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
   them out. The top-level tests reach both pieces.
-- `make coverage` left 20 lines and 20 branches unreached
-  (`build/coverage/holes.txt`) before `top_pair_end`, `top_local_slots`,
-  `top_local_pair_end` and `top_fetch_hold` were added, and its figures were
-  not measured again with them. Among the holes were the check stage's end
-  on a prediction that falls between the two instructions of a fused pair
-  (`END_PAIR_HIT`), now reached by `top_pair_end` (120 times in a coverage
-  run of seed 1 alone,
-  `make build/coverage/runs/top_pair_end/seed1/result`), the local
-  predictor's restart of a block whose branch moved into the earlier slot,
-  aimed at by `top_local_slots` and `top_local_pair_end` (seed 1 of the
-  latter, run alone with the coverage build, reaches every line of
-  `lvf_local` and `lvf_local_hist`, among them a block that seed 1 of
-  `top_local_slots` misses), the IFU's pending fetch request, which
-  `top_fetch_hold` does not reach (it fails as a known issue), and the
-  saturation of `PARITY_ERRORS`, which no test can reach because the
-  register is read-only from a reset value of 0 and needs at least 2^31
-  cycles of parity events. `top_fetch_hold` adds a coverage build of its
-  own. In this landing's CI run the six checks took 30 minutes at `-j8` on a
-  shared machine, the coverage builds most of it.
+- `make coverage` leaves 12 lines and 18 branches unreached
+  (`build/coverage/holes.txt`). Among them are the IFU's held redirect
+  fetch, which `top_fetch_hold` does not reach (it fails as a known issue),
+  one of the check stage's two false-hit arms, and the saturation of
+  `PARITY_ERRORS`, which no test can reach because the register is
+  read-only from a reset value of 0 and needs at least 2^31 cycles of parity
+  events. In the pre-landing run of `.ci/run` the six checks took 30 minutes
+  at `-j8` on a shared machine, the coverage builds most of it.
 - A probe of `top_fetch_hold` saw the memory side take requests in fill
   cycles. The RTL refuses one only while the request in F1 cannot read the
   arrays, and the memory side's document (Window requests), which said every
