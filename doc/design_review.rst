@@ -2,13 +2,12 @@ Design review
 =============
 
 Reviewers worked concrete cases through the plan or a specification, without
-the RTL, and kept only faults they could show. The R cases come from a review
-of the architecture plan and the S cases from a second one. U1 to U6 review
-the micro-op cache section of the IFU document (every case is accepted, U4 in
-part), U7 to U11 the five-cycle release and lookup verdict, and L1 to L7 the
-local history section of the branch prediction unit's document. A case marked
-"not yet run" has no test that reaches it, and its rule is in the
-specification.
+the RTL, and kept only faults they could show: R and S from two reviews of
+the architecture plan, U1 to U6 of the micro-op cache section of the IFU
+document (U4 accepted in part), U7 to U11 of the five-cycle release and
+lookup verdict, and L1 to L7 of the local history section of the branch
+prediction unit's document. A case marked "not yet run" has no test that
+reaches it.
 
 ====  ==============================  ========  ==============================  ==========================
 Case  Failing case                    Severity  Fix                             Covered by

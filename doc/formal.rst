@@ -77,11 +77,8 @@ What is not proved
 * FTQ progress beyond the send and the restart, completion by op, FTQ
   data.
 * The instruction buffer beyond 7 cycles from reset, so the read pointer
-  going round the end after a full buffer is checked only in simulation.
-  Neither k-induction nor ``abc pdr`` decided an unbounded proof within 18
-  minutes. That the buffer does not read op contents, apart from
-  ``pc_from_redirect``, is seen only by reading ``lvf_ibuf``. No delivery
-  bound is proved.
+  going round the end after a full buffer is checked only in simulation,
+  and a delivery bound.
 * MSHR lines other than the drawn ones, the grant fields, the fill data,
   merges, the prefetch reserve and L2 latency.
 * Request-queue replay order, line waits, retries, faults, the walk owner,
@@ -103,6 +100,5 @@ counterexample, an undecided or timed-out proof (1,800 s), an unreached
 cover point, a tool error, or property counts that differ from its ``.sby``
 file.
 
-``make -j3 formal`` took 16 min 23 s on a loaded 8-core machine. The longest
-jobs are ``ftq_cover`` and ``ftq`` (about 14 minutes each), ``ftq_progress``
-(10) and ``ibuf`` (4), and the others take under 2 minutes.
+The longest jobs are ``ftq_cover`` and ``ftq`` (about 14 minutes each),
+``ftq_progress`` (10) and ``ibuf`` (4).

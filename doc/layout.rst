@@ -47,16 +47,14 @@ all 5,369 ports, so its core utilization is 40 % instead of 45 %.
 Results
 -------
 
-Slacks are in picoseconds. (g) marks the generated port delays on this
-release's RTL. (r) marks the uniform budgets from a flip-flop's clock with
-the skew limit and macro snap, before the micro-op data read slices. (u)
-marks the uniform budgets from the clock root without them, where
-``lvf_ftq_8`` and ``lvf_ibuf`` match this release's RTL and
-``lvf_fetch_mem`` predates the micro-op lookup verdict. (o) marks delays
-generated from the RTL before this release's timing fixes, and (e)
-parasitics estimated from the global route. Free registers start from any
-value in the proof, and where synthesis merged registers the proof is one
-way (replace).
+Each row comes from ``make pnr-UNIT``, with slacks in picoseconds. (g) marks the generated port delays on this
+release's RTL, (r) the uniform budgets with these settings before the
+micro-op data read slices, (u) the uniform budgets from the clock root
+without the skew limit and macro snap (``lvf_fetch_mem`` before the micro-op
+lookup verdict), (o) delays generated from the RTL before this release's
+timing fixes, and (e) estimated parasitics. Free registers start from any
+value in the proof, which is one way (replace) where synthesis merged
+registers.
 
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 Unit                  Cells    Macros  Setup WC/BC  Hold WC/BC  DRC    Routed   Equivalence
@@ -72,8 +70,6 @@ lvf_fetch_mem (u)     164,731  40      245 / 1178   59 / 21     0      all      
 lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
 lvf_tage_sc (o, e)    65,302   16      50 / 283     41 / 0      1,799  all      different
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
-
-Each row's target is ``make pnr-UNIT``.
 
 .. [1] With the pulse rule off, because ``s1_entry[100]`` can pulse between
    edges.

@@ -84,9 +84,8 @@ Simulation models
 
 ``rtl/macros`` holds a model of each macro with the module and pin names of
 its LEF and Liberty views, listed in ``rtl/macros/macros.f``, for simulation
-and lint only. Each is a shell over one of two parameterized models,
-``lvf_fakeram7_model`` (one port) and ``lvf_fakeregfile_model`` (one read and
-one write port with a mask), whose instance ``u_model`` holds the array.
+and lint only, each a shell over ``lvf_fakeram7_model`` or
+``lvf_fakeregfile_model``, whose instance ``u_model`` holds the array.
 Synthesis and the elaboration check treat the macros as black boxes. A model
 spoils every word that an access with unknown controls or address may have
 touched, and returns X for such a read.

@@ -7,9 +7,7 @@ reads blocks from the FTQ in order, fetches them through the ITLB and the
 instruction cache or takes their ops from the micro-op cache, checks them
 against their prediction and places the ops in the instruction buffer
 (IBuffer), which delivers up to eight per cycle. Back-end commits retire FTQ
-entries, and the commit unit trains every predictor once per block. The
-interface document specifies the ports and registers, and each unit's own
-document gives its rules.
+entries, and the commit unit trains every predictor once per block.
 
 Units
 -----
@@ -63,23 +61,17 @@ Flow of a block
 
 s1 writes the block's prediction and snapshot into the FTQ entry at
 ``bpu_ptr``, and s2 and s3 write it again one and two cycles later with their
-prediction, FTB entry and meta. When s2 or s3 changes the block it flags an
-override. The FTQ then rewrites the entry, sets ``bpu_ptr`` to the next
-entry, pulls ``ifu_ptr`` back to it and kills the fetch of every younger entry, while the
-overridden entry's own fetch goes on. An s2 override costs one cycle and an
-s3 override two (see the branch prediction unit's document and the FTQ's
+prediction, FTB entry and meta. An s2 or s3 override rewrites the entry, pulls ``bpu_ptr`` and ``ifu_ptr``
+back to the next entry and kills the younger fetches, while the entry's own
+fetch goes on. It costs one cycle at s2 and two at s3 (see the FTQ's
 document, Overrides).
 
 The IFU fetches entries in order from ``ifu_ptr``. The check stage in F5
-reads the entry's current prediction and lets a block leave only once that
-prediction is final, so the back end never sees an op whose entry can still
-change. It raises an IFU redirect for a false hit, a missed ``jal`` or
-return, a wrong direct target or a not-taken end that cuts an op. A fused
-pair counts as one op for the block end and is never split. A prediction
-that ends a block between its two instructions is a false hit of the pair (a
-cut end when not taken), and the redirect goes to the PC after the pair (see
-the IFU's document, Check stage and Micro-op cache). An
-unpredicted indirect jump ends the block and is resolved by the back end.
+lets a block leave only once its prediction is final, and raises an IFU
+redirect for a false hit, a missed ``jal`` or return, a wrong direct target
+or a not-taken end that cuts an op, counting a fused pair as one op (see the
+IFU's document, Check stage). An unpredicted indirect jump ends the block and
+is resolved by the back end.
 
 The commit lanes mark offsets committed. The head entry completes when it
 is older than ``ifu_wb_ptr`` and every valid offset is committed, and the
@@ -98,11 +90,10 @@ restores its histories and return stack and runs s0 on the target in that
 cycle. In cycle 2 s1 writes entry ``i + 1``, well before the block reaches the
 check stage.
 
-An IFU redirect from the check stage is handled alike, except that the IFU
-starts the target fetch itself and kills only its younger stages, and the
-IBuffer keeps its ops. In one cycle a back-end redirect wins over an IFU
+An IFU redirect is handled alike, but the IFU starts the target fetch
+itself and the IBuffer keeps its ops. A back-end redirect wins over an IFU
 redirect, which wins over an s3 and then an s2 override (see the FTQ's
-document, Redirects and Priority in one cycle).
+document, Priority in one cycle).
 
 Reset and initialization
 ------------------------

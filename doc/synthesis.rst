@@ -68,11 +68,9 @@ Top                Cells     Flops    Slack (ps)  Worst path
 
 The whole block has 144 macros. Its next worst endpoints are the FTQ's
 target queue from the PC read index (83 ps) and the fetch memory side's F1
-address from the BPU's s3 pointer (111 ps). ``lvf_top_kept`` keeps every unit
-top and BPU part as hierarchy, so no logic moves across a unit's edge, and
-its paths through the FTB part and from the IFU's F5 prediction into the
-FTQ miss by up to 740 ps where the flat block meets. Its arrival times give
-the layout's port delays.
+address from the BPU's s3 pointer (111 ps). ``lvf_top_kept`` keeps the unit tops
+and BPU parts as hierarchy for the layout's port delays, so no logic moves
+across their edges, and misses where the flat block meets.
 
 Known issues
 ------------
@@ -82,8 +80,6 @@ Known issues
    estimate.
 2. The FTQ misses alone, on paths from input ports that have the full
    600 ps budget in the unit run. In the whole block these paths meet.
-3. Synthesis warns that the FTB ways' address copies share the gates that
-   read their bank's write buffer, which is off the s1 loop, that the FTQ's
-   kept copy of the back-end fire takes the flush port's name, and that the
-   micro-op cache's slice address copies are one net with ``read_set_q``.
-   These are expected.
+3. Synthesis warns, as expected, that kept address copies share gates or
+   names (the FTB ways, the FTQ's back-end fire, the micro-op cache's
+   slices).

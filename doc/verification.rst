@@ -246,8 +246,8 @@ only under Verilator are in ``dv/coverage/known_issues.txt``.
 
 The 40 cover points in ``dv/coverage`` include every redirect source and
 pair, override kind, fused pair on each path and parity error. In 290 runs
-all 40 were hit, and four runs failed as listed issues. The figures below
-are from the pre-landing run of this release.
+all 40 were hit, and four runs failed as listed issues (pre-landing run of
+this release).
 
 ========================== =================== ===================
 Unit                       Lines               Branches

@@ -12,10 +12,9 @@ scenario counts and ``PASS NAME seed N`` or ``FAIL NAME seed N``. An
 ``$error`` or a short scenario count fails it. ``+cycles=N`` sets
 the watchdog. Under Verilator, add ``+verilator+error+limit+100000``.
 
-The BPU, FTQ, memory-side, TAGE-SC and local history testbenches draw their
-stimulus from the ``tb_rng`` class of ``dv/common/lvf_tb_common_pkg.sv``. All
-of them but the memory side take their clock, run state, verdict and watchdog
-from ``dv/common/lvf_tb_run.svh`` and ``lvf_tb_watchdog.svh``.
+The unit testbenches share ``tb_rng`` (``dv/common/lvf_tb_common_pkg.sv``)
+and, but for the memory side, ``dv/common/lvf_tb_run.svh`` and
+``lvf_tb_watchdog.svh``.
 
 FTQ testbench
 -------------
