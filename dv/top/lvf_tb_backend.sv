@@ -105,6 +105,8 @@ module lvf_tb_backend
   bit          full_queue_mid = 0;
   bit          full_queue_second = 1;
   int unsigned full_queue_stall = 0;
+  string       full_queue_loop = "";
+  longint      full_queue_loop_pc = -1;
   bit          hold_delivery = 0;
   int unsigned flush_after_delay_max = 0;
   int unsigned again_permille = 0;
@@ -205,6 +207,8 @@ module lvf_tb_backend
   int          full_reserve_jals = 0;
   int          full_stalled_redirects = 0;
   bit          full_stalled_first = 0;
+  int          full_fill_live[$];
+  int          full_fill_loop[$];
 
   initial begin
     void'($value$plusargs("stall_pct=%d", stall_percent));
@@ -222,6 +226,7 @@ module lvf_tb_backend
     void'($value$plusargs("full_queue_mid=%d", full_queue_mid));
     void'($value$plusargs("full_queue_second=%d", full_queue_second));
     void'($value$plusargs("full_queue_stall=%d", full_queue_stall));
+    void'($value$plusargs("full_queue_loop=%s", full_queue_loop));
     void'($value$plusargs("flush_after_delay_max=%d", flush_after_delay_max));
     void'($value$plusargs("redirect_again_permille=%d", again_permille));
     void'($value$plusargs("redirect_again_min=%d", again_min));
@@ -489,6 +494,28 @@ module lvf_tb_backend
     return fallback;
   endfunction
 
+  // Record the entries live at the end of a fill, and those that start at
+  // the loop symbol, from the delivered ops' PCs and offsets
+  function automatic void record_fill();
+    int loop_entries = 0;
+    int previous = -1;
+    if (full_queue_loop == "") return;
+    if (full_queue_loop_pc < 0) begin
+      full_queue_loop_pc = lvf_symbol(full_queue_loop);
+      if (full_queue_loop_pc == 0) tb_error($sformatf("backend: the program has no symbol %s", full_queue_loop));
+    end
+    foreach (rob[i]) begin
+      if (rob[i].ptr == previous) continue;
+      previous = rob[i].ptr;
+      if (rob[i].pc - 2 * longint'(rob[i].offset) == full_queue_loop_pc) loop_entries++;
+    end
+    full_fill_live.push_back(live_entries());
+    full_fill_loop.push_back(loop_entries);
+    $display("backend: %0d fill %0d ended with %0d entries live, %0d of them at %s (%h), %0d cycles after the last delivery",
+             now, full_fill_live.size(), live_entries(), loop_entries, full_queue_loop, full_queue_loop_pc,
+             now - full_last_delivery);
+  endfunction
+
   // Full-queue episodes: hold commit until the queue fills, then redirect twice
   function automatic void full_queue_step(output int index, output int reason);
     index = -1;
@@ -513,6 +540,7 @@ module lvf_tb_backend
                            full_queue_stall != 0 && now - full_ready_at < full_queue_stall);
         if (!waiting && (full || (now - full_last_delivery > 400 && now - full_since > 400))) begin
           int pick_index = -1;
+          record_fill();
           foreach (rob[i]) if (rob[i].mispredict) begin
             pick_index = i;
             break;

@@ -169,7 +169,7 @@ module lvf_tb_reach
     void'($value$plusargs("verbose=%d", verbosity));
     void'($value$plusargs("axi_data_at_request=%d", data_at_request));
     case (kind)
-      "", "full_second", "full_ifu", "full_stall", "ras_full", "ras_paths", "ras_return", "ras_fused": ;
+      "", "full_second", "full_ifu", "full_stall", "loop_full", "ras_full", "ras_paths", "ras_return", "ras_fused": ;
       "stale_fall_through": begin
         string names[2] = '{"cut12", "cut17"};
         foreach (names[i]) begin

@@ -546,6 +546,23 @@ module tb;
         if (backend.full_stalled_redirects == 0)
           tb_error("reach: no redirect into a full queue with a stalled back end");
       end
+      "loop_full": begin
+        int live_min = 63;
+        int live_max = 64;
+        int fills = backend.full_fill_live.size();
+        void'($value$plusargs("loop_live_min=%d", live_min));
+        void'($value$plusargs("loop_live_max=%d", live_max));
+        $display("reached: %0d fills with commit held, expected %0d to %0d entries live, every one at %s",
+                 fills, live_min, live_max, backend.full_queue_loop);
+        if (fills < 3) tb_error("reach: fewer than 3 fills with commit held");
+        foreach (backend.full_fill_live[i]) begin
+          if (backend.full_fill_live[i] < live_min || backend.full_fill_live[i] > live_max)
+            tb_error($sformatf("reach: fill %0d ended with %0d entries live", i + 1, backend.full_fill_live[i]));
+          if (backend.full_fill_loop[i] != backend.full_fill_live[i])
+            tb_error($sformatf("reach: fill %0d has %0d of its %0d live entries at the loop", i + 1,
+                               backend.full_fill_loop[i], backend.full_fill_live[i]));
+        end
+      end
       "ras_full": begin
         $display("reached: episodes with s1 held for a free return stack slot while commit was held: %0d (%0d in all, %0d cycles)",
                  ras.held_full_episodes, ras.full_episodes, ras.full_cycles);

@@ -214,3 +214,9 @@ $$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
 endef
 $(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=any +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
+
+# A one-block loop closed by a taken branch, with commit held until the queue
+# fills. With CTRL.LOCAL clear the BPU must predict until 63 entries are live.
+$(call lvf_top_test,top_local_off_full,loop_full,1 2,+ctrl=1FF +stall_pct=10 +reach=loop_full +full_queue_every=2500 +full_queue_loop=spin)
+# With CTRL.LOCAL set, s1 stops at 45 outcomes of the loop's branch in flight
+$(call lvf_top_test,top_local_on_full,loop_full,1,+reach=loop_full +loop_live_min=45 +loop_live_max=46 +full_queue_every=2500 +full_queue_loop=spin)
