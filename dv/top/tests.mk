@@ -205,10 +205,11 @@ $(call lvf_top_local_test,top_local_slots,local_slots,1 2,+local_reach=moved +re
 # empty and slot 1 ahead of the resolved offset
 $(call lvf_top_local_test,top_local_pair_end,pair_end,1,+reach=pair_end +local_reach=slot1 +stall_pct=10 +resolve_max=20)
 
-# A cold jump chain whose every jump is found by the check stage, with line
-# fills from a slow L2 around the IFU redirects. The monitor, bound to the
-# IFU's memory-side port, needs a redirect target that mem.req_ready refused
-# and so was held by the IFU.
+# A cold jump chain whose every jump is found by the check stage, with windows
+# that cross a line and fills from a slow L2 around the IFU redirects. The
+# monitor, bound to the IFU's memory-side port, needs a redirect target that
+# mem.req_ready refused and so was held by the IFU. It also counts the open
+# requests that each IFU redirect's kill keeps, which a refusal needs.
 define lvf_top_hold_test_rules
 $$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace

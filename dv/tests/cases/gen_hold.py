@@ -7,14 +7,19 @@ SEGMENTS = 2048
 SEGMENT_STRIDE = 64
 
 
-def main():
-    args = parse_args(__doc__)
+def options(parser):
+    parser.add_argument("--offset", type=int, default=0,
+                        help="segment start within its 64-byte line, 34 or more for windows that cross a line")
 
-    # Chain order over the segments, each a line of its own
+
+def main():
+    args = parse_args(__doc__, options)
+
+    # Chain order over the segments, one 64-byte slot each
     order, following = chain_order(args.seed, SEGMENTS)
 
     lines = [
-        "// Cold jump chain, written by gen_hold.py --seed %d" % args.seed,
+        "// Cold jump chain, written by gen_hold.py --seed %d --offset %d" % (args.seed, args.offset),
         "",
         "  .option norvc",
         "  .text",
@@ -29,7 +34,7 @@ def main():
         "  // Each segment is new to the predictor, so its jump is found by the check stage",
         "  .section .cold, \"ax\"",
     ]
-    lines += segment_lines(SEGMENTS, SEGMENT_STRIDE, following, "chain_end")
+    lines += segment_lines(SEGMENTS, SEGMENT_STRIDE, following, "chain_end", args.offset)
     lines.append("")
     write(args.out, lines)
     print("gen_hold: %d segments written to %s" % (SEGMENTS, args.out))

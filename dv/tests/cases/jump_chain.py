@@ -6,10 +6,12 @@ import random
 SEGMENT_OPS = 8
 
 
-def parse_args(description):
+def parse_args(description, extra=None):
     parser = argparse.ArgumentParser(description=description)
     parser.add_argument("--seed", type=int, required=True)
     parser.add_argument("--out", required=True)
+    if extra:
+        extra(parser)
     return parser.parse_args()
 
 
@@ -22,11 +24,13 @@ def chain_order(seed, segments):
     return order, following
 
 
-def segment_lines(segments, stride, following, exit_label):
+def segment_lines(segments, stride, following, exit_label, offset=0):
     """Emit every segment, each ending in a jump to the next, the last to exit_label"""
     lines = []
     for segment in range(segments):
         lines.append("  .balign %d" % stride)
+        if offset:
+            lines.append("  .skip %d" % offset)
         lines.append("segment_%d:" % segment)
         for _ in range(SEGMENT_OPS - 1):
             lines.append("  addi a1, a1, 1")
