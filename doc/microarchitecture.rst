@@ -29,7 +29,9 @@ Memory side       ``lvf_fetch_mem``, ``lvf_itlb``,             translation, prot
 IFU               ``lvf_ifu``, ``lvf_predecode``,              F0 to F5, predecode, expansion, fusion,
                   ``lvf_rvc_expand``, ``lvf_fusion``,          check, IFU redirects, merge of the two
                   ``lvf_ifu_check``, ``lvf_fetch_merge``       fetch paths
-Micro-op cache    ``lvf_uop_cache``                            2,048 ops in 256 lines
+Micro-op cache    ``lvf_uop_cache``, ``lvf_uop_lookup``,       2,048 ops in 256 lines, lookup in U0 to U3,
+                  ``lvf_uop_fill``, ``lvf_uop_context``,       fill one line a cycle
+                  ``lvf_uop_state``
 IBuffer           ``lvf_ibuf``                                 48 entries, 16 in, 8 out
 Registers         ``lvf_regs``, ``lvf_regs_counters``          APB slave, configuration, status, counters
 ================= ============================================ ==============================================

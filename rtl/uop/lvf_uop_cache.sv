@@ -57,103 +57,31 @@ module lvf_uop_cache
   assign u3_count0    = u3_block.count0;
   assign u3_count1    = u3_block.count1;
 
-  function automatic logic stage_killed(ftq_ptr_t ptr, logic all, logic some, ftq_ptr_t some_ptr);
-    return all || (some && ftq_younger(ptr, some_ptr));
-  endfunction
-
-  function automatic uop_way_t first_one(logic [UOP_WAYS-1:0] bits);
-    uop_way_t way;
-    way = '0;
-    for (int w = UOP_WAYS - 1; w >= 0; w--) begin
-      if (bits[w]) way = UOP_WAY_W'(w);
-    end
-    return way;
-  endfunction
-
-  function automatic uop_way_t encode(logic [UOP_WAYS-1:0] one_hot);
-    uop_way_t way;
-    way = '0;
-    for (int w = 0; w < UOP_WAYS; w++) begin
-      way |= one_hot[w] ? UOP_WAY_W'(w) : '0;
-    end
-    return way;
-  endfunction
-
-  function automatic logic [UOP_SETS-1:0] set_hot(uop_set_t set);
-    return UOP_SETS'(1) << set;
-  endfunction
-
   // -------------------------------------------------------------------------
   // Context and invalidation
   // -------------------------------------------------------------------------
 
-  uop_ctx_t                                   ctx_q;
-  logic     [PMP_ENTRIES-1:0][           7:0] pmpcfg_q;
-  logic     [PMP_ENTRIES-1:0][PMP_ADDR_W-1:0] pmpaddr_q;
-  uop_ctx_t                                   ctx_next;
-  logic                                       pmp_change;
-  logic                                       clear_all_q;
-  logic                                       clear_asid_q;
-  asid_t                                      clear_asid_value_q;
+  uop_ctx_t ctx_q;
+  logic     clear_all_q;
+  logic     clear_asid_q;
+  asid_t    clear_asid_value_q;
+  logic     fill_stop;
 
-  always_comb begin
-    ctx_next.priv = be_redirect.ctx.priv;
-    ctx_next.asid = be_redirect.ctx.satp_asid;
-    if (be_redirect.ctx.priv == PRIV_M || be_redirect.ctx.satp_mode == SATP_BARE) begin
-      ctx_next.mode = UOP_MODE_OFF;
-    end else if (be_redirect.ctx.satp_mode == SATP_SV48) begin
-      ctx_next.mode = UOP_MODE_SV48;
-    end else begin
-      ctx_next.mode = UOP_MODE_SV39;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ctx_q.mode <= UOP_MODE_OFF;
-      ctx_q.priv <= PRIV_M;
-      ctx_q.asid <= '0;
-      pmpcfg_q   <= '0;
-      pmpaddr_q  <= '0;
-    end else if (be_redirect.valid) begin
-      ctx_q     <= ctx_next;
-      pmpcfg_q  <= be_redirect.ctx.pmpcfg;
-      pmpaddr_q <= be_redirect.ctx.pmpaddr;
-    end
-  end
-
-  // Lines are not checked against PMP on a hit, so new PMP settings clear them all. The clear
-  // is registered to keep the redirect port off the valid flops, and U1 masks it meanwhile.
-  assign pmp_change = be_redirect.ctx.pmpcfg != pmpcfg_q || be_redirect.ctx.pmpaddr != pmpaddr_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      clear_all_q  <= 1'b0;
-      clear_asid_q <= 1'b0;
-    end else begin
-      clear_all_q <= be_redirect.valid && (be_redirect.fence_i || pmp_change ||
-          (be_redirect.sfence.valid && !be_redirect.sfence.asid_valid));
-      clear_asid_q <= be_redirect.valid && be_redirect.sfence.valid &&
-          be_redirect.sfence.asid_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    clear_asid_value_q <= be_redirect.sfence.asid;
-  end
-
-  // Drop the fill on a redirect that clears lines or changes the context of its tag. Other
-  // redirects leave the fetched bytes valid, so the fill carries on.
-  logic fill_stop;
-
-  assign fill_stop = be_redirect.valid && (be_redirect.fence_i || be_redirect.sfence.valid ||
-      pmp_change || ctx_next != ctx_q);
+  lvf_uop_context u_context (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .be_redirect     (be_redirect),
+      .ctx             (ctx_q),
+      .clear_all       (clear_all_q),
+      .clear_asid      (clear_asid_q),
+      .clear_asid_value(clear_asid_value_q),
+      .fill_stop       (fill_stop)
+  );
 
   // -------------------------------------------------------------------------
   // Arrays
   // -------------------------------------------------------------------------
 
-  logic                                                      tag_read;
   uop_set_t                                                  tag_read_set;
   uop_tag_t  [             UOP_WAYS-1:0]                     tag_rdata;
   logic      [UOP_WAYS*UOP_TAG_BITS-1:0]                     tag_wdata;
@@ -250,7 +178,6 @@ module lvf_uop_cache
   // -------------------------------------------------------------------------
 
   logic                      u1_valid;
-  ftq_ptr_t                  u1_ptr;
   vaddr_t                    u1_vaddr;
   logic       [UOP_WAYS-1:0] u1_written;
   logic                      u2_valid;
@@ -268,9 +195,8 @@ module lvf_uop_cache
   logic                      u3_free;
   logic                      u3_leave;
 
-  assign u1_killed = u1_valid && stage_killed(u1_ptr, kill_all, kill_valid, kill_ptr);
-  assign u2_killed = u2_valid && stage_killed(u2_block.ptr, kill_all, kill_valid, kill_ptr);
-  assign u3_killed = u3_valid_q && stage_killed(u3_block.ptr, kill_all, kill_valid, kill_ptr);
+  assign u2_killed = u2_valid && uop_killed(u2_block.ptr, kill_all, kill_valid, kill_ptr);
+  assign u3_killed = u3_valid_q && uop_killed(u3_block.ptr, kill_all, kill_valid, kill_ptr);
 
   // A disabled cache empties its stages, and the cache path serves their blocks. Kills only
   // clear valid bits, so that they stay off the stage enables, except that a back-end flush
@@ -279,198 +205,56 @@ module lvf_uop_cache
   assign u3_free   = !u3_valid_q || u3_decide || !enable;
   assign u2_move   = u2_valid && u3_free && enable;
   assign u2_free   = !u2_valid || u2_move || !enable;
-  assign u1_move   = u1_valid && u2_free && enable;
 
-  // U0: read the tags of the set. A lookup that U1 cannot take waits in a skid register,
-  // and F0 holds its requests while the register is full, so the hold comes from a flop.
-  logic     skid_valid;
-  ftq_ptr_t skid_ptr;
-  vaddr_t   skid_vaddr;
-  logic     skid_killed;
-  logic     skid_read;
-  logic     new_read;
-  ftq_ptr_t read_ptr;
-  vaddr_t   read_vaddr;
+  // U0 and U1: tag read and compare
+  logic                                expect_skip;
+  logic       [1:0][1:0][UOP_WAYS-1:0] match;
+  uop_way_t                            way0;
+  uop_way_t                            way1;
+  logic                                two_lines;
+  uop_block_t                          u1_block;
 
-  assign skid_killed = skid_valid && stage_killed(skid_ptr, kill_all, kill_valid, kill_ptr);
-  // The tags are read whenever U1 can take a lookup, so the late request decision reaches
-  // only U1's valid bit and not the SRAM enable
-  assign u1_take = enable && (!u1_valid || u1_move || kill_all);
-  assign skid_read = skid_valid && !skid_killed && u1_take;
-  assign new_read = lookup_valid && enable && u1_take && !(skid_valid && !skid_killed);
-  assign tag_read = skid_read || new_read;
-  // Pick the address without the late kills: a waiting lookup goes first unless a back-end
-  // flush removes it, and F0 sends no other request while one waits
-  logic skid_first;
+  lvf_uop_lookup u_lookup (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .enable          (enable),
+      .ctx             (ctx_q),
+      .lookup_valid    (lookup_valid),
+      .lookup_ready    (lookup_ready),
+      .lookup_ptr      (lookup_ptr),
+      .lookup_vaddr    (lookup_vaddr),
+      .kill_all        (kill_all),
+      .kill_valid      (kill_valid),
+      .kill_ptr        (kill_ptr),
+      .clear_all       (clear_all_q),
+      .clear_asid      (clear_asid_q),
+      .clear_asid_value(clear_asid_value_q),
+      .u1_take         (u1_take),
+      .tag_read_set    (tag_read_set),
+      .tag_rdata       (tag_rdata),
+      .u1_set_hot      (u1_set_hot),
+      .way_valid       (way_valid),
+      .way_global      (way_global),
+      .way_asid        (way_asid),
+      .w_valid         (w_valid),
+      .w_set           (w_set),
+      .w_way           (w_way),
+      .u2_free         (u2_free),
+      .u1_valid        (u1_valid),
+      .u1_vaddr        (u1_vaddr),
+      .u1_written      (u1_written),
+      .u1_killed       (u1_killed),
+      .u1_move         (u1_move),
+      .u1_block        (u1_block),
+      .match           (match),
+      .two_lines       (two_lines),
+      .way0            (way0),
+      .way1            (way1),
+      .expect_skip     (expect_skip),
+      .miss_valid      (miss_valid),
+      .miss_ptr        (miss_ptr)
+  );
 
-  assign skid_first = skid_valid && !kill_all;
-  assign read_ptr = skid_first ? skid_ptr : lookup_ptr;
-  assign read_vaddr = skid_first ? skid_vaddr : lookup_vaddr;
-  assign tag_read_set = uop_set(read_vaddr);
-  assign lookup_ready = rst_n && enable && !skid_valid;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      skid_valid <= 1'b0;
-    end else if (lookup_valid && enable && !new_read) begin
-      skid_valid <= 1'b1;
-    end else if (skid_read || skid_killed || !enable) begin
-      skid_valid <= 1'b0;
-    end
-  end
-
-  // Load the skid register with every lookup, which keeps the kills off its enable. A lookup
-  // that U1 takes leaves the register invalid, so its copy there is never read.
-  always_ff @(posedge clk) begin
-    if (lookup_valid) begin
-      skid_ptr   <= lookup_ptr;
-      skid_vaddr <= lookup_vaddr;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      u1_valid <= 1'b0;
-    end else if (tag_read) begin
-      u1_valid <= 1'b1;
-    end else if (u1_move || u1_killed || !enable) begin
-      u1_valid <= 1'b0;
-    end
-  end
-
-  // Load U1 whenever it can take a lookup, so that the late IFU redirect reaches only its
-  // valid bit. A way that a fill writes in or after the tag read holds a stale tag word, so
-  // U1 neither matches it nor takes its word for a parity error. The other ways stay usable.
-  function automatic logic [UOP_WAYS-1:0] way_hot(uop_way_t way);
-    return UOP_WAYS'(1) << way;
-  endfunction
-
-  always_ff @(posedge clk) begin
-    if (u1_take) begin
-      u1_ptr     <= read_ptr;
-      u1_vaddr   <= read_vaddr;
-      u1_set_hot <= {UOP_WAYS{set_hot(tag_read_set)}};
-      u1_written <= (w_valid && w_set == tag_read_set) ? way_hot(w_way) : '0;
-    end else if (w_valid && w_set == uop_set(u1_vaddr)) begin
-      u1_written <= u1_written | way_hot(w_way);
-    end
-  end
-
-  // Remember whether the lookup ahead found a block that spills into the next window
-  logic     ahead_valid;
-  ftq_ptr_t ahead_ptr;
-  vaddr_t   ahead_seq;
-  logic     ahead_spill;
-  logic     expect_skip;
-
-  assign expect_skip = ahead_valid && ahead_spill && ftq_ptr_inc(
-      ahead_ptr
-  ) == u1_ptr && u1_vaddr == ahead_seq;
-
-  // U1: compare the ways for both lines and both skip forms, with a clear that is still
-  // being written already applied
-  uop_pc_tag_t                                   pc_tag;
-  logic        [UOP_WAYS-1:0]                    way_live;
-  logic        [UOP_WAYS-1:0]                    base_match;
-  logic        [UOP_WAYS-1:0]                    stale_match;
-  logic        [UOP_WAYS-1:0]                    tag_bad;
-  logic        [         1:0][1:0][UOP_WAYS-1:0] match;
-  logic                                          skip_one;
-  logic        [UOP_WAYS-1:0]                    hit0;
-  logic        [UOP_WAYS-1:0]                    hit1;
-  logic                                          found0;
-  logic                                          found1;
-  uop_way_t                                      way0;
-  uop_way_t                                      way1;
-  logic                                          two_lines;
-  uop_block_t                                    u1_block;
-
-  assign pc_tag = uop_pc_tag(u1_vaddr);
-
-  always_comb begin
-    for (int w = 0; w < UOP_WAYS; w++) begin
-      uop_tag_t tag;
-      tag = tag_rdata[w];
-      way_live[w] = way_valid[w] && !clear_all_q &&
-          !(clear_asid_q && !way_global[w] && way_asid[w] == clear_asid_value_q);
-      base_match[w] = way_live[w] && !u1_written[w] && tag.pc == pc_tag &&
-          tag.mode == ctx_q.mode && tag.priv == ctx_q.priv &&
-          (way_global[w] || way_asid[w] == ctx_q.asid);
-      stale_match[w] = way_live[w] && u1_written[w] && tag.pc == pc_tag && tag.line == 1'b0;
-      tag_bad[w] = way_live[w] && !u1_written[w] && uop_tag_parity(tag) != tag.parity;
-      for (int l = 0; l < 2; l++) begin
-        for (int s = 0; s < 2; s++) begin
-          match[l][s][w] = base_match[w] && tag.line == l[0] && tag.skip == s[0];
-        end
-      end
-    end
-  end
-
-  // Take the expected skip form when it is cached, else the other one
-  assign skip_one  = expect_skip ? match[0][1] != '0 : match[0][0] == '0;
-  assign hit0      = match[0][skip_one];
-  assign hit1      = match[1][skip_one];
-  assign found0    = hit0 != '0;
-  assign found1    = hit1 != '0;
-  assign way0      = encode(hit0);
-  assign way1      = encode(hit1);
-  assign two_lines = found0 && tag_rdata[way0].line_end < END_W'(BLOCK_PARCELS);
-
-  // Line 1 must start where line 0 ends and sit in the other data bank
-  logic lines_join;
-
-  assign lines_join = found1 && tag_rdata[way1].line_start == tag_rdata[way0].line_end &&
-      way1[UOP_WAY_W-1] != way0[UOP_WAY_W-1];
-
-  always_comb begin
-    u1_block           = '0;
-    u1_block.ptr       = u1_ptr;
-    u1_block.vaddr     = u1_vaddr;
-    u1_block.found     = found0 && (!two_lines || lines_join) && tag_bad == '0;
-    u1_block.present   = u1_block.found || stale_match != '0;
-    u1_block.skip      = skip_one;
-    u1_block.two_lines = two_lines;
-    u1_block.count0    = tag_rdata[way0].count;
-    u1_block.count1    = tag_rdata[way1].count;
-    u1_block.way0      = way0;
-    u1_block.way1      = way1;
-    u1_block.tag_bad   = tag_bad;
-  end
-
-  // Report a lookup that U1 did not find in the next cycle, so that the memory side sends its
-  // misses without waiting for U3. The report repeats while U1 holds the block.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      miss_valid <= 1'b0;
-    end else begin
-      miss_valid <= u1_valid && !u1_killed && enable && !u1_block.found;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    miss_ptr <= u1_ptr;
-  end
-
-  // Record the block as the lookup ahead of the next one
-  block_end_t last_end;
-
-  assign last_end = two_lines ? tag_rdata[way1].line_end : tag_rdata[way0].line_end;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || kill_all || !enable) begin
-      ahead_valid <= 1'b0;
-    end else if (u1_move) begin
-      ahead_valid <= !u1_killed;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (u1_move) begin
-      ahead_ptr   <= u1_ptr;
-      ahead_seq   <= u1_vaddr + VADDR_W'(32);
-      ahead_spill <= u1_block.found && last_end == END_W'(WINDOW_PARCELS);
-    end
-  end
 
   // Read both lines as the block moves on, each from its own bank. The reads of both skip forms
   // are formed from the one-hot matches, and the skip choice selects between them last. These
@@ -607,7 +391,7 @@ module lvf_uop_cache
     if (u2_move) begin
       u3_block       <= u2_block;
       u3_block.found <= u2_block.found && !u2_spoiled;
-      u3_set_hot     <= {UOP_WAYS{set_hot(uop_set(u2_block.vaddr))}};
+      u3_set_hot     <= {UOP_WAYS{uop_set_hot(uop_set(u2_block.vaddr))}};
       u3_lines[0]    <= data_rdata[u2_block.way0[UOP_WAY_W-1]];
       u3_lines[1]    <= data_rdata[u2_block.way1[UOP_WAY_W-1]];
     end
@@ -711,170 +495,33 @@ module lvf_uop_cache
   // Fill: choose the way of one line per cycle, then write it from flops
   // -------------------------------------------------------------------------
 
-  logic      fl_valid;
-  logic      fl_second;
-  uop_fill_t fl;
-  logic      fl_last;
-  logic      fill_take;
-  logic      fl_bank0;
-  uop_way_t  fill_way;
-
-  assign fl_last   = fl_valid && (fl_second || !fl.two_lines);
-  assign fill_take = fill_valid && enable && !fill_stop && (!fl_valid || fl_last);
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || fill_stop) begin
-      fl_valid <= 1'b0;
-    end else if (fill_take) begin
-      fl_valid <= 1'b1;
-    end else if (fl_last) begin
-      fl_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fill_take) begin
-      fl         <= fill;
-      fl_second  <= 1'b0;
-      fl_set_hot <= {UOP_WAYS{set_hot(uop_set(fill.start_pc))}};
-    end else if (fl_valid) begin
-      fl_second <= 1'b1;
-      fl_bank0  <= fill_way[UOP_WAY_W-1];
-    end
-  end
-
-  // Tag of the line being chosen
-  uop_tag_t fill_tag;
-  uop_key_t fill_key;
-
-  always_comb begin
-    fill_tag            = '0;
-    fill_tag.pc         = uop_pc_tag(fl.start_pc);
-    fill_tag.skip       = fl.skip;
-    fill_tag.line       = fl_second;
-    fill_tag.mode       = ctx_q.mode;
-    fill_tag.priv       = ctx_q.priv;
-    fill_tag.line_start = fl_second ? fl.end0 : block_end_t'(fl.skip);
-    fill_tag.line_end   = fl_second ? fl.end1 : fl.end0;
-    fill_tag.count      = fl_second ? fl.count1 : fl.count0;
-    fill_tag.parity     = uop_tag_parity(fill_tag);
-  end
-
-  assign fill_key = uop_key(
-      fill_tag.pc, fill_tag.skip, fill_tag.line, fill_tag.mode, fill_tag.priv
+  lvf_uop_fill u_fill (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .enable      (enable),
+      .ctx         (ctx_q),
+      .fill_stop   (fill_stop),
+      .fill_valid  (fill_valid),
+      .fill        (fill),
+      .fl_set_hot  (fl_set_hot),
+      .choose_valid(choose_valid),
+      .choose_key  (choose_key),
+      .choose_plru (choose_plru),
+      .w_valid     (w_valid),
+      .w_set       (w_set),
+      .w_bank      (w_bank),
+      .w_row       (w_row),
+      .w_tag       (w_tag),
+      .w_wmask     (w_wmask),
+      .w_line      (w_line),
+      .w_line_hot  (w_line_hot),
+      .w_stray_hot (w_stray_hot),
+      .w_set_hot   (w_set_hot),
+      .w_way       (w_way),
+      .w_key       (w_key),
+      .w_global    (w_global),
+      .w_asid      (w_asid),
+      .w_plru      (w_plru)
   );
-
-  // Choose the way: the line with the same key, else an invalid way, else the victim. The
-  // line being written in this cycle counts as valid. Line 1 of a block must go to the bank
-  // that line 0 is not in, so a copy of it in the other bank is dropped by the same write.
-  logic     [  UOP_WAYS-1:0] same_set_write;
-  logic     [  UOP_WAYS-1:0] set_valid;
-  uop_key_t [  UOP_WAYS-1:0] set_key;
-  logic     [  UOP_WAYS-1:0] allowed;
-  logic     [  UOP_WAYS-1:0] key_match;
-  logic     [  UOP_WAYS-1:0] stray;
-  uop_way_t                  plru_victim;
-  uop_way_t                  bank_victim;
-  logic     [UOP_PLRU_W-1:0] fill_plru;
-
-  always_comb begin
-    for (int w = 0; w < UOP_WAYS; w++) begin
-      same_set_write[w] = w_valid && w_set_hot == fl_set_hot[0] && w_way == UOP_WAY_W'(w);
-      set_valid[w] = choose_valid[w] || same_set_write[w];
-      set_key[w] = same_set_write[w] ? w_key : choose_key[w];
-      allowed[w] = !fl_second || w[UOP_WAY_W-1] == !fl_bank0;
-      key_match[w] = set_valid[w] && set_key[w] == fill_key;
-    end
-    stray = key_match & ~allowed;
-  end
-
-  lvf_plru #(
-      .WAYS(UOP_WAYS)
-  ) u_plru_fill (
-      .state      (choose_plru),
-      .touch_valid(1'b1),
-      .touch_way  (fill_way),
-      .next_state (fill_plru),
-      .victim     (plru_victim)
-  );
-
-  // Walk the pseudo-LRU tree from the root of the bank's half
-  always_comb begin
-    logic bank;
-    logic sub;
-    bank = !fl_bank0;
-    sub = choose_plru[1+int'(bank)];
-    bank_victim = {bank, sub, choose_plru[3+2*int'(bank)+int'(sub)]};
-  end
-
-  always_comb begin
-    if ((key_match & allowed) != '0) begin
-      fill_way = first_one(key_match & allowed);
-    end else if ((~set_valid & allowed) != '0) begin
-      fill_way = first_one(~set_valid & allowed);
-    end else if (fl_second) begin
-      fill_way = bank_victim;
-    end else begin
-      fill_way = plru_victim;
-    end
-  end
-
-  // Register the write. A redirect that stops the fill drops it, so a fence.i or sfence.vma
-  // never meets a line chosen in its own cycle.
-  logic choose_write;
-
-  assign choose_write = fl_valid && enable && !fill_stop;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_valid <= 1'b0;
-    end else begin
-      w_valid <= choose_write;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (choose_write) begin
-      w_set    <= uop_set(fl.start_pc);
-      w_tag    <= fill_tag;
-      w_line   <= fl_second ? fl.line1 : fl.line0;
-      w_way    <= fill_way;
-      w_key    <= fill_key;
-      w_global <= fl.global_page || ctx_q.mode == UOP_MODE_OFF;
-      w_asid   <= ctx_q.asid;
-      w_plru   <= fill_plru;
-      w_set_hot <= fl_set_hot[0];
-      for (int b = 0; b < 2; b++) begin
-        w_row[b] <= {uop_set(fl.start_pc), fill_way[UOP_WAY_W-2:0]};
-      end
-      for (int w = 0; w < UOP_WAYS; w++) begin
-        w_wmask[w*UOP_TAG_BITS+:UOP_TAG_BITS] <= {UOP_TAG_BITS{fill_way == UOP_WAY_W'(w)}};
-      end
-    end
-  end
-
-  // The line selects are zero in a cycle without a write
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      w_bank      <= '0;
-      w_line_hot  <= '0;
-      w_stray_hot <= '0;
-    end else begin
-      for (int b = 0; b < 2; b++) begin
-        w_bank[b] <= choose_write && fill_way[UOP_WAY_W-1] == b[0];
-      end
-      for (int i = 0; i < UOP_LINES; i++) begin
-        w_line_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] &&
-            fill_way == UOP_WAY_W'(i % UOP_WAYS);
-        w_stray_hot[i] <= choose_write && fl_set_hot[i%UOP_WAYS][i/UOP_WAYS] && stray[i%UOP_WAYS];
-      end
-    end
-  end
-
-  // The redirect is read only for its context and invalidations
-  logic unused_inputs;
-  assign unused_inputs = ^{be_redirect.kind, be_redirect.ptr, be_redirect.offset,
-      be_redirect.target, be_redirect.taken, be_redirect.sfence.addr_valid,
-      be_redirect.sfence.addr, be_redirect.ctx.satp_ppn};
 
 endmodule

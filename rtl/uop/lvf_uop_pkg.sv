@@ -152,4 +152,13 @@ package lvf_uop_pkg;
     return ^body;
   endfunction
 
+  // Tell whether an IFU kill reaches a stage
+  function automatic logic uop_killed(ftq_ptr_t ptr, logic all, logic some, ftq_ptr_t some_ptr);
+    return all || (some && ftq_younger(ptr, some_ptr));
+  endfunction
+
+  function automatic logic [UOP_SETS-1:0] uop_set_hot(uop_set_t set);
+    return UOP_SETS'(1) << set;
+  endfunction
+
 endpackage
