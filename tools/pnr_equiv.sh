@@ -63,6 +63,36 @@ if ((unset_count > 0)); then
 fi
 echo "equivalence $top: $set_count registers set by the reset, $unset_count not"
 
+# Count the register bits of both designs
+# Each line after the first names one register bit, and their number must add
+# up to the three counts of the first line.
+count_registers() {
+  local file=$1 listed total
+  listed=$(grep -cE '^(set|unset|shown) ' "$file")
+  total=$(head -1 "$file" | grep -oE '[0-9]+ (set|unset)' | awk '{sum += $1} END {print sum + 0}')
+  [[ $listed -gt 0 && $listed == "$total" ]] || return 1
+  echo "$listed"
+}
+(cd "$dir" && timeout 600 eqcheck resets --config job.yaml --design 2) >"$dir/resets_netlist.txt" 2>&1 ||
+  verdict error "the checker could not list the registers of the netlist"
+reference_registers=$(count_registers "$dir/resets.txt") ||
+  verdict error "unparsed register list of the reference: $(head -1 "$dir/resets.txt" | cut -c1-100)"
+netlist_registers=$(count_registers "$dir/resets_netlist.txt") ||
+  verdict error "unparsed register list of the netlist: $(head -1 "$dir/resets_netlist.txt" | cut -c1-100)"
+echo "equivalence $top: $reference_registers register bits in the reference, $netlist_registers in the netlist"
+
+# Prove one way from the start where the netlist has fewer registers
+# Synthesis drops registers that nothing reads and merges those that always
+# load the same value. Reset mode, which asks both ways, pairs no such
+# register and ends with no answer or a difference of power-up states. Mode
+# replace proves that each power-up of the netlist acts as one of the RTL.
+if ((netlist_registers < reference_registers)); then
+  dropped=$((reference_registers - netlist_registers))
+  echo "equivalence $top: synthesis merged or removed $dropped register bits; proving one way in mode replace"
+  sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$dir/job.yaml"
+  caveat="; mode replace, as synthesis merged or removed $dropped register bits"
+fi
+
 # Prove it
 prove() {
   (cd "$dir" && timeout --kill-after=30 "$((limit + 120))" eqcheck --config job.yaml) >"$dir/eqcheck.out" 2>&1
@@ -88,7 +118,8 @@ fi
 # a pair and the netlist one, so reset mode, which asks both ways, ends with
 # no answer. Mode replace proves that each power-up of the netlist acts as
 # one of the RTL.
-if ((rc == 2)) && grep -q 'registers without partner (merged)' "$dir/eqcheck.out"; then
+if ((rc == 2)) && grep -q '^mode: reset$' "$dir/job.yaml" &&
+  grep -q 'registers without partner (merged)' "$dir/eqcheck.out"; then
   merged=$(grep -o 'registers without partner (merged):.*' "$dir/eqcheck.out" | head -1 | cut -c1-160)
   echo "equivalence $top: $merged; proving one way in mode replace"
   mv "$dir/eqcheck.out" "$dir/eqcheck_reset_mode.out"
