@@ -45,6 +45,16 @@ ifeq ($(LAYOUT_TOP),lvf_ftq_8)
 export CORE_UTILIZATION = 40
 endif
 
+# Lead the TAGE-SC register file pins out beside the macros
+# Each register file has over 200 pins on one vertical edge, with supply
+# straps 24 nm behind them. The router landed vias at the pin centres, too
+# near the straps, so the layer above is blocked over the pins and the
+# channels on the pin side are 8 um wide for the pins' own wires.
+ifeq ($(LAYOUT_TOP),lvf_tage_sc)
+export MACRO_PLACE_HALO = 8 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
+endif
+
 # Threads of one run
 # The machine is shared, so one run takes three at most.
 export NUM_CORES ?= 3
