@@ -55,6 +55,13 @@ export MACRO_PLACE_HALO = 8 2
 export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
 endif
 
+# Lead the micro-op cache's register file pins out beside the macros
+# The data and tag arrays use the same register files as TAGE-SC.
+ifeq ($(LAYOUT_TOP),lvf_uop_cache)
+export MACRO_PLACE_HALO = 8 2
+export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
+endif
+
 # Threads of one run
 # The machine is shared, so one run takes three at most.
 export NUM_CORES ?= 3
