@@ -44,6 +44,34 @@ and skew is held to 60 ps. There are no timing exceptions.
 or the router's vias come too near the supply straps. The 8-entry FTQ keeps
 all 5,369 ports, so its core utilization is 40 % instead of 45 %.
 
+TAGE-SC and the micro-op cache place register file macros
+(``fakeregfile_128x64``, ``fakeregfile_32x46``), which have over 200 signal
+pins on one vertical edge. The larger one has M4 supply straps 24 nm behind
+its pins. Where the channel beside the pins was busy, the router landed the
+via up from a pin at the pin's centre, off the M5 tracks, and its M4 landing
+came 13 nm from a strap. Every such via is a fixed spacing violation, and
+with an 8 um channel alone TAGE-SC still had 2,250 of them after five router
+iterations. For these two units ``syn/layout/macro_pin_access.tcl`` runs
+after the macro snap and blocks M5 over a 72 nm strip along each pin edge,
+so every pin is led out on M4 to a track beside the macro, and the macros
+get an 8 um halo on the pin side for these wires.
+
+Synthesis of TAGE-SC leaves 13,625 register bits where its reference of the
+RTL has 13,926. It removes the bits of ``u_tage.s1_pc_q`` and
+``u_tage.s1_hist_q`` that the tag hash does not read (87), and merges 214
+bits that load the same value as another, most of them the write masks of
+the training write registers, whose bits of one counter are set together.
+The routed netlist keeps the 13,625 bits of synthesis, so the router adds,
+removes and copies no register. Reset mode asks both ways and can pair none
+of the 301 bits, which is the count of registers without partner that
+release 1.0 reported, and a proof of the synthesized netlist in reset mode
+gave no answer in 1,200 s. The same netlist is proved equal in replace mode.
+The proof therefore lists the registers of both designs and runs in replace
+mode from the start where the netlist has fewer. The micro-op cache is
+proved in the same way, as synthesis merges or removes 1,010 of its 15,775
+register bits, most of them the per-way copies of the one-hot sets
+(``u3_set_hot``, ``u_fill.fl_set_hot``) and the tag write mask.
+
 Results
 -------
 
@@ -65,10 +93,10 @@ lvf_commit (g)        13,584   0       374 / 467    54 / 21     0      all      
 lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      equivalent [1]_
 lvf_ftq_8 (u)         63,022   0       724 / 1296   66 / 24     0      all      undecided
 lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
-lvf_uop_cache (r, e)  73,745   46      1142 / 1593  44 / 13     118    all      undecided
+lvf_uop_cache (g)     73,268   46      -120 / -66   23 / 9      0      all      replace
 lvf_fetch_mem (u)     164,731  40      245 / 1178   59 / 21     0      all      undecided
 lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
-lvf_tage_sc (o, e)    65,302   16      50 / 283     41 / 0      1,799  all      different
+lvf_tage_sc (g)       59,092   16      175 / 415    64 / 22     0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 
 .. [1] With the pulse rule off, because ``s1_entry[100]`` can pulse between
@@ -77,21 +105,22 @@ lvf_tage_sc (o, e)    65,302   16      50 / 283     41 / 0      1,799  all      
 Known issues
 ------------
 
-1. Only ``lvf_regs``, ITTAGE and ``lvf_commit`` pass every check with the
-   generated port delays on this release's RTL.
+1. Only ``lvf_regs``, ITTAGE, ``lvf_commit`` and TAGE-SC pass every check
+   with the generated port delays on this release's RTL.
 2. The IFU's router stopped with 84 open nets and 3,218 DRC violations, and
    ``ftq.wb_redirect`` (from ``f5_pred`` into the FTQ with no register
    between) missed setup by 381 ps after global route.
-3. TAGE-SC leaves 1,799 router DRC violations near its register file
-   macros, and its routed netlist was found different, with 301 registers
-   that have no partner. The cause was not found.
-4. The micro-op cache leaves 118 router DRC violations near its macro pin
-   edges after 20 router iterations.
-5. The proofs of ``lvf_fetch_mem`` (reset mode, merged registers) and
+3. The micro-op cache misses setup by 120 ps (WC) and 66 ps (BC) at one
+   endpoint, the path from the ``u3_hit`` input through one AND gate to the
+   hit event output. Its generated budgets (2,193 ps in, 760 ps out) and the
+   60 ps of uncertainty leave no time in the 3,000 ps period, because a path
+   through a unit gets the 100 ps wire margin at both ends. The event cannot
+   be registered, because the testbench times the micro-op hit latency by it.
+4. The proofs of ``lvf_fetch_mem`` (reset mode, merged registers) and
    ``lvf_ftq_8`` (3,600 s) gave no answer.
-6. The full-size FTQ's back-end redirect path is timed only in synthesis.
-7. ``make synth-kept`` misses by 740 ps on paths that the flat block meets,
+5. The full-size FTQ's back-end redirect path is timed only in synthesis.
+6. ``make synth-kept`` misses by 740 ps on paths that the flat block meets,
    so the port delays are pessimistic for the BPU parts, the IFU and the
    FTQ, and the 100 ps wire margin is a chosen value.
-8. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+7. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
