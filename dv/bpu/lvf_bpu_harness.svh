@@ -39,6 +39,12 @@
 
   bit full_redirect_watch = 1'b0;
 
+  // Detours: a back-end flush into a chain of jal blocks that were never
+  // fetched, each of which the check stage must redirect, and back
+  bit          detour_armed = 1'b0;
+  int unsigned detours;
+  vaddr_t      detour_start;
+
   // Probing the FTB: flush redirects to chosen targets
   vaddr_t probe_queue[$];
   bit     probe_mode = 1'b0;
@@ -97,6 +103,7 @@
     measure_on = 1'b0;
     probe_mode = 1'b0;
     probe_queue.delete();
+    detour_armed = 1'b0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -185,6 +192,19 @@
         fail($sformatf("entry %s op at %h, real path at %h", ptr_text(entry.ptr), op_pc, arch.pc));
         break;
       end
+      if (detour_armed) begin
+        detour_armed = 1'b0;
+        rd_entry = entry;
+        rd_kind = RD_BE_FLUSH;
+        rd_offset = offset_t'(p);
+        rd_taken = 1'b0;
+        rd_target = place_detour(op_pc);
+        entry.executed = 1'b1;
+        entry.correct_path = 1'b1;
+        entry.commit_due = '1;
+        arch.pc = rd_target;
+        return 1'b1;
+      end
       if (flush_permille > 0 && rng.below(1000) < flush_permille) begin
         rd_entry = entry;
         rd_kind = RD_BE_FLUSH;
@@ -217,6 +237,19 @@
     entry.commit_due = cycle + commit_latency + rng.below(commit_jitter + 1);
     measure_block(entry);
     return 1'b0;
+  endfunction
+
+  // Write a new chain of jal blocks that returns to the given PC
+  function automatic vaddr_t place_detour(vaddr_t return_pc);
+    vaddr_t base;
+    base = DETOUR_BASE + vaddr_t'(DETOUR_STRIDE * detours);
+    for (int unsigned k = 0; k < DETOUR_BLOCKS; k++)
+      block_with_jal(base + vaddr_t'(64 * k), k + 1 < DETOUR_BLOCKS ? base + vaddr_t'(64 * (k + 1)) : return_pc);
+    detours++;
+    detour_start = base;
+    $display("%s: detour %0d at cycle %0d, %0d jal blocks from %h back to %h", test_name, detours, cycle,
+             DETOUR_BLOCKS, base, return_pc);
+    return base;
   endfunction
 
   // Count loop iterations at the head block and time the window
@@ -390,7 +423,12 @@
     case (rd_kind)
       RD_BE_MISPREDICT: cover_be_mispredict++;
       RD_BE_FLUSH: cover_be_flush++;
-      default: cover_ifu_redirect++;
+      default: begin
+        cover_ifu_redirect++;
+        if (detours > 0 && entry.pred.start_pc >= detour_start &&
+            entry.pred.start_pc < detour_start + vaddr_t'(64 * DETOUR_BLOCKS))
+          cover_detour_redirect++;
+      end
     endcase
     if (last_kill) cover_back_to_back++;
   endfunction

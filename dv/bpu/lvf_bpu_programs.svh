@@ -21,6 +21,13 @@
       50'hf80, 50'h81800, 50'h700
   };
 
+  // Detour chains lie past the random programs' 512 KiB window, 4 KiB apart,
+  // and within a jal's reach of it. Seven blocks give six targets that no
+  // predictor can hold, so two detours reach the IFU redirect bound of 10.
+  localparam vaddr_t DETOUR_BASE = CODE_BASE + vaddr_t'(20'h9_0000);
+  localparam int unsigned DETOUR_STRIDE = 4096;
+  localparam int unsigned DETOUR_BLOCKS = 7;
+
   // Benchmark loop segments, in the order they run
   vaddr_t bench_segments[$];
 

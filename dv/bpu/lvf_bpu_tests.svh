@@ -519,9 +519,19 @@
     for (int unsigned done = 0; done < cycles; done += 5000) begin
       // One stretch in four with commits held back, so the queue fills
       commit_hold = (done / 5000) % 4 == 3;
+
+      // Take a detour at the next op the back end executes
+      detour_armed = 1'b1;
       progress(done + 5000 > cycles ? cycles - done : 5000);
     end
     commit_hold = 1'b0;
+
+    // Finish the last detour
+    for (int unsigned waited = 0; detour_armed && waited < 20; waited++) run_cycles(100);
+    if (detour_armed) fail("the last detour was not taken within 2,000 cycles");
+    progress(2000);
+    require("detour", detours, 2);
+    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_BLOCKS - 1) * detours);
     cfg.nlp = 1'b1;
     cfg.ubtb = 1'b1;
     require("back-end mispredict", cover_be_mispredict, 10);
