@@ -2,6 +2,13 @@
 
 package lvf_tb_common_pkg;
 
+  // Run seed
+
+  // Draw it here, before any testbench process runs, so that it follows
+  // from the simulator's seed alone and not from the order in which the
+  // processes of a testbench draw
+  int unsigned run_seed = $urandom;
+
   // Random source
 
   class tb_rng;

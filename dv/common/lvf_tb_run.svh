@@ -32,7 +32,7 @@
   // Read the test name and seed
   function automatic void read_run_args(string default_test);
     if (!$value$plusargs("test=%s", test_name)) test_name = default_test;
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("seed=%d", seed)) seed = lvf_tb_common_pkg::run_seed;
   endfunction
 
   // Print the verdict

@@ -739,7 +739,7 @@ module lvf_mem_tb;
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "mem_smoke";
-    if (!$value$plusargs("seed=%d", seed)) seed = $urandom;
+    if (!$value$plusargs("seed=%d", seed)) seed = lvf_tb_common_pkg::run_seed;
     env = new(seed);
     build_tables();
     cfg                = '1;
