@@ -100,6 +100,16 @@
              twins);
   endfunction
 
+  // A branch in each 64-byte step, every one at its own tag and passed once
+  // a lap, and a jump back to BASE
+  function automatic void build_chain(int unsigned count);
+    sites.delete();
+    for (int unsigned i = 0; i < count; i++)
+      add_site(vaddr_t'(BASE) + vaddr_t'(64 * i + 4 * rng.below(8)), vaddr_t'(BASE) + vaddr_t'(64 * (i + 1)), 1'b0);
+    add_site(vaddr_t'(BASE) + vaddr_t'(64 * count), vaddr_t'(BASE), 1'b1);
+    $display("%s: chain of %0d branches and a jump", test_name, count);
+  endfunction
+
   // First site at or after pc, or -1
   function automatic int next_site(vaddr_t pc);
     foreach (sites[i]) if (sites[i].pc >= pc) return i;

@@ -62,6 +62,21 @@
     end
   endtask
 
+  // New branches, fewer than the entries, with TAGE-SC wrong on every one
+  // for the first laps, so that each branch allocates when it first commits
+  // and hits from then on
+  task automatic test_new_branches(int unsigned cycles, int unsigned count);
+    int unsigned saved;
+    saved = tsc_right_percent;
+    tsc_right_percent = 0;
+    build_chain(count);
+    reset_unit(rng.range(1, 4));
+    progress(2000);
+    tsc_right_percent = saved;
+    progress(cycles - 2000);
+    drain();
+  endtask
+
   task automatic test_reset(int unsigned rounds);
     build_program(512, 20, 10, 2);
     reset_unit(2);
@@ -109,6 +124,7 @@
       "local_random": begin
         random_outcome_percent = 5;
         test_traffic(40000, 768, 24, 4);
+        test_new_branches(10000, 24);
         require_cover("golden lookups", cover_golden, 5000);
         require_cover("restarts", cover_restarts, 200);
         require_cover("replays", cover_restart_replay, 20);
