@@ -42,6 +42,7 @@
   // Detours: a back-end flush into a chain of jal blocks that were never
   // fetched, each of which the check stage must redirect, and back
   bit          detour_armed = 1'b0;
+  int unsigned slot_flushes_armed = 0;
   int unsigned detours;
   vaddr_t      detour_start;
 
@@ -104,6 +105,7 @@
     probe_mode = 1'b0;
     probe_queue.delete();
     detour_armed = 1'b0;
+    slot_flushes_armed = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -205,6 +207,20 @@
         arch.pc = rd_target;
         return 1'b1;
       end
+      // Flush at an op past a slot predicted not taken, so that the restart
+      // rebuilds that slot
+      if (slot_flushes_armed > 0 && slot_before(entry.pred, p)) begin
+        slot_flushes_armed--;
+        rd_entry = entry;
+        rd_kind = RD_BE_FLUSH;
+        rd_offset = offset_t'(p);
+        rd_taken = 1'b0;
+        rd_target = op_pc;
+        entry.executed = 1'b1;
+        entry.correct_path = 1'b1;
+        entry.commit_due = '1;
+        return 1'b1;
+      end
       if (flush_permille > 0 && rng.below(1000) < flush_permille) begin
         rd_entry = entry;
         rd_kind = RD_BE_FLUSH;
@@ -239,15 +255,29 @@
     return 1'b0;
   endfunction
 
-  // Write a new chain of jal blocks that returns to the given PC
+  function automatic bit slot_before(block_pred_t pred, int unsigned offset);
+    for (int k = 0; k < 2; k++) if (pred.slot_valid[k] && pred.slot_offset[k] < offset) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_detour(ftq_entry entry);
+    return detours > 0 && entry.pred.start_pc >= detour_start &&
+        entry.pred.start_pc < detour_start + vaddr_t'(64 * DETOUR_BLOCKS);
+  endfunction
+
+  // Write a new chain of blocks that returns to the given PC
   function automatic vaddr_t place_detour(vaddr_t return_pc);
     vaddr_t base;
     base = DETOUR_BASE + vaddr_t'(DETOUR_STRIDE * detours);
-    for (int unsigned k = 0; k < DETOUR_BLOCKS; k++)
-      block_with_jal(base + vaddr_t'(64 * k), k + 1 < DETOUR_BLOCKS ? base + vaddr_t'(64 * (k + 1)) : return_pc);
+    for (int unsigned k = 0; k < DETOUR_BLOCKS; k++) begin
+      vaddr_t pc;
+      pc = base + vaddr_t'(64 * k);
+      if (k < DETOUR_BRANCHES) block_with_branch(pc, pc + vaddr_t'(64), prog.add_pattern(PAT_ALWAYS, 0, 0, 0, 0));
+      else block_with_jal(pc, k + 1 < DETOUR_BLOCKS ? pc + vaddr_t'(64) : return_pc);
+    end
     detours++;
     detour_start = base;
-    $display("%s: detour %0d at cycle %0d, %0d jal blocks from %h back to %h", test_name, detours, cycle,
+    $display("%s: detour %0d at cycle %0d, %0d blocks from %h back to %h", test_name, detours, cycle,
              DETOUR_BLOCKS, base, return_pc);
     return base;
   endfunction
@@ -421,13 +451,14 @@
     restart_pending = 1'b1;
 
     case (rd_kind)
-      RD_BE_MISPREDICT: cover_be_mispredict++;
+      RD_BE_MISPREDICT: begin
+        cover_be_mispredict++;
+        if (in_detour(entry)) cover_detour_mispredict++;
+      end
       RD_BE_FLUSH: cover_be_flush++;
       default: begin
         cover_ifu_redirect++;
-        if (detours > 0 && entry.pred.start_pc >= detour_start &&
-            entry.pred.start_pc < detour_start + vaddr_t'(64 * DETOUR_BLOCKS))
-          cover_detour_redirect++;
+        if (in_detour(entry)) cover_detour_redirect++;
       end
     endcase
     if (last_kill) cover_back_to_back++;

@@ -22,11 +22,13 @@
   };
 
   // Detour chains lie past the random programs' 512 KiB window, 4 KiB apart,
-  // and within a jal's reach of it. Seven blocks give six targets that no
-  // predictor can hold, so two detours reach the IFU redirect bound of 10.
+  // and within a jal's reach of it. Six blocks end in a taken branch and
+  // seven in a jal, the last one back, so two detours alone reach the
+  // bounds of 10 back-end mispredicts and 10 IFU redirects.
   localparam vaddr_t DETOUR_BASE = CODE_BASE + vaddr_t'(20'h9_0000);
   localparam int unsigned DETOUR_STRIDE = 4096;
-  localparam int unsigned DETOUR_BLOCKS = 7;
+  localparam int unsigned DETOUR_BRANCHES = 6;
+  localparam int unsigned DETOUR_BLOCKS = 13;
 
   // Benchmark loop segments, in the order they run
   vaddr_t bench_segments[$];

@@ -88,6 +88,7 @@ module lvf_bpu_tb;
   int unsigned cover_be_flush;
   int unsigned cover_ifu_redirect;
   int unsigned cover_detour_redirect;
+  int unsigned cover_detour_mispredict;
   int unsigned cover_back_to_back;
   int unsigned cover_restore_zeros;
   int unsigned cover_restore_taken;

@@ -531,7 +531,8 @@
     if (detour_armed) fail("the last detour was not taken within 2,000 cycles");
     progress(2000);
     require("detour", detours, 2);
-    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_BLOCKS - 1) * detours);
+    require("back-end mispredict in a detour block", cover_detour_mispredict, (DETOUR_BRANCHES - 1) * detours);
+    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_BLOCKS - DETOUR_BRANCHES - 1) * detours);
     cfg.nlp = 1'b1;
     cfg.ubtb = 1'b1;
     require("back-end mispredict", cover_be_mispredict, 10);
@@ -572,7 +573,12 @@
     enq_ready_percent = 90;
     flush_permille = 8;
     reset_and_boot();
-    progress(60000);
+
+    // Three flushes past a not-taken slot in every 5,000 cycles
+    for (int unsigned done = 0; done < 60000; done += 5000) begin
+      slot_flushes_armed += 3;
+      progress(5000);
+    end
     require("back-end mispredict", cover_be_mispredict, 200);
     require("back-end flush", cover_be_flush, 20);
     require("IFU redirect", cover_ifu_redirect, 20);
