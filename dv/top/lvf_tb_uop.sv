@@ -53,11 +53,17 @@ module lvf_tb_uop
   sample_t     final_count;
   bit          read_failed = 0;
 
+  // Keep the final read off the bus while the run process is in an access,
+  // which the end of the program can meet at any cycle
+  semaphore    bus_lock = new(1);
+
   // Read the low word of a counter, since a window is far shorter than 2^32 events
   task automatic read_counter(input logic [11:0] addr, output longint value);
     logic [31:0] data;
     bit slverr;
+    bus_lock.get(1);
     tb.apb.read(addr, data, slverr);
+    bus_lock.put(1);
     if (slverr && !read_failed) begin
       tb_error($sformatf("uop: counter at %h answered with PSLVERR; is the micro-op cache with its counters built?", addr));
       read_failed = 1;
@@ -74,10 +80,12 @@ module lvf_tb_uop
   task automatic flip_ctrl(input int bit_index, output bit now_set);
     logic [31:0] data;
     bit slverr;
+    bus_lock.get(1);
     tb.apb.read(REG_CTRL, data, slverr);
     data[bit_index] = !data[bit_index];
     now_set = data[bit_index];
     tb.write_ctrl(data);
+    bus_lock.put(1);
   endtask
 
   // Note the commits of the two symbols. A begin counts only while no
@@ -98,7 +106,8 @@ module lvf_tb_uop
     end
   end
 
-  // Every APB access of this monitor comes from this one process
+  // Every APB access of this monitor but the final read comes from this one
+  // process
   initial begin
     void'($value$plusargs("uop_absent=%d", absent));
     void'($value$plusargs("uop_hits_min=%d", hits_min));
