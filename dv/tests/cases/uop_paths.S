@@ -19,9 +19,10 @@ main:
   li s7, 0x2545F4914F6CDD1D
   j uop_begin
 
-  // Keep the pass loop out of the set that the routines below share
+  // Give the pass loop and each routine below sets of their own, so that no
+  // set holds more of the lines used in every pass than its 8 ways
   .align 10
-  .skip 0x200
+  .skip 0x300
 
   // Each pass is one window of the reach monitor
   .globl uop_begin
@@ -102,6 +103,7 @@ dense:
   // every pass and every other pass, so lines are filled under either
   // prediction and hit under the other
   .align 10
+  .skip 0x100
 turn:
   andi t0, s8, 1
   andi t4, s8, 2
@@ -133,6 +135,7 @@ turn:
   // mispredicts flush right after the block leaves the check stage, while
   // its fill is being written.
   .align 10
+  .skip 0x200
 fused:
   c.addi a0, 1
   c.addi a1, 1
@@ -176,28 +179,29 @@ fused:
   c.jr ra
 
   // Blocks 1 KiB apart share sets 0 and 1 with the first two windows of
-  // the routines above. One pass in four walks 12 of them, which evicts
-  // the routines' lines in both sets, and the others walk one, so blocks
-  // alternate between hits and misses, and a spilling block and the one
-  // after it can come from different paths in either order
+  // dense. One pass in four walks 14 of them, seven a set, which with
+  // dense's two lines is one more than the ways, so the walk evicts a line
+  // in both sets. The other passes walk one, so blocks alternate between
+  // hits and misses, and a spilling block and the one after it can come
+  // from different paths in either order.
 conflict:
   la t5, conflict_0
   beqz t0, 3f
-  la t5, conflict_11
+  la t5, conflict_13
 3:
   jr t5
 
   .section .far, "ax"
   .align 10
   .set conflict_index, 0
-  .rept 12
+  .rept 14
   .align 10
   .if conflict_index % 2
   .skip 32
   .endif
 1:
-  .if conflict_index == 11
-conflict_11:
+  .if conflict_index == 13
+conflict_13:
   .endif
   .if conflict_index == 0
 conflict_0:
@@ -208,7 +212,7 @@ conflict_0:
   c.addi a2, 1
   c.addi a3, 1
   c.addi a4, 1
-  .if conflict_index == 11
+  .if conflict_index == 13
   ret
   .else
   j 1f
