@@ -34,9 +34,11 @@ uop_begin:
   slli t0, s7, 17
   xor s7, s7, t0
   andi s1, s7, 1
+  call steady
   call dense
   call turn
   call fused
+  call steady
   andi t0, s9, 3
   call conflict
   addi s8, s8, 1
@@ -44,8 +46,23 @@ uop_begin:
   .globl uop_end
 uop_end:
   bnez s9, uop_begin
+
+  // Keep fetching hot lines while the last pass commits, because the
+  // monitor's last window counts the fetches that follow it
+  call steady
+  call steady
   mv ra, s10
   li a0, 0
+  ret
+
+  // Four blocks of 32-bit ops in sets that no other code uses, so that they
+  // hit in every pass once filled
+  .align 10
+  .skip 0x80
+steady:
+  .rept 32
+  wide_addi t6, 1
+  .endr
   ret
 
   // Compressed code whose 32-bit adds start at parcel 15 and spill, and
@@ -103,7 +120,7 @@ dense:
   // every pass and every other pass, so lines are filled under either
   // prediction and hit under the other
   .align 10
-  .skip 0x100
+  .skip 0x180
 turn:
   andi t0, s8, 1
   andi t4, s8, 2
