@@ -272,8 +272,15 @@
     for (int unsigned k = 0; k < DETOUR_BLOCKS; k++) begin
       vaddr_t pc;
       pc = base + vaddr_t'(64 * k);
-      if (k < DETOUR_BRANCHES) block_with_branch(pc, pc + vaddr_t'(64), prog.add_pattern(PAT_ALWAYS, 0, 0, 0, 0));
-      else block_with_jal(pc, k + 1 < DETOUR_BLOCKS ? pc + vaddr_t'(64) : return_pc);
+      if (k < DETOUR_BRANCHES) begin
+        block_with_branch(pc, pc + vaddr_t'(64), prog.add_pattern(PAT_ALWAYS, 0, 0, 0, 0));
+      end else if (k == DETOUR_BRANCHES) begin
+        prog.fill_ops(pc, 64);
+        prog.add_branch(pc + vaddr_t'(4), pc + vaddr_t'(12), prog.add_pattern(PAT_PERIODIC, 2, 64'h1, 0, 0));
+        prog.add_branch(pc + vaddr_t'(28), pc, prog.add_pattern(PAT_LOOP, 0, 0, DETOUR_TRIPS, 0));
+      end else begin
+        block_with_jal(pc, k + 1 < DETOUR_BLOCKS ? pc + vaddr_t'(64) : return_pc);
+      end
     end
     detours++;
     detour_start = base;

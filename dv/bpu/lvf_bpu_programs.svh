@@ -22,13 +22,17 @@
   };
 
   // Detour chains lie past the random programs' 512 KiB window, 4 KiB apart,
-  // and within a jal's reach of it. Six blocks end in a taken branch and
-  // seven in a jal, the last one back, so two detours alone reach the
-  // bounds of 10 back-end mispredicts and 10 IFU redirects.
+  // and within a jal's reach of it. Six blocks end in a taken branch, one
+  // loops 200 times over an alternating branch, which the bimodal counters
+  // cannot follow and TAGE can, and seven end in a jal, the last one back.
+  // So two detours alone reach the bounds of 10 back-end mispredicts and
+  // 10 IFU redirects.
   localparam vaddr_t DETOUR_BASE = CODE_BASE + vaddr_t'(20'h9_0000);
   localparam int unsigned DETOUR_STRIDE = 4096;
   localparam int unsigned DETOUR_BRANCHES = 6;
-  localparam int unsigned DETOUR_BLOCKS = 13;
+  localparam int unsigned DETOUR_JUMPS = 7;
+  localparam int unsigned DETOUR_BLOCKS = DETOUR_BRANCHES + 1 + DETOUR_JUMPS;
+  localparam int unsigned DETOUR_TRIPS = 200;
 
   // Benchmark loop segments, in the order they run
   vaddr_t bench_segments[$];

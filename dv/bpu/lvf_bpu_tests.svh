@@ -532,7 +532,7 @@
     progress(2000);
     require("detour", detours, 2);
     require("back-end mispredict in a detour block", cover_detour_mispredict, (DETOUR_BRANCHES - 1) * detours);
-    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_BLOCKS - DETOUR_BRANCHES - 1) * detours);
+    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_JUMPS - 1) * detours);
     cfg.nlp = 1'b1;
     cfg.ubtb = 1'b1;
     require("back-end mispredict", cover_be_mispredict, 10);
