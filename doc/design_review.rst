@@ -206,6 +206,6 @@ L6    The restart's ``cfi_pc``, jump  minor     The section defines             
       undefined.                                ``cfi_valid`` clear case.
 
 L7    The stall at 40 outcomes caps   minor     The threshold is 45, the most   ``a_in_flight``,
-      a one-block loop's run-ahead.             a 64-bit buffer allows, also    ``bpu_random`` seed 2
+      a one-block loop's run-ahead.             a 64-bit buffer allows, also    ``local_inflight``
                                                 with ``CTRL.LOCAL`` clear.
 ====  ==============================  ========  ==============================  ==========================

@@ -11,9 +11,14 @@ Running the tests
 You run one test, all its seeds, with ``make test-NAME``. A run prints each
 scenario's count and ``PASS NAME seed N`` or ``FAIL NAME seed N``. An
 ``$error`` or a scenario reached too few times fails it. ``+test=NAME``,
-``+seed=N`` and ``+cycles=N`` (watchdog, 400,000) select the run. Under
-Verilator 5.052, build with ``--binary --timing --assert`` and add ``+seed``
-and ``+verilator+error+limit+100000``.
+``+seed=N`` and ``+cycles=N`` (watchdog, 400,000) select the run. Without
+``+seed``, the test seed is the one draw of ``run_seed`` in
+``lvf_tb_common_pkg``, made before any testbench process runs, so it follows
+from the simulator's seed alone. The two simulators draw different test
+seeds from one simulator seed, and a run with the same test seed gives the
+same stream under both. Under Verilator 5.052, build with ``--binary --timing
+--assert`` and add ``+verilator+seed+N`` or ``+seed=N``, and
+``+verilator+error+limit+100000``.
 
 Reference model and checks
 --------------------------
@@ -35,6 +40,24 @@ Where the specification is open, the taken offset and size of a not-taken or
 NLP prediction are not compared, ``br_before`` is read as a slot with
 ``br_valid`` set and ``br_taken`` clear, and the bimodal counters are those
 of the enqueue cycle.
+
+Directed sequences
+------------------
+
+The random tests mix sequences into their random traffic that reach their
+scenario bounds whatever the seed:
+
+* ``bpu_random``, ``bpu_tage_on`` and ``bpu_random_init`` take a detour at
+  the start of every 5,000 cycles. A back-end flush sends the path into 14
+  blocks that were never fetched, 4 KiB apart past the program. Six end in a
+  taken branch (a back-end mispredict each), one loops 200 times over an
+  alternating branch (s3 overrides with TAGE on), and seven end in a
+  ``jal`` (an IFU redirect each), the last one back to the flushed op.
+* ``bpu_history`` flushes three times in every 5,000 cycles at an op past a
+  slot predicted not taken.
+* ``local_random`` ends with a chain of 24 new branches, fewer than the
+  entries, with TAGE-SC wrong on each for the first 2,000 cycles, so that
+  each one allocates.
 
 TAGE, SC, ITTAGE and the return stack are not modelled, so ``bpu_tage_on``
 and ``bpu_tage_reset`` only check that an s3 result follows from the FTB
@@ -82,8 +105,10 @@ Test                         Seeds  Reaches
 ``bpu_ftb_repeat_miss_far``  1      skipped repeated-miss fills
 ``bpu_reset``                1-2    six resets, first-cycle inputs
 ``bpu_reset_transfer``       1      a packet in the first reset cycle
-``bpu_history``              1-4    200 mispredicts, back-to-back redirects
-``bpu_random``               1-3    1,000 snapshots, then the probe
+``bpu_history``              1-4    200 mispredicts, back-to-back redirects,
+                                    20 restarts past a not-taken slot
+``bpu_random``               1-3    1,000 snapshots, 10 IFU redirects and
+                                    back-end mispredicts, then the probe
 ``bpu_random_init``          4-5    ``bpu_random`` from random state
 ``bpu_tage_on``              1-3    100 s3 overrides
 ``bpu_tage_reset``           1-2    ``bpu_reset_transfer`` with TAGE-SC
@@ -99,7 +124,8 @@ Test                         Seeds  Reaches
 ``tage_reset``               1-2    first-cycle lookups, cut walks
 ``tage_random``              1-3    every knob at once
 ``tage_random_init``         4-5    ``tage_random`` from random state
-``local_random``             1-3    5,000 golden lookups, replays
+``local_random``             1-3    5,000 golden lookups, replays,
+                                    10 allocations
 ``local_inflight``           1-2    the stall, pointer wraps
 ``local_full_queue``         1-2    restarts with 64 blocks in flight
 ``local_overrides``          1-2    s3 overrides of real-path blocks

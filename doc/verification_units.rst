@@ -12,9 +12,10 @@ scenario counts and ``PASS NAME seed N`` or ``FAIL NAME seed N``. An
 ``$error`` or a short scenario count fails it. ``+cycles=N`` sets
 the watchdog. Under Verilator, add ``+verilator+error+limit+100000``.
 
-The unit testbenches share ``tb_rng`` (``dv/common/lvf_tb_common_pkg.sv``)
-and, but for the memory side, ``dv/common/lvf_tb_run.svh`` and
-``lvf_tb_watchdog.svh``.
+The unit testbenches share ``tb_rng`` and the test seed ``run_seed``
+(``dv/common/lvf_tb_common_pkg.sv``), drawn once from the simulator's seed
+before any process runs, and, but for the memory side,
+``dv/common/lvf_tb_run.svh`` and ``lvf_tb_watchdog.svh``.
 
 FTQ testbench
 -------------
