@@ -49,7 +49,9 @@
   endfunction
 
   // A region of branches at random even parcels, ending with a jump to BASE.
-  // Targets land on even parcels of the main region.
+  // Targets land on even parcels of the main region. Jumps skip at most 28
+  // bytes forward, and a backward branch is not taken once a period, so that
+  // every lap of the path passes most sites and reaches the final jump.
   function automatic void make_region(vaddr_t start, int unsigned parcels, int unsigned count,
                                       int unsigned jump_percent, int unsigned main_parcels);
     int unsigned placed;
@@ -57,11 +59,21 @@
     placed = 0;
     tries = 0;
     while (placed < count && tries < 10000) begin
-      vaddr_t pc;
-      pc = start + vaddr_t'(4 * rng.below(parcels / 2 - 2));
+      vaddr_t      pc;
+      int unsigned slot;
+      bit          jump;
+      slot = rng.below(parcels / 2 - 2);
+      pc = start + vaddr_t'(4 * slot);
       tries++;
       if (!space_free(pc)) continue;
-      add_site(pc, vaddr_t'(BASE) + vaddr_t'(4 * rng.below(main_parcels / 2 - 2)), rng.chance(jump_percent));
+      jump = rng.chance(jump_percent);
+      if (jump) begin
+        add_site(pc, vaddr_t'(BASE) + vaddr_t'(4 * rng.range(slot + 1, slot + 8 < main_parcels / 2 - 2 ?
+                                                                 slot + 8 : main_parcels / 2 - 2)), 1'b1);
+      end else begin
+        add_site(pc, vaddr_t'(BASE) + vaddr_t'(4 * rng.below(main_parcels / 2 - 2)), 1'b0);
+        if (sites[$].target <= pc) sites[$].pattern[sites[$].period-1] = 1'b0;
+      end
       placed++;
     end
     add_site(start + vaddr_t'(2 * parcels - 4), vaddr_t'(BASE), 1'b1);
@@ -75,7 +87,7 @@
       vaddr_t twin;
       if (sites[i].jump) continue;
       twin = sites[i].pc ^ vaddr_t'(TWIN_FLIP);
-      if (!space_free(twin)) continue;
+      if (!space_free(twin) || !space_free(twin + 4)) continue;
       add_site(twin, vaddr_t'(BASE) + vaddr_t'(4 * rng.below(main_parcels / 2 - 2)), 1'b0);
       add_site(twin + 4, vaddr_t'(BASE), 1'b1);
       sites[i].target = twin;
