@@ -519,9 +519,20 @@
     for (int unsigned done = 0; done < cycles; done += 5000) begin
       // One stretch in four with commits held back, so the queue fills
       commit_hold = (done / 5000) % 4 == 3;
+
+      // Take a detour at the next op the back end executes
+      detour_armed = 1'b1;
       progress(done + 5000 > cycles ? cycles - done : 5000);
     end
     commit_hold = 1'b0;
+
+    // Finish the last detour
+    for (int unsigned waited = 0; detour_armed && waited < 20; waited++) run_cycles(100);
+    if (detour_armed) fail("the last detour was not taken within 2,000 cycles");
+    progress(2000);
+    require("detour", detours, 2);
+    require("back-end mispredict in a detour block", cover_detour_mispredict, (DETOUR_BRANCHES - 1) * detours);
+    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_JUMPS - 1) * detours);
     cfg.nlp = 1'b1;
     cfg.ubtb = 1'b1;
     require("back-end mispredict", cover_be_mispredict, 10);
@@ -562,7 +573,12 @@
     enq_ready_percent = 90;
     flush_permille = 8;
     reset_and_boot();
-    progress(60000);
+
+    // Three flushes past a not-taken slot in every 5,000 cycles
+    for (int unsigned done = 0; done < 60000; done += 5000) begin
+      slot_flushes_armed += 3;
+      progress(5000);
+    end
     require("back-end mispredict", cover_be_mispredict, 200);
     require("back-end flush", cover_be_flush, 20);
     require("IFU redirect", cover_ifu_redirect, 20);
