@@ -13,8 +13,9 @@ SYN_RESET := rst_n
 # Unit tops
 SYN_UNITS := lvf_bpu lvf_ftq lvf_commit lvf_regs lvf_fetch_mem lvf_ifu lvf_ibuf lvf_uop_cache
 
-# Parts of the BPU, which is laid out part by part
-SYN_PARTS := lvf_tage_sc lvf_ftb lvf_ittage
+# Parts of the BPU, which is laid out part by part. The core holds every
+# part of the BPU but the three large predictors.
+SYN_PARTS := lvf_bpu_core lvf_tage_sc lvf_ftb lvf_ittage
 
 # Tops at reduced size, which are laid out in place of their full-size units
 # The full FTQ is far past the size of one router run, so its layout top holds
@@ -37,6 +38,7 @@ SYN_LISTS_lvf_fetch_mem ?= rtl/common/common.f rtl/mem/mem.f
 SYN_LISTS_lvf_ifu       ?= rtl/common/common.f rtl/ifu/ifu.f
 SYN_LISTS_lvf_ibuf      ?= rtl/common/common.f rtl/ifu/ifu.f
 SYN_LISTS_lvf_uop_cache ?= rtl/common/common.f rtl/ifu/ifu.f
+SYN_LISTS_lvf_bpu_core  ?= rtl/common/common.f rtl/bpu/bpu.f
 SYN_LISTS_lvf_tage_sc   ?= rtl/common/common.f rtl/bpu/bpu.f
 SYN_LISTS_lvf_ftb       ?= rtl/common/common.f rtl/bpu/bpu.f
 SYN_LISTS_lvf_ittage    ?= rtl/common/common.f rtl/bpu/bpu.f

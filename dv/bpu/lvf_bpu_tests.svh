@@ -244,7 +244,7 @@
     int unsigned found;
     found = 0;
     for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
-      if (dut.u_ubtb.valid_q[way] === 1'b1 && dut.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
+      if (dut.u_core.u_ubtb.valid_q[way] === 1'b1 && dut.u_core.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
     end
     return found;
   endfunction
@@ -440,10 +440,10 @@
   // and the fills of any block that the FTB dropped
   always @(posedge clk) begin
     if (repeat_watch && rst_n) begin
-      if (dut.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
+      if (dut.u_core.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
       if (update.valid && update.ready && update.start_pc == repeat_pc && !update.old_hit && update.ftb_write)
         repeat_misses++;
-      if (dut.u_ftb.train_write_valid && dut.train_q.start_pc == repeat_pc && dut.train_q.entry.valid)
+      if (dut.u_ftb.train_write_valid && dut.u_core.train_req.start_pc == repeat_pc && dut.u_core.train_req.entry.valid)
         repeat_way_writes[dut.u_ftb.train_target_way]++;
     end
   end

@@ -1,6 +1,6 @@
 // Committed return stack against the call stack of the trace
 
-`define LVF_TB_RAS tb.dut.u_bpu.u_ras
+`define LVF_TB_RAS tb.dut.u_bpu.u_core.u_ras
 
 module lvf_tb_ras
   import lvf_tb_pkg::*;

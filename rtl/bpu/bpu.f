@@ -15,4 +15,7 @@ rtl/bpu/lvf_ras.sv
 rtl/bpu/lvf_ittage.sv
 rtl/bpu/lvf_local_hist.sv
 rtl/bpu/lvf_local.sv
+rtl/bpu/lvf_bpu_train.sv
+rtl/bpu/lvf_bpu_s3.sv
+rtl/bpu/lvf_bpu_core.sv
 rtl/bpu/lvf_bpu.sv

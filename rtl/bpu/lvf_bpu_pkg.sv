@@ -264,6 +264,23 @@ package lvf_bpu_pkg;
     vaddr_t        cfi_pc;
   } bpu_restart_t;
 
+  // Training request held between the commit unit and the tables
+  typedef struct packed {
+    vaddr_t               start_pc;
+    logic [FTB_WAY_W-1:0] ftb_way;
+    logic                 old_hit;
+    logic                 ftb_write;
+    logic                 entry_known;
+    ftb_entry_t           entry;
+    logic [1:0]           br_valid;
+    logic [1:0]           br_taken;
+    logic                 cfi_valid;
+    logic                 cfi_taken;
+    offset_t              cfi_offset;
+    cfi_kind_e            cfi_kind;
+    vaddr_t               cfi_target;
+  } train_req_t;
+
   // The hashes and helpers below read only some bits of their arguments.
   // verilator lint_off UNUSEDSIGNAL
 

@@ -1,6 +1,6 @@
 // Return stack and ITTAGE checker binding
 
-bind lvf_bpu lvf_ras_checker u_ras_checker (
+bind lvf_bpu_core lvf_ras_checker u_ras_checker (
     .clk            (clk),
     .rst_n          (rst_n),
     .state          (u_ras.state_q),
@@ -21,11 +21,11 @@ bind lvf_bpu lvf_ras_checker u_ras_checker (
 bind lvf_bpu lvf_ittage_checker u_ittage_checker (
     .clk         (clk),
     .rst_n       (rst_n),
-    .init_valid  (init_active_q),
-    .train_valid (ittage_train),
+    .init_valid  (init_valid),
+    .train_valid (ittage_train_valid),
     .train_update(u_ittage.train_update),
     .train_alloc (u_ittage.train_alloc),
     .train_above (u_ittage.train_above),
-    .s3_valid    (s3_valid_q),
+    .s3_valid    (ftq.s3_valid),
     .s3_provider (u_ittage.s3_provider_q)
 );
