@@ -419,14 +419,20 @@ The restart's bits are those of `Restore`_, at
 ``pred.start_pc + 2 * slot_offset`` and ``restart.cfi_pc``, each to the
 entry matching in the restart cycle, else dropped, as by a second restart.
 
+Blocks, restarts and overrides append only while ``cfg.local_hist`` is set.
+A block, restart bit or redone s3 append of a cycle with it clear appends
+nothing, and restores and packets still move the pointers.
+
 Snapshot and stall
 ~~~~~~~~~~~~~~~~~~
 
 ``local_ptr`` is each ``spec_ptr`` plus the cycle's appends to it, and a
-packet sets every ``commit_ptr`` to its ``local_ptr``. s1 does not enqueue
-while any ``(spec_ptr - commit_ptr) mod 64`` is 45 or more, whatever
-``cfg.local_hist`` holds, nor in a cycle with a restart or an s3 override,
-when ``s1_ptr`` is unspecified. Restores move pointers only.
+packet sets every ``commit_ptr`` to its ``local_ptr``. With
+``cfg.local_hist`` set, s1 does not enqueue while any
+``(spec_ptr - commit_ptr) mod 64`` is 45 or more. With it clear, the local
+history never holds s1, and no entry gains outcomes in flight. The
+``local_ptr`` of a cycle with a restart or an s3 override is unspecified.
+Restores move pointers only.
 
 Lookup
 ~~~~~~
@@ -486,8 +492,9 @@ Local ports
 === ===========================================================================
 Dir Ports
 === ===========================================================================
-in  ``cfg_local``, ``s2_block`` (``s2_valid_q``), ``s2_pc``, ``s2_ftb_hit``,
-    ``s2_entry`` (``ftb_entry_t``), ``s2_dir`` (bimodal), ``s3_tsc_taken``,
+in  ``cfg_local``, ``cfg_hist`` (``cfg.local_hist``), ``s2_block``
+    (``s2_valid_q``), ``s2_pc``, ``s2_ftb_hit``, ``s2_entry``
+    (``ftb_entry_t``), ``s2_dir`` (bimodal), ``s3_tsc_taken``,
     ``s3_override``, ``restart_*`` (``ftq.restart`` fields), ``train_valid``,
     ``train_pc``, ``train_offset``, ``train_br_valid``, ``train_br_taken``,
     ``train_ptr`` (``local_ptr``), ``train_meta``
@@ -630,7 +637,8 @@ Configuration
 
 ``cfg`` holds the ``CTRL`` enables (the interface specification, Registers),
 with ``cfg.local_hist`` for ``LOCAL``. They gate predictions only, and
-disabled tables keep working. With ``cfg.tage`` clear s3 never overrides for
+disabled tables keep working, except that a clear ``cfg.local_hist`` also
+stops the local history appends (`Snapshot and stall`_). With ``cfg.tage`` clear s3 never overrides for
 a direction.
 
 Timing
@@ -672,3 +680,7 @@ Limitations
 
 * The local history tracks 32 branches that TAGE-SC mispredicted, from their
   first commit, and branches of one ``ltag`` share an entry.
+* While ``CTRL.LOCAL`` is clear, the histories keep the outcomes they held
+  when it was cleared, and the local tables still train from them. After
+  ``CTRL.LOCAL`` is set again, each entry predicts from those old outcomes
+  until its branch has run 16 more times.

@@ -169,8 +169,8 @@
 
     // Write buffers: a stall or a low update.ready needs a full buffer. A
     // stall for a local history entry with too many outcomes in flight is
-    // checked by the local history checker instead.
-    if (stall && dut.u_core.u_local.full) begin
+    // checked by the local history checker instead, and needs CTRL.LOCAL.
+    if (stall && cfg.local_hist && dut.u_core.u_local.full) begin
       cover_local_stall++;
     end else if (stall) begin
       cover_stall++;
@@ -181,7 +181,7 @@
                        model.fifo_fill(0), model.fifo_fill(1)));
       if (last_stall) fail("s1 held its block for a full write buffer two cycles in a row");
     end
-    last_stall = stall && !dut.u_core.u_local.full;
+    last_stall = stall && !(cfg.local_hist && dut.u_core.u_local.full);
     if (init_done === 1'b1 && update.ready !== 1'b1) begin
       cover_ready_low++;
       event_ready_low.push_back(cycle);

@@ -493,6 +493,52 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Local history hold with CTRL.LOCAL set and clear
+  // ---------------------------------------------------------------------------
+
+  // Fill the queue with one loop block while commits are held; return the
+  // most blocks in flight and the cycles that s1 waited with no kill,
+  // override, full write buffer or full return stack to explain it
+  task automatic fill_with_commits_held(output int unsigned most, output int unsigned held);
+    int unsigned waited;
+    most = 0;
+    held = 0;
+    commit_hold = 1'b1;
+    for (waited = 0; waited < 1500 && live.size() < FTQ_DEPTH - 2; waited++) begin
+      run_cycles(1);
+      if (live.size() > most) most = live.size();
+      if (dut.u_core.s1_valid_q && !ftq.enq_valid && !ftq.kill && !dut.u_core.s2_override &&
+          !dut.u_core.s3_override && dut.u_core.ftb_wbuf_full == '0 && !dut.u_core.ras_full)
+        held++;
+    end
+    commit_hold = 1'b0;
+    run_cycles(1000);
+  endtask
+
+  task automatic test_local_off();
+    int unsigned most[2];
+    int unsigned held[2];
+    gen_loops(1000000);
+    reset_and_boot();
+
+    // Let the loop branch take a local entry, then fill with it set and clear
+    progress(3000);
+    for (int unsigned round = 0; round < 2; round++) begin
+      cfg.local_hist = round == 0;
+      fill_with_commits_held(most[round], held[round]);
+      $display("%s: CTRL.LOCAL %0d: at most %0d blocks in flight, s1 held for %0d cycles",
+               test_name, cfg.local_hist, most[round], held[round]);
+    end
+
+    if (held[0] == 0 || most[0] >= FTQ_DEPTH - 2)
+      fail("with CTRL.LOCAL set, the local history did not hold s1 before the queue filled");
+    if (held[1] != 0) fail($sformatf("with CTRL.LOCAL clear, s1 waited %0d cycles for the local history", held[1]));
+    if (most[1] < FTQ_DEPTH - 2)
+      fail($sformatf("with CTRL.LOCAL clear, the queue held at most %0d blocks", most[1]));
+    cfg.local_hist = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random traffic, with restarts of every kind
   // ---------------------------------------------------------------------------
 
@@ -709,6 +755,7 @@
       "bpu_reset_transfer":  test_reset(1'b1);
       "bpu_ftb_repeat_miss": test_repeat_miss(1);
       "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
+      "bpu_local_off":       test_local_off();
       "bpu_random":          test_random(40000, 1'b1);
       "bpu_tage_on":         test_tage_on();
       "bpu_tage_reset":      test_tage_reset();

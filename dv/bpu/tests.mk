@@ -15,6 +15,7 @@ $(call lvf_sim_test,bpu_reset,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2,+test=bpu_rese
 $(call lvf_sim_test,bpu_reset_transfer,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_reset_transfer)
 $(call lvf_sim_test,bpu_ftb_repeat_miss,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ftb_repeat_miss)
 $(call lvf_sim_test,bpu_ftb_repeat_miss_far,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_ftb_repeat_miss_far)
+$(call lvf_sim_test,bpu_local_off,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1,+test=bpu_local_off)
 
 # Random traffic on fixed seeds
 $(call lvf_sim_test,bpu_history,$(LVF_BPU_TB_LISTS),lvf_bpu_tb,,1 2 3 4,+test=bpu_history)

@@ -93,6 +93,7 @@ module lvf_local_tb;
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_local          (cfg_local),
+      .cfg_hist           (1'b1),
       .s2_block           (s2_block),
       .s2_pc              (s2_pc),
       .s2_ftb_hit         (s2_ftb_hit),

@@ -545,6 +545,7 @@ module lvf_bpu_core
       .clk                (clk),
       .rst_n              (rst_n),
       .cfg_local          (cfg.tage && cfg.local_hist),
+      .cfg_hist           (cfg.local_hist),
       .s2_block           (s2_valid_q),
       .s2_pc              (s2_pc_q),
       .s2_ftb_hit         (s2_ftb_hit_q),

@@ -7,6 +7,7 @@ module lvf_local
     input  logic              clk,
     input  logic              rst_n,
     input  logic              cfg_local,
+    input  logic              cfg_hist,
     input  logic              s2_block,
     input  vaddr_t            s2_pc,
     input  logic              s2_ftb_hit,
@@ -111,11 +112,17 @@ module lvf_local
       s2_offset[k] = s2_entry.slot[k].offset;
       s2_branch[k] = s2_ftb_hit && s2_entry.slot[k].valid && s2_entry.slot[k].kind == CFI_BRANCH;
     end
-    s2_append[0] = s2_branch[0];
+    s2_append[0] = cfg_hist && s2_branch[0];
     s2_bit[0]    = taken[0];
-    s2_append[1] = s2_branch[1] && !taken[0];
+    s2_append[1] = cfg_hist && s2_branch[1] && !taken[0];
     s2_bit[1]    = taken[1];
   end
+
+  // With the histories off, no outcome is appended and nothing holds s1, so
+  // the pointers stay where they were and a restore still finds its bits
+  logic hist_full;
+
+  assign full = cfg_hist && hist_full;
 
   lvf_local_hist u_hist (
       .clk           (clk),
@@ -131,7 +138,7 @@ module lvf_local
       .s2_index0     (s2_index0),
       .s2_index1     (s2_index1),
       .s1_ptr        (s1_ptr),
-      .full          (full),
+      .full          (hist_full),
       .s3_override   (s3_override),
       .s3_append     (s3_append),
       .s3_bit        (s3_bit),
@@ -191,9 +198,9 @@ module lvf_local
       s3_meta[k] = s3_meta_q[k];
       s3_meta[k].tsc_taken = s3_tsc_taken[k];
     end
-    s3_append[0] = s3_branch_q[0];
+    s3_append[0] = cfg_hist && s3_branch_q[0];
     s3_bit[0]    = taken[0];
-    s3_append[1] = s3_branch_q[1] && !taken[0];
+    s3_append[1] = cfg_hist && s3_branch_q[1] && !taken[0];
     s3_bit[1]    = taken[1];
   end
 
@@ -232,6 +239,7 @@ module lvf_local
       restart_append[0] = own;
       restart_bit[0]    = restart_cfi_taken;
     end
+    if (!cfg_hist) restart_append = '0;
   end
 
   // Training: counters and choosers step from their current values, slot 1
