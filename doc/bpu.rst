@@ -7,6 +7,29 @@ next-line predictor (NLP) and micro-BTB (uBTB), s2 from the fetch target
 buffer (FTB), bimodal table and return stack, and s3 from TAGE-SC, the local
 predictor and ITTAGE.
 
+Structure
+---------
+
+``lvf_bpu`` holds four tops, each synthesized and laid out on its own, and
+connects them by named ports.
+
+===================== ========================================================
+Top                   Content
+===================== ========================================================
+``lvf_bpu_core``      s0 to s2 control, NLP, uBTB, bimodal table, history,
+                      return stack, local history, s3 resolution
+                      (``lvf_bpu_s3``) and the training hold
+                      (``lvf_bpu_train``)
+``lvf_ftb``           FTB, its write buffers and replacement
+``lvf_tage_sc``       TAGE and the statistical corrector
+``lvf_ittage``        ITTAGE
+===================== ========================================================
+
+Every signal from the FTB, TAGE-SC and ITTAGE to the core leaves a register,
+except the FTB's s1 match, which enters the core's s2 registers directly.
+The core drives the s0 lookup (``s0_valid``, ``s0_pc``, ``s0_hist``) from
+its s0 select, which closes the one-cycle prediction loop.
+
 Ports
 -----
 
@@ -365,8 +388,10 @@ they clear and aging moves on. A wrap during aging restarts it at word 0.
 Writes and their timing
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A packet writes each table at most once, reaching the RAMs next cycle. A
-lookup in cycle c sees packets of c - 2 and aging of c - 1 or earlier, and
+A packet writes each table at most once, reaching the tagged RAMs next
+cycle and the SC RAMs a cycle later. The SC registers its s0 index and reads
+its rows in the block's first s1 cycle, so both kinds of lookup in cycle c
+see packets of c - 2 and aging of c - 1 or earlier, and
 ``use_alt`` and ``theta`` in s2 cycle e packets of e - 1 or earlier. ``tc``,
 the LFSR, the count and phase change at the end of the packet's cycle. Reset
 zeroes ``use_alt``, ``tc``, the count and phase, sets ``theta`` to 24 and the
@@ -649,6 +674,16 @@ from ``rd_index`` and ``bank_read`` under ``keep``), and each TAGE bank XORs
 ``s0_pc_term`` and ``s0_hist_row`` (``keep``) into its own ``raddr``
 (``dont_touch``).
 
+The core keeps the s2 and s3 overrides short. s2 compares each outcome of
+the two bimodal directions with the s1 prediction, and s3 each outcome of
+the TAGE-SC and local directions with the s2 prediction, in parallel from
+registers, and the directions pick one result. s3's four predictions and
+return stack actions are built from the entry in the s2 cycle. The training
+hold packs the FTB entry and classifies the target region as a packet
+arrives. An FTB write buffer takes no push while full, which the training
+hold already ensures, so that the s0 read does not reach the buffer's write
+enables.
+
 Observation for verification
 ----------------------------
 
@@ -656,7 +691,7 @@ Observation for verification
 ``lvf_tage_sc_checker`` (``rtl/chk/tage_chk.f``), ``lvf_ittage_checker`` and
 ``lvf_local_checker`` assert these rules and invariants (one FTB way per
 block, unique uBTB and local tags). The names below, under ``u_bpu``
-in ``lvf_top``, are registers or decoded from them, hold while ``rst_n`` is
+in ``lvf_top`` (``u_core`` holding ``u_ras`` and ``u_local``), are registers or decoded from them, hold while ``rst_n`` is
 low, and share the prefix of their row's first name.
 
 =================================================== ==========================================

@@ -143,6 +143,7 @@ module lvf_bpu_core
   logic                           train_fall_valid;
   logic                           train_two_br;
   logic                           train_far;
+  region_e                        train_region;
   logic                           train_ubtb_hit;
   logic                           train_ubtb_alloc;
   logic                           train_nlp_alloc;
@@ -255,7 +256,8 @@ module lvf_bpu_core
       .train_is_rvc      (train_is_rvc),
       .train_taken_is_br (train_taken_is_br),
       .train_br_before   (train_br_before),
-      .train_target      (train_req.cfi_target),
+      .train_target_low  (train_req.cfi_target[JMP_REGION_LSB-1:1]),
+      .train_region      (train_region),
       .train_fall_valid  (train_fall_valid),
       .train_fall_through(train_req.entry.fall_through[OFFSET_W-1:0]),
       .train_two_br      (train_two_br),
@@ -265,9 +267,7 @@ module lvf_bpu_core
 
   // With its predictions off, the NLP gets every taken block wrong. A target
   // more than one 8 MiB region away cannot be stored, so it is never filled.
-  assign train_far = train_taken && jmp_region(
-      train_req.start_pc, train_req.cfi_target
-  ) == REGION_FAR;
+  assign train_far = train_taken && train_region == REGION_FAR;
   assign train_ubtb_alloc = (train_nlp_alloc || (!cfg.nlp && train_taken)) && !train_far;
 
   assign ubtb_use = cfg.ubtb && ubtb_hit;
@@ -381,17 +381,45 @@ module lvf_bpu_core
 
   assign s2_valid = s2_valid_q && !s3_override;
 
-  // Compare the return target beside the FTB prediction, so that the override
-  // does not wait for the target select
-  logic s2_ret_use;
-  logic s2_differs_ftb;
-  logic s2_differs_ret;
+  // Compare each outcome of the two bimodal directions with the s1
+  // prediction, and the return target beside them, all from registers. The
+  // directions pick one result at the end, so that the override waits for
+  // neither the entry decode nor the target select.
+  logic [3:0] s2_choice_differs;
+  logic [3:0] s2_choice_kept;
+  logic [3:0] s2_choice_pop;
+  logic [1:0] s2_dir;
+  logic       s2_ret_use;
+  logic       s2_differs_ftb;
+  logic       s2_differs_ret;
 
-  assign s2_ret_use = cfg.ras && s2_ras_action.pop;
-  assign s2_differs_ftb = pred_differs(s2_ftb_pred, s2_shift, s2_prev_pred_q, s2_prev_shift_q);
-  assign s2_differs_ret = pred_differs(
-      same_next_pc(s2_ftb_pred, s2_prev_pred_q), s2_shift, s2_prev_pred_q, s2_prev_shift_q
-  ) || s2_ras_top != s2_prev_pred_q.next_pc;
+  always_comb begin
+    for (int unsigned choice = 0; choice < 4; choice++) begin
+      block_pred_t pred;
+      hist_shift_t shift;
+      // Only the pop of each outcome is read here
+      // verilator lint_off UNUSEDSIGNAL
+      ras_action_t action;
+      // verilator lint_on UNUSEDSIGNAL
+      if (s2_ftb_hit_q) begin
+        pred  = entry_pred(s2_pc_q, s2_line_next_q, s2_ftb_entry_q, 2'(choice));
+        shift = entry_shift(s2_ftb_entry_q, 2'(choice));
+      end else begin
+        pred  = seq_pred(s2_pc_q, s2_line_next_q);
+        shift = '0;
+      end
+      action = ras_block_action(pred, s2_ftb_entry, s2_pc_q, s2_line_next_q);
+      s2_choice_pop[choice] = action.pop;
+      s2_choice_differs[choice] = pred_differs(pred, shift, s2_prev_pred_q, s2_prev_shift_q);
+      s2_choice_kept[choice] =
+          pred_differs(same_next_pc(pred, s2_prev_pred_q), shift, s2_prev_pred_q, s2_prev_shift_q);
+    end
+  end
+
+  assign s2_dir = {s2_bim_ctr_q[1][1], s2_bim_ctr_q[0][1]};
+  assign s2_ret_use = cfg.ras && s2_choice_pop[s2_dir];
+  assign s2_differs_ftb = s2_choice_differs[s2_dir];
+  assign s2_differs_ret = s2_choice_kept[s2_dir] || s2_ras_top != s2_prev_pred_q.next_pc;
   assign s2_override = s2_valid && (s2_ret_use ? s2_differs_ret : s2_differs_ftb);
 
   always_comb begin
@@ -589,6 +617,7 @@ module lvf_bpu_core
       .ftb_stamp        (ftb_train_stamp),
       .ftb_push         (ftb_train_push),
       .payload          (train_payload),
+      .region           (train_region),
       .taken            (train_taken),
       .taken_is_br      (train_taken_is_br),
       .br_before        (train_br_before),

@@ -17,6 +17,7 @@ module lvf_bpu_train
     output logic                     [  FTB_SEQ_W-1:0] ftb_stamp,
     output logic                                       ftb_push,
     output ftb_payload_t                               payload,
+    output region_e                                    region,
     output logic                                       taken,
     output logic                                       taken_is_br,
     output logic                                       br_before,
@@ -94,6 +95,15 @@ module lvf_bpu_train
     end
   end
 
+  // Pack the entry and classify the target as the packet arrives, to keep
+  // their adds off the table writes of the next cycle
+  always_ff @(posedge clk) begin
+    if (accept) begin
+      payload <= ftb_pack(update.start_pc, update.ftb_write ? update.new_entry : update.old_entry);
+      region  <= jmp_region(update.start_pc, update.cfi_target);
+    end
+  end
+
   // Hold the TAGE-SC and local history inputs with the packet
   always_ff @(posedge clk) begin
     if (accept) begin
@@ -129,7 +139,6 @@ module lvf_bpu_train
 
   // Derive what the tables need from the held packet
   always_comb begin
-    payload = ftb_pack(train_q.start_pc, train_q.entry);
     taken = train_q.cfi_valid && train_q.cfi_taken;
     taken_is_br = train_q.cfi_kind == CFI_BRANCH;
     br_before = taken_is_br ? &train_q.br_valid : |train_q.br_valid;

@@ -92,7 +92,9 @@ module lvf_ftb
   for (genvar bank = 0; bank < FTB_BANKS; bank++) begin : g_bank
     assign bank_read[bank]  = rd_valid && ftb_bank(rd_pc) == 1'(bank);
     assign bank_drain[bank] = !init_valid && !bank_read[bank] && !wbuf_empty[bank];
-    assign wbuf_push[bank]  = train_write_valid && train_bank == 1'(bank);
+    // The training hold never pushes into a full buffer. Saying so here keeps
+    // the s0 read, which frees an entry, off the buffer's write enables.
+    assign wbuf_push[bank]  = train_write_valid && train_bank == 1'(bank) && !wbuf_full[bank];
 
     lvf_fifo #(
         .T    (ftb_write_t),

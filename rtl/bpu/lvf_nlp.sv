@@ -4,26 +4,27 @@ module lvf_nlp
   import lvf_pkg::*;
   import lvf_bpu_pkg::*;
 (
-    input  logic        clk,
-    input  logic        rst_n,
-    input  vaddr_t      s1_pc,
-    input  pc_bases_t   s1_bases,
-    output logic        s1_hit,
-    output block_pred_t s1_pred,
-    output hist_shift_t s1_shift,
-    input  logic        train_valid,
-    input  vaddr_t      train_pc,
-    input  logic        train_taken,
-    input  offset_t     train_offset,
-    input  logic        train_is_rvc,
-    input  logic        train_taken_is_br,
-    input  logic        train_br_before,
-    input  vaddr_t      train_target,
-    input  logic        train_fall_valid,
-    input  offset_t     train_fall_through,
-    input  logic        train_two_br,
-    input  logic        train_ubtb_hit,
-    output logic        train_alloc
+    input  logic                        clk,
+    input  logic                        rst_n,
+    input  vaddr_t                      s1_pc,
+    input  pc_bases_t                   s1_bases,
+    output logic                        s1_hit,
+    output block_pred_t                 s1_pred,
+    output hist_shift_t                 s1_shift,
+    input  logic                        train_valid,
+    input  vaddr_t                      train_pc,
+    input  logic                        train_taken,
+    input  offset_t                     train_offset,
+    input  logic                        train_is_rvc,
+    input  logic                        train_taken_is_br,
+    input  logic                        train_br_before,
+    input  logic        [JMP_LOW_W-1:0] train_target_low,
+    input  region_e                     train_region,
+    input  logic                        train_fall_valid,
+    input  offset_t                     train_fall_through,
+    input  logic                        train_two_br,
+    input  logic                        train_ubtb_hit,
+    output logic                        train_alloc
 );
 
   // A far region marks a block that falls through after one or two not-taken
@@ -99,8 +100,8 @@ module lvf_nlp
           is_rvc: train_is_rvc,
           br_before: train_br_before,
           taken_is_br: train_taken_is_br,
-          target_low: train_target[JMP_REGION_LSB-1:1],
-          region: jmp_region(train_pc, train_target)
+          target_low: train_target_low,
+          region: train_region
       };
     end else begin
       wanted = '{

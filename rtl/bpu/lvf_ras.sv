@@ -173,7 +173,13 @@ module lvf_ras
     s1_state = s2_valid ? s2_after : state_q;
   end
 
-  assign no_free_slot = ras_slot_t'(s1_state.tosw - bos_q) == ras_slot_t'(RAS_ENTRIES);
+  // Compare the fill with and without the s2 push, and let the late push pick
+  logic now_full;
+  logic push_full;
+
+  assign now_full = ras_slot_t'(state_q.tosw - bos_q) == ras_slot_t'(RAS_ENTRIES);
+  assign push_full = ras_slot_t'(state_q.tosw + RAS_SLOT_W'(1) - bos_q) == ras_slot_t'(RAS_ENTRIES);
+  assign no_free_slot = (s2_valid && s2_action.push) ? push_full : now_full;
   assign full = s1_valid && no_free_slot;
 
   assign s2_top = state_q.top;

@@ -12,7 +12,6 @@ module lvf_sc
     input  logic                         s0_valid,
     input  vaddr_t                       s0_pc,
     input  hist_state_t                  s0_hist,
-    input  logic                         s1_advance,
     input  tage_meta_t                   s2_tage_meta,
     output logic        [  BR_SLOTS-1:0] s2_confident,
     output logic        [  BR_SLOTS-1:0] s2_sc_taken,
@@ -38,8 +37,9 @@ module lvf_sc
     logic [SC_ROW_BITS-1:0] mask;
   } table_write_t;
 
-  logic         [SC_ROW_BITS-1:0] rdata       [SC_TABLES];
-  logic         [SC_ROW_BITS-1:0] s2_row_q    [SC_TABLES];
+  logic                           s1_read_q;
+  sc_index_t                      s1_index_q  [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] s2_row      [SC_TABLES];
   logic         [ SC_THETA_W-1:0] theta_q;
   logic signed  [    SC_TC_W-1:0] tc_q;
   sc_index_t                      train_index [SC_TABLES];
@@ -51,8 +51,32 @@ module lvf_sc
   sc_index_t                      write_index [SC_TABLES];
   logic         [SC_ROW_BITS-1:0] write_data  [SC_TABLES];
   logic         [SC_ROW_BITS-1:0] write_mask  [SC_TABLES];
+  logic         [  SC_TABLES-1:0] late_valid;
+  sc_index_t                      late_index  [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] late_data   [SC_TABLES];
+  logic         [SC_ROW_BITS-1:0] late_mask   [SC_TABLES];
 
-  // s0: read every table, s1: keep the rows for s2
+  // Register the s0 index and read in s1, so that the s0 select does not
+  // reach the row multiplexers. Training writes wait a cycle longer to match,
+  // so a lookup still sees the packets of two cycles before its s0. The row
+  // read in a block's first s1 cycle stays in the RAM's output register until
+  // its s2 cycle, because the next read is in the next block's first s1
+  // cycle.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s1_read_q <= 1'b0;
+    end else begin
+      s1_read_q <= s0_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (s0_valid) begin
+      for (int unsigned t = 0; t < SC_TABLES; t++) s1_index_q[t] <= sc_index(s0_pc, s0_hist, t);
+    end
+  end
+
+  // s1: read every table for s2
   for (genvar t = 0; t < SC_TABLES; t++) begin : g_table
     logic                   wen;
     logic [ SC_INDEX_W-1:0] waddr;
@@ -67,10 +91,10 @@ module lvf_sc
         wdata = '0;
         wmask = '1;
       end else begin
-        wen   = write_valid[t];
-        waddr = write_index[t];
-        wdata = write_data[t];
-        wmask = write_mask[t];
+        wen   = late_valid[t];
+        waddr = late_index[t];
+        wdata = late_data[t];
+        wmask = late_mask[t];
       end
     end
 
@@ -79,18 +103,14 @@ module lvf_sc
         .WIDTH(SC_ROW_BITS)
     ) u_sram (
         .clk  (clk),
-        .ren  (s0_valid),
-        .raddr(sc_index(s0_pc, s0_hist, t)),
-        .rdata(rdata[t]),
+        .ren  (s1_read_q),
+        .raddr(s1_index_q[t]),
+        .rdata(s2_row[t]),
         .wen  (wen),
         .waddr(waddr),
         .wdata(wdata),
         .wmask(wmask)
     );
-
-    always_ff @(posedge clk) begin
-      if (s1_advance) s2_row_q[t] <= rdata[t];
-    end
   end
 
   // s2: both sums of each slot are formed before the TAGE direction picks one
@@ -101,7 +121,7 @@ module lvf_sc
       sc_sum_t chosen;
       for (int unsigned dir = 0; dir < 2; dir++) begin
         for (int unsigned t = 0; t < SC_TABLES; t++) begin
-          ctrs[dir].ctr[t] = s2_row_q[t][(2*slot+dir)*SC_CTR_W+:SC_CTR_W];
+          ctrs[dir].ctr[t] = s2_row[t][(2*slot+dir)*SC_CTR_W+:SC_CTR_W];
         end
         total[dir] = sc_total(ctrs[dir], s2_tage_meta[slot].ctr);
       end
@@ -148,7 +168,7 @@ module lvf_sc
     end
   end
 
-  // Writes waiting for the next cycle, one per table
+  // Writes waiting two cycles, one per table
   for (genvar t = 0; t < SC_TABLES; t++) begin : g_write
     lvf_train_write #(
         .INDEX_W(SC_INDEX_W),
@@ -164,6 +184,22 @@ module lvf_sc
         .out_index(write_index[t]),
         .out_data (write_data[t]),
         .out_mask (write_mask[t])
+    );
+
+    lvf_train_write #(
+        .INDEX_W(SC_INDEX_W),
+        .DATA_W (SC_ROW_BITS)
+    ) u_late_reg (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (write_valid[t]),
+        .in_index (write_index[t]),
+        .in_data  (write_data[t]),
+        .in_mask  (write_mask[t]),
+        .out_valid(late_valid[t]),
+        .out_index(late_index[t]),
+        .out_data (late_data[t]),
+        .out_mask (late_mask[t])
     );
   end
 

@@ -71,7 +71,6 @@ module lvf_tage_sc
       .s0_valid       (s0_go),
       .s0_pc          (s0_pc),
       .s0_hist        (s0_hist),
-      .s1_advance     (s1_go),
       .s2_tage_meta   (s2_tage_meta),
       .s2_confident   (s2_confident),
       .s2_sc_taken    (s2_sc_taken),
