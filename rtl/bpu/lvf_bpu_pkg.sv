@@ -355,23 +355,43 @@ package lvf_bpu_pkg;
     return {upper, low, 1'b0};
   endfunction
 
-  // Classify a target against the block start, used on the training side only
-  function automatic region_e br_region(vaddr_t pc, vaddr_t target);
-    logic [VADDR_W-1:BR_REGION_LSB] diff;
-    diff = target[VADDR_W-1:BR_REGION_LSB] - pc[VADDR_W-1:BR_REGION_LSB];
-    if (diff == '0) return REGION_SAME;
-    if (diff == (VADDR_W - BR_REGION_LSB)'(1)) return REGION_NEXT;
-    if (&diff) return REGION_PREV;
+  // Return 1 when a equals b + 1, modulo the width whose top bit last marks.
+  // The two differ in a run of low bits, the run's top bit is set in a alone
+  // unless the run fills the width, and the rest are equal. The test is one
+  // AND over the bits, with no carry chain.
+  function automatic logic region_follows(vaddr_t a, vaddr_t b, vaddr_t last);
+    vaddr_t d;
+    logic   follows;
+    d = a ^ b;
+    follows = d[0];
+    for (int unsigned i = 0; i + 1 < VADDR_W; i++) begin
+      if (d[i+1] && !d[i]) follows = 1'b0;
+      if (d[i] && d[i+1] && a[i]) follows = 1'b0;
+      if (d[i] && !d[i+1] && !a[i] && !last[i]) follows = 1'b0;
+    end
+    return follows;
+  endfunction
+
+  // Classify the upper bits of a target against those of the block start
+  function automatic region_e region_class(vaddr_t pc_upper, vaddr_t target_upper, vaddr_t last);
+    if (target_upper == pc_upper) return REGION_SAME;
+    if (region_follows(target_upper, pc_upper, last)) return REGION_NEXT;
+    if (region_follows(pc_upper, target_upper, last)) return REGION_PREV;
     return REGION_FAR;
   endfunction
 
+  // Classify a target against the block start, used on the training side only
+  function automatic region_e br_region(vaddr_t pc, vaddr_t target);
+    return region_class(pc >> BR_REGION_LSB, target >> BR_REGION_LSB,
+                        vaddr_t'(1) << (VADDR_W - BR_REGION_LSB - 1));
+  endfunction
+
   function automatic region_e jmp_region(vaddr_t pc, vaddr_t target);
-    logic [VADDR_W-1:JMP_REGION_LSB] diff;
-    diff = target[VADDR_W-1:JMP_REGION_LSB] - pc[VADDR_W-1:JMP_REGION_LSB];
-    if (diff == '0) return REGION_SAME;
-    if (diff == (VADDR_W - JMP_REGION_LSB)'(1)) return REGION_NEXT;
-    if (&diff) return REGION_PREV;
-    return REGION_FAR;
+    return region_class(
+        pc >> JMP_REGION_LSB,
+        target >> JMP_REGION_LSB,
+        vaddr_t'(1) << (VADDR_W - JMP_REGION_LSB - 1)
+    );
   endfunction
 
   // Start plus twice the fall-through, with the carry taken from the bases

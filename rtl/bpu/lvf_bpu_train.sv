@@ -95,14 +95,6 @@ module lvf_bpu_train
     end
   end
 
-  // Pack the entry and classify the target as the packet arrives, to keep
-  // their adds off the table writes of the next cycle
-  always_ff @(posedge clk) begin
-    if (accept) begin
-      payload <= ftb_pack(update.start_pc, update.ftb_write ? update.new_entry : update.old_entry);
-      region  <= jmp_region(update.start_pc, update.cfi_target);
-    end
-  end
 
   // Hold the TAGE-SC and local history inputs with the packet
   always_ff @(posedge clk) begin
@@ -139,6 +131,8 @@ module lvf_bpu_train
 
   // Derive what the tables need from the held packet
   always_comb begin
+    payload = ftb_pack(train_q.start_pc, train_q.entry);
+    region = jmp_region(train_q.start_pc, train_q.cfi_target);
     taken = train_q.cfi_valid && train_q.cfi_taken;
     taken_is_br = train_q.cfi_kind == CFI_BRANCH;
     br_before = taken_is_br ? &train_q.br_valid : |train_q.br_valid;
