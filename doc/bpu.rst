@@ -25,8 +25,9 @@ Top                   Content
 ``lvf_ittage``        ITTAGE
 ===================== ========================================================
 
-Every signal from the FTB, TAGE-SC and ITTAGE to the core leaves a register,
-except the FTB's s1 match, which enters the core's s2 registers directly.
+Every signal from TAGE-SC and ITTAGE to the core leaves a register. The
+FTB's write buffer full flags are compares of its fill counts, and its s1
+match enters the core's s2 registers directly.
 The core drives the s0 lookup (``s0_valid``, ``s0_pc``, ``s0_hist``) from
 its s0 select, which closes the one-cycle prediction loop.
 
@@ -678,9 +679,9 @@ The core keeps the s2 and s3 overrides short. s2 compares each outcome of
 the two bimodal directions with the s1 prediction, and s3 each outcome of
 the TAGE-SC and local directions with the s2 prediction, in parallel from
 registers, and the directions pick one result. s3's four predictions and
-return stack actions are built from the entry in the s2 cycle. The training
-hold packs the FTB entry and classifies the target region as a packet
-arrives. An FTB write buffer takes no push while full, which the training
+return stack actions are built from the entry in the s2 cycle. Target
+regions are classified by bit compares rather than a subtract, which keeps
+the training writes short. An FTB write buffer takes no push while full, which the training
 hold already ensures, so that the s0 read does not reach the buffer's write
 enables.
 
