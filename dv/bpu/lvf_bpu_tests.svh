@@ -244,7 +244,7 @@
     int unsigned found;
     found = 0;
     for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
-      if (dut.u_ubtb.valid_q[way] === 1'b1 && dut.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
+      if (dut.u_core.u_ubtb.valid_q[way] === 1'b1 && dut.u_core.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
     end
     return found;
   endfunction
@@ -440,10 +440,10 @@
   // and the fills of any block that the FTB dropped
   always @(posedge clk) begin
     if (repeat_watch && rst_n) begin
-      if (dut.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
+      if (dut.u_core.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
       if (update.valid && update.ready && update.start_pc == repeat_pc && !update.old_hit && update.ftb_write)
         repeat_misses++;
-      if (dut.u_ftb.train_write_valid && dut.train_q.start_pc == repeat_pc && dut.train_q.entry.valid)
+      if (dut.u_ftb.train_write_valid && dut.u_core.train_req.start_pc == repeat_pc && dut.u_core.train_req.entry.valid)
         repeat_way_writes[dut.u_ftb.train_target_way]++;
     end
   end
@@ -490,6 +490,52 @@
     if (ways != 1) fail($sformatf("the block at %h was written to %0d ways of its set", repeat_pc, ways));
     written_blocks(pcs);
     probe_ftb(pcs);
+  endtask
+
+  // ---------------------------------------------------------------------------
+  // Local history hold with CTRL.LOCAL set and clear
+  // ---------------------------------------------------------------------------
+
+  // Fill the queue with one loop block while commits are held; return the
+  // most blocks in flight and the cycles that s1 waited with no kill,
+  // override, full write buffer or full return stack to explain it
+  task automatic fill_with_commits_held(output int unsigned most, output int unsigned held);
+    int unsigned waited;
+    most = 0;
+    held = 0;
+    commit_hold = 1'b1;
+    for (waited = 0; waited < 1500 && live.size() < FTQ_DEPTH - 2; waited++) begin
+      run_cycles(1);
+      if (live.size() > most) most = live.size();
+      if (dut.u_core.s1_valid_q && !ftq.enq_valid && !ftq.kill && !dut.u_core.s2_override &&
+          !dut.u_core.s3_override && dut.u_core.ftb_wbuf_full == '0 && !dut.u_core.ras_full)
+        held++;
+    end
+    commit_hold = 1'b0;
+    run_cycles(1000);
+  endtask
+
+  task automatic test_local_off();
+    int unsigned most[2];
+    int unsigned held[2];
+    gen_loops(1000000);
+    reset_and_boot();
+
+    // Let the loop branch take a local entry, then fill with it set and clear
+    progress(3000);
+    for (int unsigned round = 0; round < 2; round++) begin
+      cfg.local_hist = round == 0;
+      fill_with_commits_held(most[round], held[round]);
+      $display("%s: CTRL.LOCAL %0d: at most %0d blocks in flight, s1 held for %0d cycles",
+               test_name, cfg.local_hist, most[round], held[round]);
+    end
+
+    if (held[0] == 0 || most[0] >= FTQ_DEPTH - 2)
+      fail("with CTRL.LOCAL set, the local history did not hold s1 before the queue filled");
+    if (held[1] != 0) fail($sformatf("with CTRL.LOCAL clear, s1 waited %0d cycles for the local history", held[1]));
+    if (most[1] < FTQ_DEPTH - 2)
+      fail($sformatf("with CTRL.LOCAL clear, the queue held at most %0d blocks", most[1]));
+    cfg.local_hist = 1'b1;
   endtask
 
   // ---------------------------------------------------------------------------
@@ -725,6 +771,7 @@
       "bpu_reset_transfer":  test_reset(1'b1);
       "bpu_ftb_repeat_miss": test_repeat_miss(1);
       "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
+      "bpu_local_off":       test_local_off();
       "bpu_random":          test_random(40000, 1'b1);
       "bpu_tage_on":         test_tage_on();
       "bpu_tage_reset":      test_tage_reset();
