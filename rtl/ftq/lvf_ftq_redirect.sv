@@ -60,7 +60,6 @@ module lvf_ftq_redirect
   localparam int unsigned FUSED_OFFSET_MAX = BLOCK_PARCELS - 3;
 
   // Select the redirect source
-  logic      [BLOCK_PARCELS-1:0] pd_fused_jump;
   logic      [BLOCK_PARCELS-1:0] pd_is_rvc;
   cfi_kind_e [BLOCK_PARCELS-1:0] pd_cfi_kind;
   logic      [BLOCK_PARCELS-1:0] pd_is_call;
@@ -72,7 +71,6 @@ module lvf_ftq_redirect
 
   always_comb begin
     if (be_valid) begin
-      pd_fused_jump = pd_row.fused_jump;
       pd_is_rvc     = pd_row.is_rvc;
       pd_cfi_kind   = pd_row.cfi_kind;
       pd_is_call    = pd_row.is_call;
@@ -82,7 +80,6 @@ module lvf_ftq_redirect
       taken         = be_kind == REDIRECT_MISPREDICT && be_taken;
       target        = be_target[VADDR_W-1:0];
     end else begin
-      pd_fused_jump = wb_pd.fused_jump;
       pd_is_rvc     = wb_pd.is_rvc;
       pd_cfi_kind   = wb_pd.cfi_kind;
       pd_is_call    = wb_pd.is_call;
@@ -96,13 +93,18 @@ module lvf_ftq_redirect
 
   // Map a fused auipc and jalr to the jump two parcels on. Both candidate
   // offsets are looked up side by side and the fused flag selects at the end.
+  logic    be_fused;
+  logic    wb_fused;
   logic    fused;
   offset_t jump_offset;
   offset_t cfi_offset;
 
+  assign be_fused = be_kind == REDIRECT_MISPREDICT && pd_row.fused_jump[be_offset] &&
+      be_offset <= offset_t'(FUSED_OFFSET_MAX);
+  assign wb_fused = wb_pd.fused_jump[wb_offset] && wb_offset <= offset_t'(FUSED_OFFSET_MAX);
+
   assign jump_offset = op_offset + offset_t'(2);
-  assign fused = is_mispredict && pd_fused_jump[op_offset] &&
-      op_offset <= offset_t'(FUSED_OFFSET_MAX);
+  assign fused = be_valid ? be_fused : wb_fused;
   assign cfi_offset = fused ? jump_offset : op_offset;
 
   // Keep the ops up to the redirected op, or before a flushed one. The
@@ -217,8 +219,10 @@ module lvf_ftq_redirect
     return {high ^ carry, low[STEP_W-1:0]};
   endfunction
 
-  // Add both candidate offsets to both start PCs, each read on its own port,
-  // before the source and the fused flag settle
+  // Add both candidate offsets to both start PCs, each read on its own port.
+  // Each source picks with its own fused flag and be_valid picks last, because
+  // be_valid arrives with the port and would otherwise steer the start PC
+  // read ahead of the adders.
   logic   [OFFSET_W+1:0] be_step;
   logic   [OFFSET_W+1:0] wb_step;
   logic   [OFFSET_W+1:0] be_jump_step;
@@ -238,13 +242,12 @@ module lvf_ftq_redirect
   assign wb_pc_at_op   = pc_plus(wb_start_pc, wb_step);
   assign wb_pc_at_jump = pc_plus(wb_start_pc, wb_jump_step);
 
-  always_comb begin
-    if (be_valid) begin
-      cfi_pc = fused ? be_pc_at_jump : be_pc_at_op;
-    end else begin
-      cfi_pc = fused ? wb_pc_at_jump : wb_pc_at_op;
-    end
-  end
+  vaddr_t be_cfi_pc;
+  vaddr_t wb_cfi_pc;
+
+  assign be_cfi_pc = be_fused ? be_pc_at_jump : be_pc_at_op;
+  assign wb_cfi_pc = wb_fused ? wb_pc_at_jump : wb_pc_at_op;
+  assign cfi_pc    = be_valid ? be_cfi_pc : wb_cfi_pc;
 
   // Look up the branch kind at both candidate offsets, as for the end of the
   // prediction, so that the fused flag picks at the end
