@@ -18,10 +18,11 @@ neighbour is also a concurrent assertion in simulation.
    * - ``ftq``
      - ``lvf_ftq``, 8 entries
      - ``abc pdr``, unbounded
-     - 19: pointer order, no slot reuse before commit, held slots exactly
+     - 21: pointer order, no slot reuse before commit, held slots exactly
        [``commit_ptr``, ``bpu_ptr``), exactly-once commit, one send per
        entry, writeback in the live window, one redirect a cycle, one restart
-       per kill, flush fields, handshakes
+       per kill, flush fields, handshakes, fetch and prefetch request
+       registers equal to the queue at their pointers
      - 5: a consume only with ``head_valid``, writebacks only of sent
        entries, in order and once per allocation, back-end redirects in
        [``commit_ptr``, ``ifu_wb_ptr``), s2 and s3 results for live entries
@@ -31,7 +32,7 @@ neighbour is also a concurrent assertion in simulation.
      - 2: an entry waiting at ``ifu_ptr`` is sent in the same cycle while
        ``req_ready`` is high and no redirect takes effect, and
        ``restart.valid`` follows a redirect in the next cycle
-     - the 5 above and the 19 properties of ``ftq``
+     - the 5 above and the 21 properties of ``ftq``
    * - ``ibuf``
      - ``lvf_ibuf``, 48 entries, 16 in, 8 out
      - ``smtbmc yices``, bounded at 7 cycles from reset
@@ -75,7 +76,9 @@ What is not proved
 
 * FTQ sizes other than 8, the 64-entry default included.
 * FTQ progress beyond the send and the restart, completion by op, FTQ
-  data.
+  data. The request registers' start PCs are compared on bit 2 alone,
+  because no control decision reads a start PC and every bit takes the same
+  path. Simulation compares every bit.
 * The instruction buffer beyond 7 cycles from reset, so the read pointer
   going round the end after a full buffer is checked only in simulation,
   and a delivery bound.

@@ -78,9 +78,31 @@ flag. The hit state follows ``pred.ftb_hit`` of the writer unless the IFU
 marked a false hit.
 
 ``req_valid`` is high while ``ifu_ptr`` is older than ``bpu_ptr`` and its
-entry is not sent, with ``req_ptr`` and ``req_start_pc`` from flops.
-``pf_req_valid`` is high while ``pf_ptr`` is older than ``bpu_ptr`` (see the
-memory side's document, Prefetcher).
+entry is not sent. ``pf_req_valid`` is high while ``pf_ptr`` is older than
+``bpu_ptr`` (see the memory side's document, Prefetcher).
+
+Request registers
+~~~~~~~~~~~~~~~~~
+
+The fetch and prefetch requests leave registers, because the micro-op cache
+looks the fetch request up in the cycle it arrives. Each register is loaded
+with its pointer's next entry: the entry after the pointer when the request
+is taken, else the same entry. A write of the cycle to that slot (enqueue,
+s2 or s3 result) is passed through in the queue's write order. Any other move
+of a pointer puts it on ``bpu_ptr``, where nothing is pending until s1 writes
+the slot, and that write is passed through.
+
+=================== ========================================================
+Register            Holds
+=================== ========================================================
+``req_valid``       ``ifu_ptr`` older than ``bpu_ptr`` and its entry not sent
+``req_start_pc``    start PC of the entry at ``ifu_ptr``
+``pf_req_valid``    ``pf_ptr`` older than ``bpu_ptr``
+``pf_req_start_pc`` start PC of the entry at ``pf_ptr``
+=================== ========================================================
+
+``req_ptr`` and ``pf_req_ptr`` are the pointer registers. The checker
+compares each register with the queue read at its pointer in every cycle.
 
 Check read
 ~~~~~~~~~~

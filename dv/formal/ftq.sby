@@ -21,6 +21,6 @@ prep -top lvf_ftq_formal
 
 # Count the properties, so that a lost define or bind cannot pass an empty
 # proof and an added assumption is seen
-prove: select -assert-count 19 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 21 t:$check r:FLAVOR=assert %i
 prove: select -assert-count 6 t:$check r:FLAVOR=assume %i
 cover: select -assert-count 9 t:$check r:FLAVOR=cover %i

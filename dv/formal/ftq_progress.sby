@@ -24,7 +24,7 @@ prep -top lvf_ftq_formal
 # Count the properties, so that a lost define or bind cannot pass an empty
 # proof and an added assumption is seen
 select -assert-count 2 t:$check r:FLAVOR=assert %i a:src=*lvf_ftq_progress_checker.sv* %i
-prove: select -assert-count 18 t:$check r:FLAVOR=assert %i a:src=*lvf_ftq_checker.sv* %i
+prove: select -assert-count 20 t:$check r:FLAVOR=assert %i a:src=*lvf_ftq_checker.sv* %i
 prove: select -assert-count 1 t:$check r:FLAVOR=assert %i a:src=*lvf_ftq_control_checker.sv* %i
 prove: select -assert-count 6 t:$check r:FLAVOR=assume %i
 
@@ -33,5 +33,5 @@ prove: select -assert-count 6 t:$check r:FLAVOR=assume %i
 prove: chformal -assert2assume t:$check a:src=*lvf_ftq_checker.sv* %i
 prove: chformal -assert2assume t:$check a:src=*lvf_ftq_control_checker.sv* %i
 prove: select -assert-count 2 t:$check r:FLAVOR=assert %i
-prove: select -assert-count 25 t:$check r:FLAVOR=assume %i
+prove: select -assert-count 27 t:$check r:FLAVOR=assume %i
 cover: select -assert-count 3 t:$check r:FLAVOR=cover %i

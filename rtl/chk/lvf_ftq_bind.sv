@@ -46,7 +46,14 @@ bind lvf_ftq lvf_ftq_checker #(
     .head_valid        (commit.head_valid),
     .head_consume      (commit.head_consume),
     .head_ptr          (commit.head_ptr),
-    .pf_req_valid      (pf_req_valid)
+    .pf_req_valid      (pf_req_valid),
+    .fetch_pending     (fetch_pending),
+    .prefetch_pending  (prefetch_pending),
+    .sent_at_ifu       (sent_at_ifu),
+    .req_start_pc      (ifu.req_start_pc),
+    .req_start_pc_read (req_start_pc_read),
+    .pf_req_start_pc   (pf_req_start_pc),
+    .pf_start_pc_read  (pf_start_pc_read)
 );
 
 bind lvf_ftq_control lvf_ftq_control_checker #(

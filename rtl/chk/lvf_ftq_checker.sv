@@ -54,7 +54,16 @@ module lvf_ftq_checker
     input logic     head_valid,
     input logic     head_consume,
     input ftq_ptr_t head_ptr,
-    input logic     pf_req_valid
+    input logic     pf_req_valid,
+
+    // Registered requests against the queue read at their pointers
+    input logic   fetch_pending,
+    input logic   prefetch_pending,
+    input logic   sent_at_ifu,
+    input vaddr_t req_start_pc,
+    input vaddr_t req_start_pc_read,
+    input vaddr_t pf_req_start_pc,
+    input vaddr_t pf_start_pc_read
 );
 
   localparam int unsigned IDX_W = $clog2(ENTRIES);
@@ -254,6 +263,8 @@ module lvf_ftq_checker
   logic held_live_ok;
   logic commit_step_ok;
   logic forward_ok;
+  logic req_register_ok;
+  logic pf_register_ok;
 
   assign redirect_next_pos = pos(redirect_ptr_q) + pos_t'(1);
 
@@ -316,6 +327,17 @@ module lvf_ftq_checker
       forward(pf_ptr, pf_pos_q, commit_ptr) && forward(ifu_ptr, ifu_pos_q, commit_ptr) &&
       forward(ifu_wb_ptr, ifu_wb_pos_q, commit_ptr));
 
+  // Compare one start PC bit in the proofs. No control decision reads the
+  // start PC, so every bit takes the same path, and one bit keeps the proof
+  // small.
+  localparam int unsigned PROOF_PC_BIT = 2;
+
+  assign req_register_ok = req_valid == (fetch_pending && !sent_at_ifu) &&
+      (!req_valid || req_start_pc[PROOF_PC_BIT] == req_start_pc_read[PROOF_PC_BIT]);
+
+  assign pf_register_ok = pf_req_valid == prefetch_pending &&
+      (!pf_req_valid || pf_req_start_pc[PROOF_PC_BIT] == pf_start_pc_read[PROOF_PC_BIT]);
+
   // Single-expression forms for the proofs
   assert property (@(posedge clk) !rst_n || order_ok);
   assert property (@(posedge clk) !rst_n || no_overwrite_ok);
@@ -335,6 +357,8 @@ module lvf_ftq_checker
   assert property (@(posedge clk) !rst_n || held_live_ok);
   assert property (@(posedge clk) !rst_n || commit_step_ok);
   assert property (@(posedge clk) !rst_n || forward_ok);
+  assert property (@(posedge clk) !rst_n || req_register_ok);
+  assert property (@(posedge clk) !rst_n || pf_register_ok);
 
   // Neighbour protocol, assumed in the proofs
 
@@ -359,6 +383,17 @@ module lvf_ftq_checker
   endclocking
 
   default disable iff (!rst_n);
+
+  // Registered requests match the entry at their pointers
+  request_register :
+  assert property (req_valid == (fetch_pending && !sent_at_ifu) &&
+                   (!req_valid || req_start_pc == req_start_pc_read))
+  else $error("FTQ fetch request register differs from the entry at ifu_ptr");
+
+  prefetch_register :
+  assert property (pf_req_valid == prefetch_pending &&
+                   (!pf_req_valid || pf_req_start_pc == pf_start_pc_read))
+  else $error("FTQ prefetch request register differs from the entry at pf_ptr");
 
   // Pointer order and occupancy
   pointer_order :

@@ -5,4 +5,5 @@ rtl/ftq/lvf_ftq_commit_state.sv
 rtl/ftq/lvf_ftq_entry_state.sv
 rtl/ftq/lvf_ftq_control.sv
 rtl/ftq/lvf_ftq_redirect.sv
+rtl/ftq/lvf_ftq_send.sv
 rtl/ftq/lvf_ftq.sv

@@ -34,7 +34,9 @@ module lvf_ftq #(
   localparam int unsigned READ_HEAD = 4;
   localparam int unsigned READ_BE_START = 5;
   localparam int unsigned READ_WB_START = 6;
-  localparam int unsigned READ_PCR = 7;
+  localparam int unsigned READ_REQ_AFTER = 7;
+  localparam int unsigned READ_PF_AFTER = 8;
+  localparam int unsigned READ_PCR = 9;
   localparam int unsigned TARGET_READS = READ_PCR + PC_READ_PORTS;
 
   // Read ports of the snapshots and predecode results
@@ -51,8 +53,9 @@ module lvf_ftq #(
   ftq_ptr_t                 commit_ptr;
   logic     [FTQ_IDX_W-1:0] commit_next_idx;
   logic                     early_sent;
-  logic                     fetch_pending;
-  logic                     prefetch_pending;
+  logic     [FTQ_IDX_W-1:0] ifu_after_idx;
+  logic     [FTQ_IDX_W-1:0] pf_after_idx;
+  logic                     pf_step;
 
   logic                     be_fire;
   logic                     be_flush_fire;
@@ -90,10 +93,15 @@ module lvf_ftq #(
   logic                                            early_send_consume;
   logic                                            s2_override_fire;
   logic                                            consume;
+  logic                                            fetch_pending;
+  logic                                            prefetch_pending;
+  vaddr_t                                          req_start_pc_read;
+  vaddr_t                                          pf_start_pc_read;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // Entry state reads
   logic                                            sent_at_ifu;
+  logic                                            sent_after_ifu;
   logic                                            final_at_chk;
   logic                                            head_open;
   logic                                            head_has_ops;
@@ -145,6 +153,8 @@ module lvf_ftq #(
       .chk_ptr           (ifu.chk_ptr),
       .chk_written       (chk_written),
       .pf_fire           (pf_fire),
+      .sent_at_ifu       (sent_at_ifu),
+      .sent_after_ifu    (sent_after_ifu),
       .head_ready        (head_ready),
       .head_consume      (commit.head_consume),
       .head_valid        (head_valid),
@@ -157,6 +167,11 @@ module lvf_ftq #(
       .early_sent        (early_sent),
       .fetch_pending     (fetch_pending),
       .prefetch_pending  (prefetch_pending),
+      .ifu_after_idx     (ifu_after_idx),
+      .pf_after_idx      (pf_after_idx),
+      .pf_step           (pf_step),
+      .req_valid         (ifu.req_valid),
+      .pf_req_valid      (pf_req_valid),
       .enq_fire          (enq_fire),
       .early_send_consume(early_send_consume),
       .be_fire           (be_fire),
@@ -196,13 +211,15 @@ module lvf_ftq #(
   block_pred_t [TARGET_READS-1:0]                target_read;
 
   always_comb begin
-    target_read_idx[READ_REQ]      = ifu_ptr.idx;
-    target_read_idx[READ_PF]       = pf_ptr.idx;
-    target_read_idx[READ_CHK]      = ifu.chk_ptr.idx;
-    target_read_idx[READ_REDIRECT] = redirect_read_idx;
-    target_read_idx[READ_HEAD]     = commit_ptr.idx;
-    target_read_idx[READ_BE_START] = be_redirect.ptr.idx;
-    target_read_idx[READ_WB_START] = ifu.wb_ptr.idx;
+    target_read_idx[READ_REQ]       = ifu_ptr.idx;
+    target_read_idx[READ_PF]        = pf_ptr.idx;
+    target_read_idx[READ_CHK]       = ifu.chk_ptr.idx;
+    target_read_idx[READ_REDIRECT]  = redirect_read_idx;
+    target_read_idx[READ_HEAD]      = commit_ptr.idx;
+    target_read_idx[READ_BE_START]  = be_redirect.ptr.idx;
+    target_read_idx[READ_WB_START]  = ifu.wb_ptr.idx;
+    target_read_idx[READ_REQ_AFTER] = ifu_after_idx;
+    target_read_idx[READ_PF_AFTER]  = pf_after_idx;
     for (int p = 0; p < PC_READ_PORTS; p++) begin
       target_read_idx[READ_PCR+p] = pcr_idx_q[p];
     end
@@ -364,6 +381,8 @@ module lvf_ftq #(
       .redirect_target     (redirect_target),
       .sent_idx            (ifu_ptr.idx),
       .sent                (sent_at_ifu),
+      .sent_after_idx      (ifu_after_idx),
+      .sent_after          (sent_after_ifu),
       .final_idx           (ifu.chk_ptr.idx),
       .final_pred          (final_at_chk),
       .head_idx            (commit_ptr.idx),
@@ -416,14 +435,44 @@ module lvf_ftq #(
   );
 
   // BPU
-  assign bpu.enq_ptr                 = bpu_ptr;
-  assign bpu.kill                    = redirect_fire;
-  assign bpu.restart                 = restart;
+  assign bpu.enq_ptr = bpu_ptr;
+  assign bpu.kill    = redirect_fire;
+  assign bpu.restart = restart;
+
+  // Registered start PCs of the fetch and prefetch requests
+  lvf_ftq_send #(
+      .ENTRIES(ENTRIES)
+  ) u_send (
+      .clk               (clk),
+      .ifu_idx           (ifu_ptr.idx),
+      .ifu_after_idx     (ifu_after_idx),
+      .ifu_after_start_pc(target_read[READ_REQ_AFTER].start_pc),
+      .req_step          (req_fire),
+      .pf_idx            (pf_ptr.idx),
+      .pf_after_idx      (pf_after_idx),
+      .pf_after_start_pc (target_read[READ_PF_AFTER].start_pc),
+      .pf_step           (pf_step),
+      .enq_write         (enq_write),
+      .enq_idx           (bpu_ptr.idx),
+      .enq_start_pc      (bpu.enq_pred.start_pc),
+      .redirect_write    (redirect_fire),
+      .redirect_idx      (redirect_read_idx),
+      .s3_write          (s3_pred_write),
+      .s3_idx            (bpu.s3_ptr.idx),
+      .s3_start_pc       (bpu.s3_pred.start_pc),
+      .s2_write          (s2_pred_write),
+      .s2_idx            (bpu.s2_ptr.idx),
+      .s2_start_pc       (bpu.s2_pred.start_pc),
+      .req_start_pc      (ifu.req_start_pc),
+      .pf_req_start_pc   (pf_req_start_pc)
+  );
+
+  // Start PCs read at the pointers, for the checker
+  assign req_start_pc_read           = target_read[READ_REQ].start_pc;
+  assign pf_start_pc_read            = target_read[READ_PF].start_pc;
 
   // Fetch request
-  assign ifu.req_valid               = fetch_pending && !sent_at_ifu;
   assign ifu.req_ptr                 = ifu_ptr;
-  assign ifu.req_start_pc            = target_read[READ_REQ].start_pc;
   assign req_fire                    = ifu.req_valid && ifu.req_ready;
 
   // Flush and check read
@@ -434,9 +483,7 @@ module lvf_ftq #(
   assign ifu.chk_final               = chk_written && final_at_chk;
 
   // Prefetch request
-  assign pf_req_valid                = prefetch_pending;
   assign pf_req_ptr                  = pf_ptr;
-  assign pf_req_start_pc             = target_read[READ_PF].start_pc;
   assign pf_fire                     = pf_req_valid && pf_req_ready;
 
   // Commit head

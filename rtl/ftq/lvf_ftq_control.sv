@@ -33,6 +33,10 @@ module lvf_ftq_control
     // Prefetch
     input logic pf_fire,
 
+    // Sent flags at ifu_ptr and at the entry after it
+    input logic sent_at_ifu,
+    input logic sent_after_ifu,
+
     // Commit head
     input  logic head_ready,
     input  logic head_consume,
@@ -48,6 +52,13 @@ module lvf_ftq_control
     output logic                     early_sent,
     output logic                     fetch_pending,
     output logic                     prefetch_pending,
+    output logic     [FTQ_IDX_W-1:0] ifu_after_idx,
+    output logic     [FTQ_IDX_W-1:0] pf_after_idx,
+    output logic                     pf_step,
+
+    // Registered requests
+    output logic req_valid,
+    output logic pf_req_valid,
 
     // Events taken this cycle
     output logic     enq_fire,
@@ -280,13 +291,14 @@ module lvf_ftq_control
   assign redirect_next   = be_valid ? ptr_inc(be_ptr) : wb_next;
   assign commit_ptr_next = consume ? commit_inc : commit_ptr_q;
   assign commit_next_idx = commit_ptr_next.idx;
+  assign ifu_after_idx   = ifu_inc.idx;
+  assign pf_after_idx    = pf_inc.idx;
 
   // Pull-back tests of each pointer against the entry after each override.
   // They matter only for a live override entry, so each is one compare of
   // two pointers with no detour through commit_ptr. The tests with and
   // without a request step are made side by side. pf_ptr takes the request
   // step too when it equals ifu_ptr, because it never falls behind ifu_ptr.
-  logic pf_step;
   logic ifu_step_past_s3;
   logic ifu_step_past_s2;
   logic ifu_hold_past_s3;
@@ -413,6 +425,44 @@ module lvf_ftq_control
       ifu_wb_next = ifu_wb_ptr_q;
     end
   end
+
+  // Request valids for the next cycle. Each pointer's step and hold outcomes
+  // are made first, and the handshake picks last. A pointer that moves other
+  // than to the next entry lands on bpu_next, where nothing is pending. The
+  // slot under a pointer may be rewritten by s1 in this cycle, and then takes
+  // the sent flag that the enqueue writes.
+  logic [IDX_W-1:0] ifu_after;
+  logic             sent_step;
+  logic             sent_hold;
+  logic             req_step_valid;
+  logic             req_hold_valid;
+  logic             pf_step_valid;
+  logic             pf_hold_valid;
+  logic             req_valid_q;
+  logic             pf_req_valid_q;
+
+  assign ifu_after = ifu_inc.idx[IDX_W-1:0];
+  assign sent_step = (enq_ready && bpu_idx == ifu_after) ? early_sent_q : sent_after_ifu;
+  assign sent_hold = (enq_ready && bpu_idx == ifu_idx) ? early_sent_q : sent_at_ifu;
+
+  assign req_step_valid = ptr_pos(ifu_step_next) != ptr_pos(bpu_next) && !sent_step;
+  assign req_hold_valid = ptr_pos(ifu_hold_next) != ptr_pos(bpu_next) && !sent_hold;
+  assign pf_step_valid = ptr_pos(pf_step_next) != ptr_pos(bpu_next);
+  assign pf_hold_valid = ptr_pos(pf_hold_next) != ptr_pos(bpu_next);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      req_valid_q    <= 1'b0;
+      pf_req_valid_q <= 1'b0;
+    end else begin
+      req_valid_q    <= req_fire ? req_step_valid : req_hold_valid;
+      pf_req_valid_q <= pf_step ? pf_step_valid : pf_hold_valid;
+    end
+  end
+
+  // Keep both quiet in reset, before the first edge clears the flops
+  assign req_valid    = rst_n && req_valid_q;
+  assign pf_req_valid = rst_n && pf_req_valid_q;
 
   // Next live slots. A redirect or an override leaves the slots from
   // commit_ptr through its entry, and a consume clears the head slot.

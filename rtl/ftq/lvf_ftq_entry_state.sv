@@ -44,6 +44,8 @@ module lvf_ftq_entry_state
     // Reads
     input  logic    [    FTQ_IDX_W-1:0] sent_idx,
     output logic                        sent,
+    input  logic    [    FTQ_IDX_W-1:0] sent_after_idx,
+    output logic                        sent_after,
     input  logic    [    FTQ_IDX_W-1:0] final_idx,
     output logic                        final_pred,
     input  logic    [    FTQ_IDX_W-1:0] head_idx,
@@ -191,6 +193,7 @@ module lvf_ftq_entry_state
 
   assign head = head_idx[IDX_W-1:0];
   assign sent = sent_q[sent_idx[IDX_W-1:0]];
+  assign sent_after = sent_q[sent_after_idx[IDX_W-1:0]];
   assign final_pred = final_q[final_idx[IDX_W-1:0]];
 
   assign head_ftb_hit = ftb_written_q[head] && hit_q[head] != HIT_MISS;
