@@ -54,8 +54,8 @@ Top                Cells     Flops    Slack (ps)  Worst path
                                                   replacement state
 ``lvf_bpu``        272,986   47,627   49          ``ftq.restart`` port to the
                                                   return stack state
-``lvf_ftq``        243,867   51,042   -122        back-end redirect port to
-                                                  ``u_redirect.restart_data``
+``lvf_ftq``        245,424   51,144   63          ``bpu.s3_ptr`` port to the
+                                                  ``ifu.flush`` port
 ``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
 ``lvf_regs``       9,217     1,783    575         ``counter_index_q`` to a
                                                   counter
@@ -78,8 +78,6 @@ Known issues
 1. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-2. The FTQ misses alone, on paths from input ports that have the full
-   600 ps budget in the unit run. In the whole block these paths meet.
-3. Synthesis warns, as expected, that kept address copies share gates or
+2. Synthesis warns, as expected, that kept address copies share gates or
    names (the FTB ways, the FTQ's back-end fire, the micro-op cache's
    slices).

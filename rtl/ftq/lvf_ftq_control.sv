@@ -426,11 +426,13 @@ module lvf_ftq_control
     end
   end
 
-  // Request valids for the next cycle. Each pointer's step and hold outcomes
-  // are made first, and the handshake picks last. A pointer that moves other
-  // than to the next entry lands on bpu_next, where nothing is pending. The
-  // slot under a pointer may be rewritten by s1 in this cycle, and then takes
-  // the sent flag that the enqueue writes.
+  // Request valids for the next cycle, made for a step and a hold of each
+  // pointer so that the handshake picks last. A redirect, an early-sent
+  // enqueue or an override that pulls a pointer back leaves it on bpu_next,
+  // where nothing is pending. Each case is written out, because the override
+  // fires come late and a compare against bpu_next after them misses timing.
+  // The slot under a pointer may be rewritten by s1 in this cycle, and then
+  // takes the sent flag that the enqueue writes.
   logic [IDX_W-1:0] ifu_after;
   logic             sent_step;
   logic             sent_hold;
@@ -445,10 +447,40 @@ module lvf_ftq_control
   assign sent_step = (enq_ready && bpu_idx == ifu_after) ? early_sent_q : sent_after_ifu;
   assign sent_hold = (enq_ready && bpu_idx == ifu_idx) ? early_sent_q : sent_at_ifu;
 
-  assign req_step_valid = ptr_pos(ifu_step_next) != ptr_pos(bpu_next) && !sent_step;
-  assign req_hold_valid = ptr_pos(ifu_hold_next) != ptr_pos(bpu_next) && !sent_hold;
-  assign pf_step_valid = ptr_pos(pf_step_next) != ptr_pos(bpu_next);
-  assign pf_hold_valid = ptr_pos(pf_hold_next) != ptr_pos(bpu_next);
+  // Pending after each outcome, before the sent flag
+  logic ifu_step_pending;
+  logic ifu_hold_pending;
+  logic pf_step_pending;
+  logic pf_hold_pending;
+
+  always_comb begin
+    if (s3_override_fire) begin
+      ifu_step_pending = !ifu_step_past_s3 && ptr_pos(ifu_ptr_q) != ptr_pos(s3_ptr);
+      ifu_hold_pending = !ifu_step_past_s3;
+      pf_step_pending  = !pf_step_past_s3 && ptr_pos(pf_ptr_q) != ptr_pos(s3_ptr);
+      pf_hold_pending  = !pf_step_past_s3;
+    end else if (s2_override_fire) begin
+      ifu_step_pending = !ifu_step_past_s2 && ptr_pos(ifu_ptr_q) != ptr_pos(s2_ptr);
+      ifu_hold_pending = !ifu_step_past_s2;
+      pf_step_pending  = !pf_step_past_s2 && ptr_pos(pf_ptr_q) != ptr_pos(s2_ptr);
+      pf_hold_pending  = !pf_step_past_s2;
+    end else if (enq_fire) begin
+      ifu_step_pending = !early_sent_q && ptr_pos(ifu_ptr_q) != ptr_pos(bpu_ptr_q);
+      ifu_hold_pending = !early_sent_q && ptr_pos(ifu_ptr_q) != ptr_pos(bpu_inc);
+      pf_step_pending  = !early_sent_q && ptr_pos(pf_ptr_q) != ptr_pos(bpu_ptr_q);
+      pf_hold_pending  = !early_sent_q && ptr_pos(pf_ptr_q) != ptr_pos(bpu_inc);
+    end else begin
+      ifu_step_pending = ptr_pos(ifu_inc) != ptr_pos(bpu_ptr_q);
+      ifu_hold_pending = ptr_pos(ifu_ptr_q) != ptr_pos(bpu_ptr_q);
+      pf_step_pending  = ptr_pos(pf_inc) != ptr_pos(bpu_ptr_q);
+      pf_hold_pending  = ptr_pos(pf_ptr_q) != ptr_pos(bpu_ptr_q);
+    end
+  end
+
+  assign req_step_valid = !redirect_fire && ifu_step_pending && !sent_step;
+  assign req_hold_valid = !redirect_fire && ifu_hold_pending && !sent_hold;
+  assign pf_step_valid  = !redirect_fire && pf_step_pending;
+  assign pf_hold_valid  = !redirect_fire && pf_hold_pending;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -23,8 +23,6 @@ module lvf_ftq_send
     input logic                   enq_write,
     input logic   [FTQ_IDX_W-1:0] enq_idx,
     input vaddr_t                 enq_start_pc,
-    input logic                   redirect_write,
-    input logic   [FTQ_IDX_W-1:0] redirect_idx,
     input logic                   s3_write,
     input logic   [FTQ_IDX_W-1:0] s3_idx,
     input vaddr_t                 s3_start_pc,
@@ -45,8 +43,6 @@ module lvf_ftq_send
     logic   enq;
     slot_t  enq_slot;
     vaddr_t enq_pc;
-    logic   redirect;
-    slot_t  redirect_slot;
     logic   s3;
     slot_t  s3_slot;
     vaddr_t s3_pc;
@@ -61,8 +57,6 @@ module lvf_ftq_send
           enq: enq_write,
           enq_slot: enq_idx[IDX_W-1:0],
           enq_pc: enq_start_pc,
-          redirect: redirect_write,
-          redirect_slot: redirect_idx[IDX_W-1:0],
           s3: s3_write,
           s3_slot: s3_idx[IDX_W-1:0],
           s3_pc: s3_start_pc,
@@ -72,12 +66,13 @@ module lvf_ftq_send
       };
 
   // Start PC of a slot after this cycle's writes, in the target queue's
-  // order. A redirect keeps the start PC and hides a stage result to its slot.
+  // order. The stage results pass through without their override and
+  // redirect checks, which come late from the BPU. A result that the target
+  // queue drops comes only with a redirect, and then both pointers move to
+  // bpu_ptr and the registers are reloaded before they are read.
   function automatic vaddr_t written_pc(slot_t slot, vaddr_t current, writes_t w);
     if (w.enq && w.enq_slot == slot) begin
       return w.enq_pc;
-    end else if (w.redirect && w.redirect_slot == slot) begin
-      return current;
     end else if (w.s3 && w.s3_slot == slot) begin
       return w.s3_pc;
     end else if (w.s2 && w.s2_slot == slot) begin
