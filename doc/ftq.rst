@@ -158,9 +158,9 @@ Overrides
 An ``s3_override`` or ``s2_override`` of live entry ``k`` writes its
 prediction, sets ``bpu_ptr`` to ``k + 1``, pulls ``ifu_ptr``, ``pf_ptr`` and
 ``ifu_wb_ptr`` back to ``k + 1`` when they are further on, and flushes with
-``valid`` 1, ``backend`` 0, ``refetch`` 0, ``ptr`` ``k`` and ``target`` the
-new next PC. The fetch of ``k`` goes on. While ``valid`` is low, the other
-flush fields are undefined.
+``valid`` 1, ``backend`` 0, ``refetch`` 0 and ``ptr`` ``k``. The fetch of
+``k`` goes on. Only a back-end flush defines ``target``, and while ``valid``
+is low the other flush fields are undefined.
 
 Redirects
 ---------

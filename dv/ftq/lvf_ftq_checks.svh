@@ -110,7 +110,8 @@
       fail($sformatf("flush valid %b, expected %b", ifu.flush.valid, ex.flush_valid));
     end else if (ex.flush_valid) begin
       if (ifu.flush.backend !== ex.flush.backend || ifu.flush.ptr !== ex.flush.ptr
-          || ifu.flush.refetch !== ex.flush.refetch || ifu.flush.target !== ex.flush.target)
+          || ifu.flush.refetch !== ex.flush.refetch
+          || (ex.flush.backend && ifu.flush.target !== ex.flush.target))
         fail($sformatf("flush backend %b ptr %s refetch %b target %h, expected %b %s %b %h", ifu.flush.backend,
                        ptr_text(ifu.flush.ptr), ifu.flush.refetch, ifu.flush.target, ex.flush.backend,
                        ptr_text(ex.flush.ptr), ex.flush.refetch, ex.flush.target));

@@ -376,7 +376,6 @@ package lvf_ftq_tb_pkg;
         ex.flush.backend = 1'b0;
         ex.flush.ptr     = ev.override_ptr;
         ex.flush.refetch = 1'b0;
-        ex.flush.target  = ev.override_pred.next_pc;
       end
       ex.req_valid    = req_valid();
       ex.req_ptr      = ifu_ptr;

@@ -423,7 +423,6 @@ module lvf_ftq #(
       .snapshot_row     (snapshot_read[ROW_REDIRECT]),
       .override_fire    (override_fire),
       .override_ptr     (override_from_s3 ? bpu.s3_ptr : bpu.s2_ptr),
-      .override_next_pc (override_from_s3 ? bpu.s3_pred.next_pc : bpu.s2_pred.next_pc),
       .redirect_pred    (redirect_pred),
       .keep             (redirect_keep),
       .mispredict       (redirect_mispredict),

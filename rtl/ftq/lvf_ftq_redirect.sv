@@ -42,7 +42,6 @@ module lvf_ftq_redirect
     // Winning override this cycle, and the stage that would win it
     input logic     override_fire,
     input ftq_ptr_t override_ptr,
-    input vaddr_t   override_next_pc,
 
     // Entry update
     output block_pred_t                     redirect_pred,
@@ -172,24 +171,24 @@ module lvf_ftq_redirect
     end
   end
 
-  // Flush the fetch side. The override entry and target do not wait for
-  // override_fire, because the IFU compares the pointer before its request
-  // handshake, so they are undefined while valid is low.
+  // Flush the fetch side. The override entry does not wait for override_fire,
+  // because the IFU compares the pointer before its request handshake, so it
+  // is undefined while valid is low. The target always comes from the port,
+  // which keeps the override's next PC off the fetch side's address paths.
   always_comb begin
     flush              = '0;
+    flush.target       = be_target[VADDR_W-1:0];
     flush.target_cause = EXC_INST_ACCESS;
     if (be_flush_fire) begin
       flush.valid        = 1'b1;
       flush.backend      = 1'b1;
       flush.ptr          = be_ptr;
       flush.refetch      = 1'b1;
-      flush.target       = be_target[VADDR_W-1:0];
       flush.target_fault = !target_canonical;
       flush.target_cause = translated ? EXC_INST_PAGE : EXC_INST_ACCESS;
     end else if (rst_n) begin
-      flush.valid  = override_fire;
-      flush.ptr    = override_ptr;
-      flush.target = override_next_pc;
+      flush.valid = override_fire;
+      flush.ptr   = override_ptr;
     end
   end
 
