@@ -49,16 +49,21 @@ neighbour is also a concurrent assertion in simulation.
    * - ``rq``
      - ``lvf_fetch_rq``, 4 requests
      - ``smtbmc yices``, k-induction (k = 6), unbounded
-     - 12: live requests equal held ones, dead ones removed next cycle,
+     - 14: live requests equal held ones, dead ones removed next cycle,
        order, pushes behind held ones, no replay of a killed request, count,
        pointers kept in FTQ order, the micro-op verdict flags match the
        reports, a served request is never replayed, a parked one replays
-       only after its verdict, a served head leaves the queue
-     - 7: F2 answers only the oldest held request, never one that waits in
+       only after its verdict, a served head leaves the queue, the demand
+       walk owner is in the queue and, unless killed, waits for its walk
+       with its verdict taken, and a served request never owns the walk
+     - 9: F2 answers only the oldest held request, never one that waits in
        the queue, and parks only a held one, a push follows ``space``,
        pushed pointers are youngest, a pointer kill lies within one FTQ
-       length, a replay is taken only when offered. The micro-op reports
-       are free
+       length, a replay is taken only when offered, a walk starts only for
+       an unparked request that F2 sends to wait for it and whose micro-op
+       lookup missed or was never made, and the micro-op cache reports a
+       hit only for an undecided request. The micro-op reports are
+       otherwise free
 
 MSHRs
 -----
@@ -81,13 +86,39 @@ What is not proved
   and a delivery bound.
 * MSHR lines other than the drawn ones, the grant fields, the fill data,
   merges, the prefetch reserve and L2 latency.
-* Request-queue replay order, line waits, retries, faults, the walk owner,
-  and F1 and F2 of ``lvf_fetch_mem``, which the assumptions replace, so
-  F2's parking of every undecided request is checked only in simulation
-  (``served_parked_start_nothing``). A served head that is dropped stays
-  the demand walk's owner until ``walk_done`` or a kill, which is safe only
-  while no served request owns a walk.
+* Request-queue replay order, line waits, retries, faults, and F1 and F2 of
+  ``lvf_fetch_mem``, which the assumptions replace. F2's parking of every
+  undecided request (``served_parked_start_nothing``), its walk start rule
+  (``walk_for_waiting_miss``) and the single hit report of the micro-op
+  cache (``hit_only_undecided``) are checked only in simulation, and the
+  walk owner proof rests on the last two.
 * Behaviour outside the assumptions.
+
+Walk owner
+----------
+
+A served head that is dropped stays the demand walk's owner until
+``walk_done`` or a kill, so the ``rq`` proof shows that a served request
+never owns the walk (``served_owns_no_walk``). The same properties run as
+concurrent assertions in every top-level and memory-side test.
+
+To see that they can fail, a copy of the tree in the build folder was given
+a deliberate fault that keeps the owner after ``walk_done``. On that copy,
+``make formal-rq`` failed induction, and a 24-step BMC of the same job run
+with ``smtbmc --keep-going`` found ``walk_owner_waits`` false at step 6 and
+``served_owns_no_walk`` false at step 10. When the simulator replayed that
+counterexample on the harness, both concurrent assertions fired. It also
+reported queue order and count in the first cycle after reset and the
+harness's reset assumption at time 0, which come from the simulator's
+sampling of reset (Tools, Notes) and not from the fault. In
+``top_paging`` and ``top_uop_sfence`` on the faulted copy only
+``walk_owner_waits`` fired. Note that in the tests where the queue's
+occupancy was counted (``top_paging``, ``top_uop_sfence``,
+``top_uop_paths`` and ``top_uop_evict``), no request was served while a
+walk had an owner. ``top_uop_evict`` serves requests but starts no walk,
+``top_uop_paths`` does neither, and the other two start walks but serve
+none. In simulation,
+``served_owns_no_walk`` is therefore not yet seen active.
 
 Running the proofs
 ------------------

@@ -24,6 +24,6 @@ prep -top lvf_rq_formal
 
 # Count the properties, so that a lost define or bind cannot pass an empty
 # proof and an added assumption is seen
-prove: select -assert-count 12 t:$check r:FLAVOR=assert %i
-prove: select -assert-count 7 t:$check r:FLAVOR=assume %i
-cover: select -assert-count 7 t:$check r:FLAVOR=cover %i
+prove: select -assert-count 14 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 9 t:$check r:FLAVOR=assume %i
+cover: select -assert-count 8 t:$check r:FLAVOR=cover %i

@@ -18,7 +18,10 @@ bind lvf_fetch_rq lvf_rq_kill_checker u_rq_kill_checker (
     .f2_line_wait  (f2_line_wait),
     .f2_retry      (f2_retry),
     .f2_park       (f2_park),
+    .f2_walk_wait  (f2_walk_wait),
     .walk_issue    (walk_issue),
+    .owner_valid   (owner_valid_q),
+    .owner_idx     (owner_idx_q),
     .kill_valid    (kill_valid),
     .kill_all      (kill_all),
     .kill_ptr      (kill_ptr),
@@ -34,6 +37,7 @@ bind lvf_fetch_rq lvf_rq_kill_checker u_rq_kill_checker (
     .parked        (parked_q),
     .served        (served_q),
     .dead          (dead_q),
+    .walk_wait     (walk_wait_q),
     .count         (count_q),
     .ptr           (ptr_q)
 );

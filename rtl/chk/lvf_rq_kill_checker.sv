@@ -21,7 +21,10 @@ module lvf_rq_kill_checker
     input line_wait_t [     LINES-1:0] f2_line_wait,
     input logic                        f2_retry,
     input logic                        f2_park,
+    input logic                        f2_walk_wait,
     input logic                        walk_issue,
+    input logic                        owner_valid,
+    input rq_idx_t                     owner_idx,
     input logic                        kill_valid,
     input logic                        kill_all,
     input ftq_ptr_t                    kill_ptr,
@@ -37,6 +40,7 @@ module lvf_rq_kill_checker
     input logic       [  RQ_DEPTH-1:0] parked,
     input logic       [  RQ_DEPTH-1:0] served,
     input logic       [  RQ_DEPTH-1:0] dead,
+    input logic       [  RQ_DEPTH-1:0] walk_wait,
     input logic       [RQ_COUNT_W-1:0] count,
     input ftq_ptr_t   [  RQ_DEPTH-1:0] ptr
 );
@@ -248,11 +252,27 @@ module lvf_rq_kill_checker
       push_idx == oldest + rq_idx_t'(held_count));
   assign replay_ok = !replay_valid || (held[replay_idx] && !killed[replay_idx]);
 
+  // The owner of the demand walk is in the queue, and unless killed it waits
+  // for the walk with its verdict taken, so a served request never owns the
+  // walk. A served head is dropped with the owner left in place, which would
+  // hand a walk fault to the next request pushed into its slot.
+  logic owner_live;
+  logic owner_wait_ok;
+  logic owner_served_ok;
+
+  assign owner_live = owner_valid && valid[owner_idx] && !dead[owner_idx];
+  assign owner_wait_ok = !owner_valid || (valid[owner_idx] && (dead[owner_idx] ||
+      (waiting[owner_idx] && walk_wait[owner_idx] && !pending[owner_idx])));
+  assign owner_served_ok = !owner_live || !served[owner_idx];
+
   // Neighbour protocol: F2 answers only the oldest held request and parks
   // only held ones, never one that waits in the queue, and starts no miss or
-  // walk for a parked or served one. A push follows an accept with space,
-  // requests come in FTQ order, a pointer kill lies within one FTQ length of
-  // the requests, and only an offered replay is taken.
+  // walk for a parked or served one. A walk starts only for a request that F2
+  // sends to wait for it, once its micro-op lookup has missed or was never
+  // made. The micro-op cache reports a hit only for an undecided request. A
+  // push follows an accept with space, requests come in FTQ order, a pointer
+  // kill lies within one FTQ length of the requests, and only an offered
+  // replay is taken.
   localparam int unsigned POS_W = FTQ_IDX_W + 1;
 
   typedef logic [POS_W-1:0] pos_t;
@@ -267,6 +287,8 @@ module lvf_rq_kill_checker
   logic     answer_ok;
   logic     wait_ok;
   logic     act_ok;
+  logic     walk_start_ok;
+  logic     hit_once_ok;
   logic     accept_ok;
   logic     push_order_ok;
   logic     take_ok;
@@ -299,6 +321,10 @@ module lvf_rq_kill_checker
   assign f2_starts = walk_issue ||
       (f2_wait && (f2_line_wait[0].valid || f2_line_wait[1].valid || f2_retry));
   assign act_ok = !f2_starts || !(f2_park || (held[f2_idx] && served_record[f2_idx]));
+  assign walk_start_ok = !walk_issue || (f2_wait && f2_walk_wait && !f2_park &&
+      !served_record[f2_idx] && !hit_reported[f2_idx] &&
+      (!undecided[f2_idx] || reported[f2_idx]));
+  assign hit_once_ok = (hit_reported & held & ~undecided) == '0;
   assign accept_ok = !push || space_q;
   assign push_order_ok = !push || younger_than_held == '1;
   assign take_ok = !replay_take || replay_valid;
@@ -317,6 +343,8 @@ module lvf_rq_kill_checker
   assert property (@(posedge clk) !rst_n || served_replay_ok);
   assert property (@(posedge clk) !rst_n || parked_replay_ok);
   assert property (@(posedge clk) !rst_n || drop_ok);
+  assert property (@(posedge clk) !rst_n || owner_wait_ok);
+  assert property (@(posedge clk) !rst_n || owner_served_ok);
 
   assume property (@(posedge clk) !rst_n || answer_ok);
   assume property (@(posedge clk) !rst_n || wait_ok);
@@ -324,6 +352,8 @@ module lvf_rq_kill_checker
   assume property (@(posedge clk) !rst_n || push_order_ok);
   assume property (@(posedge clk) !rst_n || take_ok);
   assume property (@(posedge clk) !rst_n || kill_window_ok);
+  assume property (@(posedge clk) !rst_n || walk_start_ok);
+  assume property (@(posedge clk) !rst_n || hit_once_ok);
 
 `ifdef LVF_FORMAL_COVER
 
@@ -339,8 +369,9 @@ module lvf_rq_kill_checker
 
   // A pointer kill of part of a full queue, a push killed and a push kept in
   // a kill cycle, a push over a dead slot, a replay after a kill, a served
-  // head dropped behind other requests, and a decided parked request replayed
-  // ahead of the head
+  // head dropped behind other requests, a decided parked request replayed
+  // ahead of the head, and a served head dropped while another request owns
+  // the walk
   reach_partial_kill_full :
   cover property (@(posedge clk) rst_n && kill_valid && !kill_all && held == '1 &&
                   killed != '0 && killed != held);
@@ -358,6 +389,8 @@ module lvf_rq_kill_checker
   reach_parked_replay_ahead :
   cover property (@(posedge clk) rst_n && replay_valid && parked_record[replay_idx] &&
                   replay_idx != oldest);
+  reach_drop_beside_walk :
+  cover property (@(posedge clk) rst_n && drop && owner_live);
 
 `endif
 
@@ -421,6 +454,15 @@ module lvf_rq_kill_checker
   assert property (drop_ok)
   else $error("served request waiting at the head did not leave the request queue");
 
+  // Demand walk owner
+  walk_owner_waits :
+  assert property (owner_wait_ok)
+  else $error("demand walk owner left the queue, does not wait for its walk or is undecided");
+
+  served_owns_no_walk :
+  assert property (owner_served_ok)
+  else $error("request served by the micro-op cache owns the demand walk");
+
   // Neighbour protocol
   answer_oldest :
   assert property (answer_ok)
@@ -434,6 +476,14 @@ module lvf_rq_kill_checker
   served_parked_start_nothing :
   assert property (act_ok)
   else $error("F2 started a miss or walk for a parked or served request");
+
+  walk_for_waiting_miss :
+  assert property (walk_start_ok)
+  else $error("demand walk started for a request not sent to wait for it or not decided a miss");
+
+  hit_only_undecided :
+  assert property (hit_once_ok)
+  else $error("micro-op hit reported for a request already decided");
 
   push_after_space :
   assert property (accept_ok)
