@@ -45,8 +45,8 @@
   longint unsigned reset_release;
 
   function automatic void agents_reset();
-    s2_stage       = '{default: '0};
-    s3_stage       = '{default: '0};
+    s2_stage       = '{pred: block_pred_t'(0), default: '0};
+    s3_stage       = '{pred: block_pred_t'(0), default: '0};
     s2_driven      = 1'b0;
     s3_driven      = 1'b0;
     older_driven   = 1'b0;
@@ -64,7 +64,7 @@
   // Drive the inputs of the next cycle
   function automatic void drive_inputs();
     ftq_in_t in;
-    in = '{default: '0};
+    in = in_clear();
     in.rst_n = rst_n;
 
     // BPU s1, s2 and s3
@@ -251,7 +251,7 @@
     end
     in.pf_ready = rng.chance(pf_ready_percent) && !older_driven;
 
-    if (!rst_n) in = '{default: '0};
+    if (!rst_n) in = in_clear();
     in_now = in;
     apply_inputs(in);
   endfunction
@@ -305,8 +305,8 @@
     if (older_written && ev.override) cover_older_written_override++;
 
     // BPU pipeline
-    next_s2 = '{default: '0};
-    next_s3 = '{default: '0};
+    next_s2 = '{pred: block_pred_t'(0), default: '0};
+    next_s3 = '{pred: block_pred_t'(0), default: '0};
     if (ev.redirect) begin
       s1_held     = 1'b0;
       bpu_next_pc = ev.target;

@@ -114,6 +114,25 @@ package lvf_ftq_tb_pkg;
     block_pred_t   pcr_pred [4];
   } expect_t;
 
+  // Clear a record. A default of '0 does not reach the enum fields inside packed members, so
+  // these members are cleared by name.
+  function automatic ftq_in_t in_clear();
+    return '{enq_pred: block_pred_t'(0), enq_snapshot: bpu_snapshot_t'(0),
+             s2_pred: block_pred_t'(0), s2_ftb_entry: ftb_entry_t'(0), s3_pred: block_pred_t'(0),
+             s3_ftb_entry: ftb_entry_t'(0), s3_meta: bpu_meta_t'(0), wb_pd: pd_block_t'(0),
+             be: be_redirect_t'(0), default: '0};
+  endfunction
+
+  function automatic events_t events_clear();
+    return '{pd: pd_block_t'(0), new_pred: block_pred_t'(0), override_pred: block_pred_t'(0),
+             default: '0};
+  endfunction
+
+  function automatic expect_t expect_clear();
+    return '{flush: fetch_flush_t'(0), chk_pred: block_pred_t'(0),
+             pcr_pred: '{default: block_pred_t'(0)}, default: '0};
+  endfunction
+
   function automatic logic canonical_target(logic [XLEN-1:0] target, fetch_ctx_t ctx);
     if (ctx.priv == PRIV_M || ctx.satp_mode == SATP_BARE) return target[63:48] == '0;
     if (ctx.satp_mode == SATP_SV39) return (&target[63:38]) || (target[63:38] == '0);
@@ -291,7 +310,7 @@ package lvf_ftq_tb_pkg;
     // Decode what this cycle's inputs do, from the state at the start of the cycle
     function events_t decode(ftq_in_t in);
       events_t ev;
-      ev = '{default: '0};
+      ev = events_clear();
 
       ev.be = in.be.valid && is_live(in.be.ptr);
       ev.s3_live = in.s3_valid && is_live(in.s3_ptr);
@@ -355,7 +374,7 @@ package lvf_ftq_tb_pkg;
     function expect_t outputs(ftq_in_t in, events_t ev);
       expect_t ex;
       ftq_ptr_t live_ptr;
-      ex = '{default: '0};
+      ex = expect_clear();
       ex.enq_ready = enq_ready();
       ex.enq_ptr   = bpu_ptr;
       ex.kill      = ev.redirect;

@@ -281,7 +281,7 @@
     last_cycle_redirect = 1'b0;
     reset_release = 0;
     agents_reset();
-    in_now = '{default: '0};
+    in_now = in_clear();
     apply_inputs(in_now);
     rst_n = 1'b0;
     $display("%s: seed %0d, %0d entries", test_name, seed, ENTRIES);
