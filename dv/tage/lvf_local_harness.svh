@@ -228,7 +228,7 @@
   function automatic block_t fetch_block();
     block_t b;
     int     window[$];
-    b = '{default: 0};
+    b = '{entry: ftb_entry_t'(0), seen: ftb_entry_t'(0), default: 0};
     b.id = next_id++;
     b.pc = fetch_pc;
     b.slot_site = '{-1, -1};
