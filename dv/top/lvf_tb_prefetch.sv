@@ -327,7 +327,8 @@ module lvf_tb_prefetch
     now++;
     if (!rst_n) begin
       if (!in_reset && (walks[1].outstanding || outstanding_reads() != 0)) begin
-        bit prefetch_read = 0;
+        bit prefetch_read;
+        prefetch_read = 0;
         foreach (reads[id]) if (reads[id].busy && reads[id].prefetch) prefetch_read = 1;
         resets_seen++;
         if (outstanding_reads() != 0) resets_with_reads++;
@@ -413,7 +414,8 @@ module lvf_tb_prefetch
           @(posedge clk);
           if (tb.backend.done) break;
           if (ctrl_pending) begin
-            logic [31:0] value = tb.ctrl_value;
+            logic [31:0] value;
+            value = tb.ctrl_value;
             ctrl_pending = 0;
             value[CTRL_PREFETCH] = passes_on[pass];
             tb.write_ctrl(value);
