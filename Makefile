@@ -67,6 +67,40 @@ endef
 # TOP_PARAMETERS are NAME=VALUE words for the top's parameters.
 lvf_lint_build = $(eval $(call lvf_lint_rules,$(strip $1),$(strip $2),$(strip $3),$(strip $4),$(strip $5)))
 
+# Register a lint build of a testbench: the lists its tests compile and its top
+#   $(call lvf_lint_tb,NAME,LISTS,TOP)
+# The build is named tb_NAME and adds the testbench options and waivers below.
+lvf_lint_tb = $(eval $(call lvf_lint_rules,tb_$(strip $1),$(strip $2),$(strip $3),,,$(LINT_TB_VERILATOR),$(LINT_TB_SLANG)))
+
+# Testbench lint options, each waiver with its reason
+#   --timing: testbenches wait on delays and events.
+#   BLKSEQ, PROCASSINIT: models and monitors use blocking assignments in
+#   clocked processes and initialized process variables on purpose.
+#   UNUSEDSIGNAL, UNUSEDPARAM: monitors take whole interfaces and packages
+#   carry knobs that some tests leave unused.
+#   WIDTHEXPAND, WIDTHTRUNC: models compute in int and longint and assign
+#   to narrower design types.
+#   MULTIDRIVEN, multiple-always-assigns: tests flip RAM and parity bits
+#   through hierarchical writes into design flops and macro models.
+#   DECLFILENAME: a testbench package file holds the package's classes.
+#   VARHIDDEN: function arguments and helper locals reuse module-level names.
+#   dv/common/lvf_tb_lint.vlt: single warnings, each with its reason.
+#   width-trunc: as WIDTHTRUNC, cycle counts kept in longint go to int fields.
+#   shift-count-overflow: the width-generic random word helpers shift by 32,
+#   which empties a narrower word as intended.
+#   int-bool-conv: int knobs and the model's int results are tested as
+#   conditions.
+#   case-redundant-default: unique cases on random draws end in a default.
+#   shadow-value, shadow-hierarchy: constructors and helper locals reuse
+#   member names, for example this.entries = entries.
+#   unused-result: a queue entry already read is popped without its value.
+LINT_TB_VERILATOR := --timing -Wno-BLKSEQ -Wno-PROCASSINIT -Wno-UNUSEDSIGNAL -Wno-UNUSEDPARAM \
+                     -Wno-WIDTHEXPAND -Wno-WIDTHTRUNC -Wno-MULTIDRIVEN -Wno-DECLFILENAME \
+                     -Wno-VARHIDDEN dv/common/lvf_tb_lint.vlt
+LINT_TB_SLANG     := -Wno-multiple-always-assigns -Wno-width-trunc -Wno-shift-count-overflow \
+                     -Wno-int-bool-conv -Wno-case-redundant-default -Wno-shadow-value \
+                     -Wno-shadow-hierarchy -Wno-unused-result
+
 define lvf_lint_rules
 $(if $(filter $1,$(LVF_LINT_BUILDS)),$(error lint build $1 is registered twice))
 LVF_LINT_BUILDS += $1
@@ -75,12 +109,12 @@ $(BUILD)/lint/$1/verilator/result: FORCE
 	@mkdir -p $$(@D)
 	@$(RUN_CHECK) lint-$1-verilator $$(@D) $(CHECK_TIMEOUT) \
 	  --flatten "$2 $(MACRO_LIST) $4" $$(@D)/files.f \
-	  $(LINT_VERILATOR) --top-module $3 $(addprefix -G,$5) -f $$(@D)/files.f
+	  $(LINT_VERILATOR) $6 --top-module $3 $(addprefix -G,$5) -f $$(@D)/files.f
 $(BUILD)/lint/$1/slang/result: FORCE
 	@mkdir -p $$(@D)
 	@$(RUN_CHECK) lint-$1-slang $$(@D) $(CHECK_TIMEOUT) \
 	  --flatten "$2 $(MACRO_LIST) $4" $$(@D)/files.f \
-	  $(LINT_SLANG) --top $3 $(addprefix -G,$5) -f $$(@D)/files.f
+	  $(LINT_SLANG) $7 --top $3 $(addprefix -G,$5) -f $$(@D)/files.f
 .PHONY: lint-$1
 lint-$1: $(BUILD)/lint/$1/verilator/result $(BUILD)/lint/$1/slang/result
 	@$(SUMMARY) "lint $1" $(KNOWN_ISSUES) $$^
@@ -97,6 +131,20 @@ include $(sort $(wildcard dv/*/tests.mk))
 include dv/formal/formal.mk
 include dv/top/verilator.mk
 include tools/pnr.mk
+
+# Testbench lint builds, with the lists their tests compile
+$(call lvf_lint_tb,top,$(TOP_LISTS) dv/top/fetch_hold_monitor.f dv/top/local_monitor.f \
+  dv/top/tb_uop_fill.f dv/top/tb_uop_parity.f,tb)
+$(call lvf_lint_tb,ftq,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb)
+$(call lvf_lint_tb,ftq_8,$(LVF_FTQ8_TB_LISTS),lvf_ftq_tb)
+$(call lvf_lint_tb,bpu,$(LVF_BPU_TB_LISTS),lvf_bpu_tb)
+$(call lvf_lint_tb,mem,$(LVF_MEM_TB_LISTS),lvf_mem_tb)
+$(call lvf_lint_tb,tage,$(LVF_TAGE_TB_LISTS),lvf_tage_tb)
+$(call lvf_lint_tb,local,$(LVF_LOCAL_TB_LISTS),lvf_local_tb)
+$(call lvf_lint_tb,ras,$(LVF_RAS_TB_LISTS),lvf_ras_tb)
+$(call lvf_lint_tb,sram,rtl/common/common.f dv/common/lvf_sram_tb.f,lvf_sram_tb)
+$(call lvf_lint_tb,fifo,rtl/common/common.f rtl/chk/common_chk.f dv/common/lvf_fifo_tb.f,lvf_fifo_tb)
+$(call lvf_lint_tb,plru,rtl/common/common.f dv/common/lvf_plru_tb.f,lvf_plru_tb)
 
 # ---------------------------------------------------------------------------
 # lint, test
