@@ -61,6 +61,12 @@ stale line, a missing file and an undecided or failed proof never pass. The
 testbench's cycle watchdog kills. More than two waivers, or one without a
 reason, fail every row.
 
+Note that a top-level program that does not build (for example without the
+cross compiler) makes every seed fail with ``the reference model could not
+load the program``, which the script counts as a kill. Check the program's
+build log in ``top/cases`` of the row's build folder before you accept such
+a kill.
+
 A job names a top module and ``dv/mutants/equiv/JOB.f``. From any state and
 one reset cycle, the proof claims equal outputs in every cycle for every
 input, with RAM macros compared at their pins and registers not paired by
@@ -88,5 +94,7 @@ against the rule above.
   write data, which every setup phase loads before it is read.
 * M042 and M072 are waived with the reasons in ``waivers.tsv``. M042 makes
   the micro-op cache clear every line in the first cycle after reset, when
-  none is valid. M072 casts a way index below 4 to four bits instead of two,
-  which changes no bit, and the checker gave no answer in 1,800 s.
+  none is valid. It survives ``top_uop_reset`` and ``top_uop_paths``, and
+  the checker gave no answer within ``MUTANT_EQUIV_TIMEOUT=3600``. M072 casts
+  a way index below 4 to four bits instead of two, which changes no bit, and
+  the checker gave no answer in 1,800 s.
