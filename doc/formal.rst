@@ -106,19 +106,21 @@ To see that they can fail, a copy of the tree in the build folder was given
 a deliberate fault that keeps the owner after ``walk_done``. On that copy,
 ``make formal-rq`` failed induction, and a 24-step BMC of the same job run
 with ``smtbmc --keep-going`` found ``walk_owner_waits`` false at step 6 and
-``served_owns_no_walk`` false at step 10. When the simulator replayed that
-counterexample on the harness, both concurrent assertions fired. It also
-reported queue order and count in the first cycle after reset and the
-harness's reset assumption at time 0, which come from the simulator's
-sampling of reset (Tools, Notes) and not from the fault. In
-``top_paging`` and ``top_uop_sfence`` on the faulted copy only
-``walk_owner_waits`` fired. Note that in the tests where the queue's
-occupancy was counted (``top_paging``, ``top_uop_sfence``,
-``top_uop_paths`` and ``top_uop_evict``), no request was served while a
-walk had an owner. ``top_uop_evict`` serves requests but starts no walk,
-``top_uop_paths`` does neither, and the other two start walks but serve
-none. In simulation,
-``served_owns_no_walk`` is therefore not yet seen active.
+``served_owns_no_walk`` false at step 10. The simulator replayed that
+counterexample on the harness, with two more cycles out of reset so that
+the last state is sampled, and both concurrent assertions fired. The replay
+also reported the harness's reset assumption at time 0, before reset is
+driven, and queue order and count in the first cycle after reset, which come
+from the simulator's handling of ``disable iff`` (Tools, Notes) and not from
+the fault.
+
+In ``top_paging`` and ``top_uop_sfence`` on the faulted copy, only
+``walk_owner_waits`` fired. Note that in the tests where the queue was
+probed (``top_paging``, ``top_uop_sfence``, ``top_uop_paths`` and
+``top_uop_evict``), no request was served while a walk had an owner.
+``top_uop_evict`` serves requests but starts no walk, ``top_uop_paths`` does
+neither, and the other two start walks but serve none. In simulation,
+``served_owns_no_walk`` has therefore not yet been seen active.
 
 Running the proofs
 ------------------
