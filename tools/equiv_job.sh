@@ -33,3 +33,31 @@ write_equiv_job() {
     echo "threads: ${SYN_THREADS:-2}"
   } >"$file"
 }
+
+# Job of two netlists whose registers pair by name, sourced likewise
+#
+# write_paired_job FILE TOP GOLDEN NETLIST LIMIT_S LIB...
+# Layout keeps every register name of synthesis, so the proof is register by
+# register and needs neither a reset nor hints.
+write_paired_job() {
+  local file=$1 top=$2 golden=$3 netlist=$4 limit=$5
+  shift 5
+  local separator="" lib
+  {
+    echo "input_paths: ['$golden', '$netlist']"
+    echo "verilog_design1_top: '$top'"
+    echo "verilog_design2_top: '$top'"
+    printf "liberty_files: ["
+    for lib in "$@"; do
+      printf "%s'%s'" "$separator" "$lib"
+      separator=", "
+    done
+    echo "]"
+    echo "registers: paired"
+    echo "clock: ['clk']"
+    echo "report_json: report.json"
+    echo "log_file: eqcheck.log"
+    echo "budget_wall_s: $limit"
+    echo "threads: ${SYN_THREADS:-2}"
+  } >"$file"
+}

@@ -2,7 +2,9 @@
 # equivalence check of each routed netlist (eqcheck)
 #
 #   make pnr-UNIT      synthesis, layout, figures and equivalence of one unit
-#   make pnr           every unit, smallest first, then the gate-level checks
+#   make pnr           every unit, then the gate-level checks
+#   make -j3 pnr-units NUM_CORES=2
+#                      every unit, three at a time
 #   make pnr-table     the table of the layouts already in $(BUILD)/layout
 #
 # Each unit leaves its flow folder, figures and equivalence run in
@@ -15,13 +17,26 @@ PNR_TABLE    := tools/pnr_table.py
 PNR_TIMEOUT  ?= 7200
 PNR_EQUIV_TIMEOUT ?= 1800
 
-# Units and BPU parts that make pnr lays out, smallest first
+# Units and BPU parts that make pnr lays out, largest first
 # The BPU is far past the size that one run takes, so its largest parts are
-# laid out as tops of their own. lvf_bpu keeps its target for a whole run.
-# The FTQ is laid out at reduced size (SYN_REDUCED).
-PNR_UNITS ?= lvf_regs lvf_ittage lvf_commit lvf_ftb lvf_ftq_8 lvf_ibuf \
-  lvf_uop_cache lvf_fetch_mem lvf_ifu lvf_tage_sc
+# laid out as tops of their own, and lvf_bpu_core holds the rest once its RTL
+# exists. lvf_bpu keeps its target for a whole run. The FTQ is laid out at
+# reduced size (SYN_REDUCED).
+PNR_BPU_CORE := $(if $(wildcard rtl/bpu/lvf_bpu_core.sv),lvf_bpu_core)
+PNR_UNITS ?= lvf_fetch_mem $(PNR_BPU_CORE) lvf_ifu lvf_ibuf lvf_uop_cache lvf_tage_sc \
+  lvf_ftq_8 lvf_ftb lvf_commit lvf_regs lvf_ittage
 PNR_TOPS := $(sort $(PNR_UNITS) $(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED))
+
+# Layout tops that synthesis does not list, with their file lists
+# They are kept as hierarchy in make synth-kept and get port delays too.
+PNR_OWN_TOPS := $(filter-out $(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED),$(PNR_UNITS))
+SYN_LISTS_lvf_bpu_core ?= rtl/common/common.f rtl/bpu/bpu.f
+$(foreach t,$(PNR_OWN_TOPS),$(eval $(call lvf_synth_rules,$t,synth-$t)))
+
+# Units whose synthesis keeps every register of the source
+# Merged registers left their proofs against the RTL without an answer.
+PNR_KEEP_REGISTERS ?= lvf_fetch_mem lvf_ftq_8
+$(foreach t,$(PNR_KEEP_REGISTERS),$(eval $(SYN_DIR)/$t/run.txt: SYN_REGISTERS := keep))
 
 # Libraries of the two corners for the figures
 PNR_WC_LIBS = $(SYN_CELL_LIBS) $(SYN_MACRO_LIBS)
@@ -44,10 +59,11 @@ endef
 
 $(foreach t,$(PNR_TOPS),$(eval $(call lvf_pnr_rules,$t)))
 
-# Units one after the other, as each run takes three threads
+# Every unit, then one table
+# Each layout takes NUM_CORES threads (3 by default, syn/layout/config.mk), so
+# make -j3 pnr-units NUM_CORES=2 runs three units at once.
 .PHONY: pnr-units
-pnr-units:
-	@for top in $(PNR_UNITS); do $(MAKE) --no-print-directory $(PNR_DIR)/$$top/equiv/verdict || exit 1; done
+pnr-units: $(PNR_UNITS:%=$(PNR_DIR)/%/equiv/verdict)
 	@$(PNR_TABLE) --out $(PNR_DIR)/units.rst $(PNR_UNITS:%=$(PNR_DIR)/%)
 
 .PHONY: pnr-table

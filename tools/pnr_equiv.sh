@@ -3,104 +3,142 @@
 #
 # Usage: pnr_equiv.sh TOP SYN_DIR NETLIST DIR TIMEOUT_S [MODULE]
 #
-# MODULE (TOP by default) is the top module of both netlists.
-# Proves the routed NETLIST against the gatesyn reference of the RTL in
-# SYN_DIR (written with --stages, whose files guide the search) by eqcheck in
-# reset mode, or in replace mode where synthesis merged registers, and writes
-# DIR/verdict. Only eqcheck's exit 0 counts as equivalent.
+# MODULE (TOP by default) is the top module of every netlist.
+# Proves the routed NETLIST equal to the RTL by eqcheck in two pieces, each
+# in its own folder below DIR:
+#   rtl     the gatesyn netlist in SYN_DIR against the reference of the RTL
+#           (written with --stages, whose files guide the search), in reset
+#           mode, or in replace mode where synthesis merged registers
+#   layout  NETLIST against the gatesyn netlist, register by register
+# DIR/verdict gets one line per piece: piece, outcome and detail. Only
+# eqcheck's exit 0 counts as equivalent, and tools/pnr_table.py counts the
+# unit as equivalent only when both pieces are.
 set -uo pipefail
 
 source "$(dirname "$0")/equiv_job.sh"
 
 top=$1 syn_dir=$2 netlist=$3 dir=$4 limit=$5 module=${6:-$1}
+pieces=(rtl layout)
 
 mkdir -p "$dir"
 dir=$(cd "$dir" && realpath .)
-rm -rf "$dir/verdict" "$dir/in" "$dir"/eqcheck.work.* "$dir/report.json" "$dir/eqcheck.log"
-mkdir -p "$dir/in"
+rm -rf "$dir/verdict" "$dir/in" "$dir"/eqcheck.work.* "$dir/report.json" "$dir/eqcheck.log" "$dir"/*.out \
+  "$dir/resets.txt" "$dir/job.yaml" "${pieces[@]/#/$dir/}"
 
-# Write the verdict: outcome and detail
-verdict() {
-  printf '%s\t%s\n' "$1" "$2" >"$dir/verdict"
-  echo "equivalence $top: $1${2:+ ($2)}"
+# Write one piece's verdict: piece, outcome and detail
+piece_verdict() {
+  printf '%s\t%s\t%s\n' "$1" "$2" "$3" >>"$dir/verdict.part"
+  echo "equivalence $top $1: $2${3:+ ($3)}"
+}
+
+# Write every piece as an error and stop
+all_error() {
+  local piece
+  rm -f "$dir/verdict.part"
+  for piece in "${pieces[@]}"; do
+    piece_verdict "$piece" error "$1"
+  done
+  mv "$dir/verdict.part" "$dir/verdict"
   exit 0
 }
 
 # Check the tool, the libraries and the inputs
-command -v eqcheck >/dev/null || verdict error "eqcheck not found"
+command -v eqcheck >/dev/null || all_error "eqcheck not found"
 [[ -n ${SYN_CELL_LIBS:-} && -n ${SYN_MACRO_LIBS:-} ]] ||
-  verdict error "SYN_CELL_LIBS and SYN_MACRO_LIBS are not set; run through make"
+  all_error "SYN_CELL_LIBS and SYN_MACRO_LIBS are not set; run through make"
 libs=($SYN_CELL_LIBS $SYN_MACRO_LIBS)
-for file in "${libs[@]}" "$syn_dir/reference.v" "$syn_dir/reference.v.boxes" "$netlist"; do
-  [[ -f $file ]] || verdict error "missing $file"
+for file in "${libs[@]}" "$syn_dir/reference.v" "$syn_dir/reference.v.boxes" "$syn_dir/netlist.v" "$netlist"; do
+  [[ -f $file ]] || all_error "missing $file"
 done
-[[ -d $syn_dir/stages ]] || verdict error "missing $syn_dir/stages"
+[[ -d $syn_dir/stages ]] || all_error "missing $syn_dir/stages"
+rm -f "$dir/verdict.part"
 
-# Copy the inputs below the working folder
+# Run the job in a piece's folder: sets rc and summary
+prove() {
+  local work=$1 wall=$2
+  (cd "$work" && timeout --kill-after=30 "$wall" eqcheck --config job.yaml) >"$work/eqcheck.out" 2>&1
+  rc=$?
+  summary=$(grep -v 'search is at work' "$work/eqcheck.out" | tail -1 | sed 's/^\(\[[^]]*\] \)*//' | cut -c1-200)
+}
+
+# Name the outcome of the last proof
+judge() {
+  local piece=$1 caveat=$2
+  case $rc in
+    0) piece_verdict "$piece" equivalent "$summary$caveat" ;;
+    1) piece_verdict "$piece" different "$summary" ;;
+    2) piece_verdict "$piece" undecided "no answer: $summary" ;;
+    124 | 137) piece_verdict "$piece" undecided "time-out after $3 s" ;;
+    *) piece_verdict "$piece" error "checker exit $rc: $summary" ;;
+  esac
+}
+
+# Piece layout: routed against synthesized, register by register
 # The checker refuses inputs in its working folder and paths through links.
-cp "$syn_dir/reference.v" "$syn_dir/reference.v.boxes" "$dir/in/"
-cp -r "$syn_dir/stages" "$dir/in/stages"
-
+work=$dir/layout
+mkdir -p "$work/in"
+cp "$syn_dir/netlist.v" "$work/in/synthesized.v"
 # The flow writes the routed netlist without its tap and filler cells
-cp "$netlist" "$dir/in/routed.v"
+cp "$netlist" "$work/in/routed.v"
+write_paired_job "$work/job.yaml" "$module" in/synthesized.v in/routed.v "$limit" "${libs[@]}"
+echo "equivalence $top layout: proving the routed netlist against the synthesized one"
+prove "$work" "$((limit + 120))"
+judge layout "" "$((limit + 120))"
 
-# Write the job
-write_equiv_job "$dir/job.yaml" "$module" in/reference.v in/routed.v "$limit" "${libs[@]}"
+# Piece rtl: synthesized against the RTL
+work=$dir/rtl
+mkdir -p "$work/in"
+cp "$syn_dir/reference.v" "$syn_dir/reference.v.boxes" "$work/in/"
+cp -r "$syn_dir/stages" "$work/in/stages"
+cp "$syn_dir/netlist.v" "$work/in/synthesized.v"
+write_equiv_job "$work/job.yaml" "$module" in/reference.v in/synthesized.v "$limit" "${libs[@]}"
 
 # Let registers that the reset leaves unset start from any value
 # A unit with data registers out of reset has no register relation from a
 # fixed start, and the checker then ends with no answer. The verdict names
 # this setting, as the claim is weaker under it.
-(cd "$dir" && timeout 600 eqcheck resets --config job.yaml --design 1) >"$dir/resets.txt" 2>&1 ||
-  verdict error "the checker could not list the registers that the reset sets"
-read -r set_count _ unset_count _ <"$dir/resets.txt"
-[[ $set_count =~ ^[0-9]+$ && $unset_count =~ ^[0-9]+$ ]] ||
-  verdict error "unparsed register list: $(head -1 "$dir/resets.txt" | cut -c1-100)"
 caveat=""
-if ((unset_count > 0)); then
-  echo "unset_registers: chosen_after_reset" >>"$dir/job.yaml"
-  caveat="; $unset_count registers out of reset chosen after reset"
+if ! (cd "$work" && timeout 600 eqcheck resets --config job.yaml --design 1) >"$work/resets.txt" 2>&1; then
+  piece_verdict rtl error "the checker could not list the registers that the reset sets"
+else
+  read -r set_count _ unset_count _ <"$work/resets.txt"
+  if ! [[ $set_count =~ ^[0-9]+$ && $unset_count =~ ^[0-9]+$ ]]; then
+    piece_verdict rtl error "unparsed register list: $(head -1 "$work/resets.txt" | cut -c1-100)"
+  else
+    if ((unset_count > 0)); then
+      echo "unset_registers: chosen_after_reset" >>"$work/job.yaml"
+      caveat="; $unset_count registers out of reset chosen after reset"
+    fi
+    echo "equivalence $top rtl: $set_count registers set by the reset, $unset_count not"
+    echo "equivalence $top rtl: proving the synthesized netlist against the RTL"
+    prove "$work" "$((limit + 120))"
+
+    # Leave out the pulse rule where the registers step alike and only a pulse
+    # stops the proof. The unit has one clock and its peers sample every port
+    # on its edge, so a pulse between edges is no fault.
+    if ((rc == 2)) && grep -q 'control-hazard the paired registers step alike' "$work/eqcheck.out"; then
+      echo "equivalence $top rtl: registers step alike, proving again without the pulse rule"
+      mv "$work/eqcheck.out" "$work/eqcheck_pulse_rule.out"
+      echo "control_rule: off" >>"$work/job.yaml"
+      caveat="$caveat; pulses at the ports unchecked"
+      prove "$work" "$((limit + 120))"
+    fi
+
+    # Prove the one way that a netlist must meet where synthesis merged
+    # registers that load the same value. Out of reset the RTL may hold two
+    # values in such a pair and the netlist one, so reset mode, which asks
+    # both ways, ends with no answer. Mode replace proves that each power-up
+    # of the netlist acts as one of the RTL.
+    if ((rc == 2)) && grep -q 'registers without partner (merged)' "$work/eqcheck.out"; then
+      merged=$(grep -o 'registers without partner (merged):.*' "$work/eqcheck.out" | head -1 | cut -c1-160)
+      echo "equivalence $top rtl: $merged; proving one way in mode replace"
+      mv "$work/eqcheck.out" "$work/eqcheck_reset_mode.out"
+      sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$work/job.yaml"
+      caveat="${caveat/; $unset_count registers out of reset chosen after reset/}; mode replace, as synthesis merged registers"
+      prove "$work" "$((limit + 120))"
+    fi
+    judge rtl "$caveat" "$((limit + 120))"
+  fi
 fi
-echo "equivalence $top: $set_count registers set by the reset, $unset_count not"
 
-# Prove it
-prove() {
-  (cd "$dir" && timeout --kill-after=30 "$((limit + 120))" eqcheck --config job.yaml) >"$dir/eqcheck.out" 2>&1
-  rc=$?
-  summary=$(grep -v 'search is at work' "$dir/eqcheck.out" | tail -1 | sed 's/^\(\[[^]]*\] \)*//' | cut -c1-200)
-}
-echo "equivalence $top: proving the routed netlist against the RTL"
-prove
-
-# Leave out the pulse rule where the registers step alike and only a pulse
-# stops the proof. The unit has one clock and its peers sample every port on
-# its edge, so a pulse between edges is no fault.
-if ((rc == 2)) && grep -q 'control-hazard the paired registers step alike' "$dir/eqcheck.out"; then
-  echo "equivalence $top: registers step alike, proving again without the pulse rule"
-  mv "$dir/eqcheck.out" "$dir/eqcheck_pulse_rule.out"
-  echo "control_rule: off" >>"$dir/job.yaml"
-  caveat="$caveat; pulses at the ports unchecked"
-  prove
-fi
-
-# Prove the one way that a netlist must meet where synthesis merged registers
-# that load the same value. Out of reset the RTL may hold two values in such
-# a pair and the netlist one, so reset mode, which asks both ways, ends with
-# no answer. Mode replace proves that each power-up of the netlist acts as
-# one of the RTL.
-if ((rc == 2)) && grep -q 'registers without partner (merged)' "$dir/eqcheck.out"; then
-  merged=$(grep -o 'registers without partner (merged):.*' "$dir/eqcheck.out" | head -1 | cut -c1-160)
-  echo "equivalence $top: $merged; proving one way in mode replace"
-  mv "$dir/eqcheck.out" "$dir/eqcheck_reset_mode.out"
-  sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$dir/job.yaml"
-  caveat="${caveat/; $unset_count registers out of reset chosen after reset/}; mode replace, as synthesis merged registers"
-  prove
-fi
-
-case $rc in
-  0) verdict equivalent "$summary$caveat" ;;
-  1) verdict different "$summary" ;;
-  2) verdict undecided "no answer: $summary" ;;
-  124 | 137) verdict undecided "time-out after $((limit + 120)) s" ;;
-  *) verdict error "checker exit $rc: $summary" ;;
-esac
+mv "$dir/verdict.part" "$dir/verdict"

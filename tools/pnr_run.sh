@@ -30,6 +30,7 @@ finish() {
     printf 'status\t%s\n' "$status"
     printf 'exit\t%s\n' "$code"
     printf 'reason\t%s\n' "$reason"
+    printf 'constraints\t%s\n' "${sdc_name:--}"
     printf 'tool\t%s\n' "$(laypnr -version 2>/dev/null | head -1)"
   } >"$dir/run.txt"
   printf 'pnr %s: %s after %s s%s\n' "$top" "$status" "$seconds" "${reason:+ ($reason)}"
@@ -49,9 +50,12 @@ results=$dir/flow/results/asap7/$top/base
 mkdir -p "$results"
 cp "$syn_dir/netlist.v" "$results/1_2_yosys.v"
 # The unit's own port delays where syn/layout has them, as the config picks
+# A reduced top has the ports of its unit, so it takes the unit's delays.
 sdc=$here/syn/layout/$top.sdc
+[[ -f $sdc ]] || sdc=$here/syn/layout/$module.sdc
 [[ -f $sdc ]] || sdc=$here/syn/layout/constraints.sdc
-echo "pnr $top: constraints ${sdc#"$here"/}"
+sdc_name=${sdc#"$here"/}
+echo "pnr $top: constraints $sdc_name"
 cp "$sdc" "$results/1_2_yosys.sdc"
 
 # Hold the clock tree's skew to 60 ps

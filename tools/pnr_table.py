@@ -11,8 +11,11 @@ FIGURES = [
     "setup_ws_WC", "setup_tns_WC", "hold_ws_WC", "hold_tns_WC",
     "setup_ws_BC", "setup_tns_BC", "hold_ws_BC", "hold_tns_BC",
 ]
-RUN_KEYS = ["top", "started", "seconds", "status", "exit", "reason", "tool"]
+RUN_KEYS = ["top", "started", "seconds", "status", "exit", "reason", "constraints", "tool"]
 VERDICTS = ["equivalent", "different", "undecided", "error"]
+# Pieces of the proof: synthesized against RTL, routed against synthesized
+PIECES = ["rtl", "layout"]
+UNIFORM_SDC = "syn/layout/constraints.sdc"
 
 # Lines of the router's violation report
 DRC_START = re.compile(r"^violation type: \S.*$")
@@ -67,12 +70,21 @@ def count_violations(path):
 
 
 def read_verdict(path):
+    """Read every piece's outcome; the unit is equivalent only if all are"""
     if not path.is_file():
         raise ReportError(f"missing report {path}")
-    lines = path.read_text().splitlines()
-    if len(lines) != 1 or lines[0].split("\t")[0] not in VERDICTS:
-        raise ReportError(f"{path}: unparsed verdict")
-    outcome, _, detail = lines[0].partition("\t")
+    pieces = {}
+    for number, line in enumerate(path.read_text().splitlines(), 1):
+        parts = line.split("\t")
+        if len(parts) != 3 or parts[0] not in PIECES or parts[0] in pieces or parts[1] not in VERDICTS:
+            raise ReportError(f"{path}:{number}: unparsed verdict: {line!r}")
+        pieces[parts[0]] = (parts[1], parts[2])
+    missing = [piece for piece in PIECES if piece not in pieces]
+    if missing:
+        raise ReportError(f"{path}: no verdict for {', '.join(missing)}")
+    failed = [f"{piece} {pieces[piece][0]}" for piece in PIECES if pieces[piece][0] != "equivalent"]
+    outcome = "equivalent" if not failed else ", ".join(failed)
+    detail = "; ".join(f"{piece}: {pieces[piece][1]}" for piece in PIECES)
     return outcome, detail
 
 
@@ -93,6 +105,8 @@ def unit_row(folder):
         outcome, detail = read_verdict(folder / "equiv/verdict")
     else:
         outcome, detail = "not run", "no final netlist"
+    if run["constraints"] == UNIFORM_SDC:
+        failures.append("uniform port budgets, not the generated port delays")
     if figures["parasitics"] != "extracted":
         failures.append("timed with estimated parasitics")
     if figures["routed_nets"] != figures["signal_nets"]:
@@ -108,8 +122,8 @@ def unit_row(folder):
     if outcome != "equivalent":
         failures.append(f"equivalence {outcome}")
         print(f"pnr {top}: equivalence {outcome}: {detail}")
-    caveats = [part for part in detail.split("; ")
-               if "chosen after reset" in part or "pulses at the ports" in part]
+    caveats = [part.split(": ")[-1] for part in detail.split("; ")
+               if "chosen after reset" in part or "pulses at the ports" in part or "mode replace" in part]
     equivalence = outcome + "".join(f" ({part})" for part in caveats)
     row.update(figures=figures, drc=drc, equivalence=equivalence, failures=failures)
     return row

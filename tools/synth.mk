@@ -20,7 +20,7 @@ SYN_EFFORT   ?= medium
 SYN_TIMEOUT  ?= 1800
 
 export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_LEFS SYN_WIRE_RC SYN_DONT_USE SYN_SDC SYN_THREADS
-export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES SYN_KEEP
+export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES SYN_KEEP SYN_REGISTERS
 
 # One run a top
 # A reduced top names its module (SYN_MODULE_TOP) and its parameters
@@ -40,7 +40,7 @@ $(eval $(call lvf_synth_rules,lvf_top,synth))
 $(foreach t,$(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED),$(eval $(call lvf_synth_rules,$t,synth-$t)))
 
 # The whole block with its units as hierarchy
-$(SYN_DIR)/lvf_top_kept/run.txt: SYN_KEEP := $(SYN_UNITS) $(SYN_PARTS)
+$(SYN_DIR)/lvf_top_kept/run.txt: SYN_KEEP = $(SYN_UNITS) $(SYN_PARTS) $(filter-out $(SYN_REDUCED),$(PNR_OWN_TOPS))
 $(SYN_DIR)/lvf_top_kept/run.txt: FORCE
 	@$(SYN_RUN) lvf_top $(SYN_DIR)/lvf_top_kept synth-kept $(SYN_TIMEOUT) $(SYN_LISTS_lvf_top)
 .PHONY: synth-kept

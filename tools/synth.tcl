@@ -65,6 +65,15 @@ if {[info exists ::env(SYN_KEEP)] && $::env(SYN_KEEP) ne ""} {
   puts "synth $top: keeping [llength $::env(SYN_KEEP)] modules as hierarchy"
   set_keep_hierarchy -ports {*}$::env(SYN_KEEP)
 }
+
+# Keep every register of the source where SYN_REGISTERS is keep
+# Registers that synthesis merges leave the proof against the RTL without an
+# answer in some units.
+if {[info exists ::env(SYN_REGISTERS)] && $::env(SYN_REGISTERS) eq "keep"} {
+  puts "synth $top: keeping the registers of the source"
+  set_keep_registers
+  set_register_policy keep
+}
 read_rtl -top $top -ignore_assertions {*}$includes {*}$defines {*}$parameters {*}$sources
 
 # Settings
