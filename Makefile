@@ -134,7 +134,7 @@ $(BUILD)/elab/result: FORCE
 # layout-sdc: port delays of each unit from the whole block's synthesis
 # ---------------------------------------------------------------------------
 
-PORT_UNITS  ?= $(SYN_UNITS) $(SYN_PARTS)
+PORT_UNITS  ?= $(SYN_UNITS) $(SYN_PARTS) $(filter-out $(SYN_REDUCED),$(PNR_OWN_TOPS))
 PORT_KEPT   := $(SYN_DIR)/lvf_top_kept
 PORT_LOG    := $(BUILD)/layout_sdc.log
 

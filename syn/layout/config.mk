@@ -2,14 +2,15 @@
 
 # The caller gives the run's name, its top module, the synthesized netlist and
 # the repository root (LAYOUT_TOP, LAYOUT_MODULE, LAYOUT_NETLIST, LAYOUT_ROOT).
-# A reduced top has a name of its own and the module of its unit. A unit takes
-# its generated port delays (make layout-sdc) where they exist, else the
-# uniform budget.
+# A reduced top has a name of its own and the module of its unit, whose ports
+# and generated port delays (make layout-sdc) it takes. A unit without them
+# gets the uniform budget.
 export PLATFORM            = asap7
 export DESIGN_NAME         = $(LAYOUT_MODULE)
 export DESIGN_NICKNAME     = $(LAYOUT_TOP)
 export SYNTH_NETLIST_FILES = $(LAYOUT_NETLIST)
-export SDC_FILE            = $(firstword $(wildcard $(LAYOUT_ROOT)/syn/layout/$(LAYOUT_TOP).sdc) \
+export SDC_FILE            = $(firstword $(wildcard $(LAYOUT_ROOT)/syn/layout/$(LAYOUT_TOP).sdc \
+                               $(LAYOUT_ROOT)/syn/layout/$(LAYOUT_MODULE).sdc) \
                                $(LAYOUT_ROOT)/syn/layout/constraints.sdc)
 
 # RAM macros that the RAM wrappers place
