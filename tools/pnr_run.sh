@@ -64,8 +64,11 @@ cp "$sdc" "$results/1_2_yosys.sdc"
 tree_args="-sink_clustering_enable -repair_clock_nets -max_skew 60"
 
 # Run the flow to the final reports
+# The flow's make must not join the caller's job slots: under make -j its
+# stages raced and the floorplan's SDC went missing. NUM_CORES comes through
+# the environment.
 echo "pnr $top: flow started, log in $dir/flow.log"
-(cd "$dir" && timeout --kill-after=30 "$limit" make -f "$FLOW_HOME/Makefile" \
+(cd "$dir" && timeout --kill-after=30 "$limit" env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL make -f "$FLOW_HOME/Makefile" \
   DESIGN_CONFIG="$here/syn/layout/config.mk" \
   WORK_HOME="$dir/flow" \
   LAYOUT_TOP="$top" LAYOUT_MODULE="$module" LAYOUT_NETLIST="$syn_dir/netlist.v" LAYOUT_ROOT="$here" \
