@@ -4,8 +4,9 @@ Layout
 Each unit top and the TAGE-SC, FTB and ITTAGE parts of the BPU are laid out
 alone on ASAP7 at 333 MHz. A unit passes when every net is routed, the
 router leaves no DRC violation, no slack is negative at the WC and BC
-corners, and the routed netlist is proved equal to the RTL. The BPU's
-smaller parts have no top of their own. The FTQ is laid out at 8 of its 64
+corners, and the routed netlist is proved equal to the RTL. The rest of the
+BPU is laid out as ``lvf_bpu_core``, which ``make pnr`` takes up once
+``rtl/bpu/lvf_bpu_core.sv`` exists. The FTQ is laid out at 8 of its 64
 entries (``lvf_ftq_8``, ``ENTRIES`` set in synthesis).
 
 Running the layout
@@ -20,6 +21,8 @@ Target                                 What it does
                                        and equivalence
 ``make pnr``                           every unit, the gate-level checks and
                                        the table
+``make -j3 pnr-units NUM_CORES=2``     every unit, three at a time with two
+                                       threads each, and the table
 ``make pnr-table``                     the table only
 ``make synth-kept``, ``layout-sdc``    the block with its units kept as
                                        hierarchy, and the port delays from it
@@ -42,7 +45,26 @@ from the clock at one of the unit's flip-flops, as the peers share the tree,
 and skew is held to 60 ps. There are no timing exceptions.
 ``syn/layout/macro_snap.tcl`` puts each RAM macro's pin edge on an M5 track,
 or the router's vias come too near the supply straps. The 8-entry FTQ keeps
-all 5,369 ports, so its core utilization is 40 % instead of 45 %.
+all 5,369 ports of ``lvf_ftq`` and takes its port delays, and its core
+utilization is 40 % instead of 45 %. A unit laid out with the uniform budgets
+instead of its generated port delays fails the table.
+
+Synthesis keeps every register of the source in ``lvf_fetch_mem`` and
+``lvf_ftq_8`` (``PNR_KEEP_REGISTERS``). Where synthesis merged registers, the
+proof against the RTL of these two units gave no answer.
+
+Equivalence
+-----------
+
+The routed netlist is proved equal to the RTL in two pieces. The layout
+piece compares the routed netlist with the synthesized one register by
+register, as layout keeps every register name. The RTL piece compares the
+synthesized netlist with the RTL from one reset cycle on, with the registers
+that the reset leaves unset free to start from any value. Where synthesis
+merged registers, the RTL piece proves one way only (replace), so that each
+power-up of the netlist acts as one of the RTL. A unit counts as equivalent
+only when both pieces are proved, and a piece that gives no answer fails the
+unit. Each piece leaves its run in ``build/layout/UNIT/equiv``.
 
 Results
 -------
@@ -81,14 +103,26 @@ Known issues
    generated port delays on this release's RTL.
 2. The IFU's router stopped with 84 open nets and 3,218 DRC violations, and
    ``ftq.wb_redirect`` (from ``f5_pred`` into the FTQ with no register
-   between) missed setup by 381 ps after global route.
+   between) missed setup by 381 ps after global route. The IFU holds the
+   micro-op cache and its 46 register file macros. In ``make pnr-lvf_ifu`` on
+   this release's RTL the macro placer put a column of them through the
+   middle of the 252 um die, global routing left 99 gcell edges over
+   capacity (93 on M6, 67 within 50 um of that column), and the first
+   detailed routing pass left 24,845 violations (12,556 M2 spacing, 4,415 M4
+   spacing at the macro pin layer, 2,071 M5 shorts). That run was stopped
+   there, and no other utilization or macro halo was tried. The IFU should
+   be laid out without the micro-op cache, which ``lvf_uop_cache`` covers as
+   a unit of its own. This needs a layout top of the IFU's own logic with
+   the cache's ports at its edge, which is an RTL change.
 3. TAGE-SC leaves 1,799 router DRC violations near its register file
    macros, and its routed netlist was found different, with 301 registers
    that have no partner. The cause was not found.
 4. The micro-op cache leaves 118 router DRC violations near its macro pin
    edges after 20 router iterations.
-5. The proofs of ``lvf_fetch_mem`` (reset mode, merged registers) and
-   ``lvf_ftq_8`` (3,600 s) gave no answer.
+5. ``lvf_bpu_core`` has not been laid out, as its RTL does not exist yet.
+   At about 180,000 cells (``lvf_bpu`` less its three parts in
+   ``make synth-lvf_bpu``) it is within the size of one run and has no size
+   setting of its own.
 6. The full-size FTQ's back-end redirect path is timed only in synthesis.
 7. ``make synth-kept`` misses by 740 ps on paths that the flat block meets,
    so the port delays are pessimistic for the BPU parts, the IFU and the
