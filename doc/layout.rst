@@ -66,6 +66,36 @@ power-up of the netlist acts as one of the RTL. A unit counts as equivalent
 only when both pieces are proved, and a piece that gives no answer fails the
 unit. Each piece leaves its run in ``build/layout/UNIT/equiv``.
 
+Run time
+--------
+
+The machine has 8 cores and 23 GB, shared with other work, and the runs
+below were made while its load average stood between 30 and 50. A layout
+peaked at 1.1 GB (``lvf_ftq_8``), 1.9 GB (``lvf_fetch_mem`` up to detailed
+routing) and 2.7 GB (``lvf_ifu`` in detailed routing), and a proof at
+1.5 GB, so three units at once fit beside the other work.
+
+==============================================  =========  =======  ==========  ===============
+Target                                          Threads    Synth.   Layout      Proof
+==============================================  =========  =======  ==========  ===============
+``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s       not run
+``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s     133 s
+``make build/layout/lvf_regs/run.txt``          2, of 3    16 s     509 s       72 s
+``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    unfinished  not run
+``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped     not run
+                                                                    after 990 s
+==============================================  =========  =======  ==========  ===============
+
+"2, of 3" is ``NUM_CORES=2`` with three layouts running at once, (u) the
+uniform budgets and merged registers, and the proof time covers both pieces
+unless named. The ``lvf_regs`` proof was run by the same script after its
+layout, with figures as in the table below.
+Beside two others, ``lvf_ftq_8`` took 2.7 times as long as alone, so under
+this load three at a time gained little. Scaled from these runs by cell
+count, one unit at a time takes about two and a half hours before the
+gate-level checks, which is more than 75 minutes, and the whole
+``make pnr`` was not run. The other units were not timed here.
+
 Results
 -------
 
@@ -85,7 +115,7 @@ lvf_regs (g)          9,692    0       225 / 473    54 / 25     0      all      
 lvf_ittage (g)        6,152    6       705 / 838    78 / 10     0      all      equivalent
 lvf_commit (g)        13,584   0       374 / 467    54 / 21     0      all      replace
 lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      equivalent [1]_
-lvf_ftq_8 (u)         63,022   0       724 / 1296   66 / 24     0      all      undecided
+lvf_ftq_8 (g)         52,655   0       -47 / 26     54 / 18     0      all      equivalent
 lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
 lvf_uop_cache (r, e)  73,745   46      1142 / 1593  44 / 13     118    all      undecided
 lvf_fetch_mem (u)     164,731  40      245 / 1178   59 / 21     0      all      undecided
@@ -129,3 +159,11 @@ Known issues
    FTQ, and the 100 ps wire margin is a chosen value.
 8. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
+9. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
+   on ``ifu.wb_redirect`` to ``ifu.flush``, whose input delay is 1,619 ps.
+   This is the IFU's unregistered writeback redirect of issue 2.
+10. ``lvf_fetch_mem`` on this release's RTL, with its registers kept, was
+    proved equal to its RTL in the RTL piece, by the job that
+    ``make pnr-lvf_fetch_mem`` writes (but for its time budget) on the
+    identical synthesized netlist, in about 390 s. Its layout run in ``make -j3 pnr-units`` had not finished,
+    so its layout piece and figures are not known.
