@@ -7,6 +7,30 @@ next-line predictor (NLP) and micro-BTB (uBTB), s2 from the fetch target
 buffer (FTB), bimodal table and return stack, and s3 from TAGE-SC, the local
 predictor and ITTAGE.
 
+Structure
+---------
+
+``lvf_bpu`` holds four tops, each synthesized and laid out on its own, and
+connects them by named ports.
+
+===================== ========================================================
+Top                   Content
+===================== ========================================================
+``lvf_bpu_core``      s0 to s2 control, NLP, uBTB, bimodal table, history,
+                      return stack, local history, s3 resolution
+                      (``lvf_bpu_s3``) and the training hold
+                      (``lvf_bpu_train``)
+``lvf_ftb``           FTB, its write buffers and replacement
+``lvf_tage_sc``       TAGE and the statistical corrector
+``lvf_ittage``        ITTAGE
+===================== ========================================================
+
+Every signal from TAGE-SC and ITTAGE to the core leaves a register. The
+FTB's write buffer full flags are compares of its fill counts, and its s1
+match enters the core's s2 registers directly.
+The core drives the s0 lookup (``s0_valid``, ``s0_pc``, ``s0_hist``) from
+its s0 select, which closes the one-cycle prediction loop.
+
 Ports
 -----
 
@@ -365,8 +389,10 @@ they clear and aging moves on. A wrap during aging restarts it at word 0.
 Writes and their timing
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A packet writes each table at most once, reaching the RAMs next cycle. A
-lookup in cycle c sees packets of c - 2 and aging of c - 1 or earlier, and
+A packet writes each table at most once, reaching the tagged RAMs next
+cycle and the SC RAMs a cycle later. The SC registers its s0 index and reads
+its rows in the block's first s1 cycle, so both kinds of lookup in cycle c
+see packets of c - 2 and aging of c - 1 or earlier, and
 ``use_alt`` and ``theta`` in s2 cycle e packets of e - 1 or earlier. ``tc``,
 the LFSR, the count and phase change at the end of the packet's cycle. Reset
 zeroes ``use_alt``, ``tc``, the count and phase, sets ``theta`` to 24 and the
@@ -419,14 +445,20 @@ The restart's bits are those of `Restore`_, at
 ``pred.start_pc + 2 * slot_offset`` and ``restart.cfi_pc``, each to the
 entry matching in the restart cycle, else dropped, as by a second restart.
 
+Blocks, restarts and overrides append only while ``cfg.local_hist`` is set.
+A block, restart bit or redone s3 append of a cycle with it clear appends
+nothing, and restores and packets still move the pointers.
+
 Snapshot and stall
 ~~~~~~~~~~~~~~~~~~
 
 ``local_ptr`` is each ``spec_ptr`` plus the cycle's appends to it, and a
-packet sets every ``commit_ptr`` to its ``local_ptr``. s1 does not enqueue
-while any ``(spec_ptr - commit_ptr) mod 64`` is 45 or more, whatever
-``cfg.local_hist`` holds, nor in a cycle with a restart or an s3 override,
-when ``s1_ptr`` is unspecified. Restores move pointers only.
+packet sets every ``commit_ptr`` to its ``local_ptr``. With
+``cfg.local_hist`` set, s1 does not enqueue while any
+``(spec_ptr - commit_ptr) mod 64`` is 45 or more. With it clear, the local
+history never holds s1, and no entry gains outcomes in flight. The
+``local_ptr`` of a cycle with a restart or an s3 override is unspecified.
+Restores move pointers only.
 
 Lookup
 ~~~~~~
@@ -486,8 +518,9 @@ Local ports
 === ===========================================================================
 Dir Ports
 === ===========================================================================
-in  ``cfg_local``, ``s2_block`` (``s2_valid_q``), ``s2_pc``, ``s2_ftb_hit``,
-    ``s2_entry`` (``ftb_entry_t``), ``s2_dir`` (bimodal), ``s3_tsc_taken``,
+in  ``cfg_local``, ``cfg_hist`` (``cfg.local_hist``), ``s2_block``
+    (``s2_valid_q``), ``s2_pc``, ``s2_ftb_hit``, ``s2_entry``
+    (``ftb_entry_t``), ``s2_dir`` (bimodal), ``s3_tsc_taken``,
     ``s3_override``, ``restart_*`` (``ftq.restart`` fields), ``train_valid``,
     ``train_pc``, ``train_offset``, ``train_br_valid``, ``train_br_taken``,
     ``train_ptr`` (``local_ptr``), ``train_meta``
@@ -630,7 +663,8 @@ Configuration
 
 ``cfg`` holds the ``CTRL`` enables (the interface specification, Registers),
 with ``cfg.local_hist`` for ``LOCAL``. They gate predictions only, and
-disabled tables keep working. With ``cfg.tage`` clear s3 never overrides for
+disabled tables keep working, except that a clear ``cfg.local_hist`` also
+stops the local history appends (`Snapshot and stall`_). With ``cfg.tage`` clear s3 never overrides for
 a direction.
 
 Timing
@@ -641,6 +675,16 @@ from ``rd_index`` and ``bank_read`` under ``keep``), and each TAGE bank XORs
 ``s0_pc_term`` and ``s0_hist_row`` (``keep``) into its own ``raddr``
 (``dont_touch``).
 
+The core keeps the s2 and s3 overrides short. s2 compares each outcome of
+the two bimodal directions with the s1 prediction, and s3 each outcome of
+the TAGE-SC and local directions with the s2 prediction, in parallel from
+registers, and the directions pick one result. s3's four predictions and
+return stack actions are built from the entry in the s2 cycle. Target
+regions are classified by bit compares rather than a subtract, which keeps
+the training writes short. An FTB write buffer takes no push while full, which the training
+hold already ensures, so that the s0 read does not reach the buffer's write
+enables.
+
 Observation for verification
 ----------------------------
 
@@ -648,7 +692,7 @@ Observation for verification
 ``lvf_tage_sc_checker`` (``rtl/chk/tage_chk.f``), ``lvf_ittage_checker`` and
 ``lvf_local_checker`` assert these rules and invariants (one FTB way per
 block, unique uBTB and local tags). The names below, under ``u_bpu``
-in ``lvf_top``, are registers or decoded from them, hold while ``rst_n`` is
+in ``lvf_top`` (``u_core`` holding ``u_ras`` and ``u_local``), are registers or decoded from them, hold while ``rst_n`` is
 low, and share the prefix of their row's first name.
 
 =================================================== ==========================================
@@ -672,3 +716,7 @@ Limitations
 
 * The local history tracks 32 branches that TAGE-SC mispredicted, from their
   first commit, and branches of one ``ltag`` share an entry.
+* While ``CTRL.LOCAL`` is clear, the histories keep the outcomes they held
+  when it was cleared, and the local tables still train from them. After
+  ``CTRL.LOCAL`` is set again, each entry predicts from those old outcomes
+  until its branch has run 16 more times.

@@ -93,52 +93,95 @@ cp -r "$syn_dir/stages" "$work/in/stages"
 cp "$syn_dir/netlist.v" "$work/in/synthesized.v"
 write_equiv_job "$work/job.yaml" "$module" in/reference.v in/synthesized.v "$limit" "${libs[@]}"
 
-# Let registers that the reset leaves unset start from any value
-# A unit with data registers out of reset has no register relation from a
-# fixed start, and the checker then ends with no answer. The verdict names
-# this setting, as the claim is weaker under it.
-caveat=""
-if ! (cd "$work" && timeout 600 eqcheck resets --config job.yaml --design 1) >"$work/resets.txt" 2>&1; then
-  piece_verdict rtl error "the checker could not list the registers that the reset sets"
-else
+# Count the register bits of one list of eqcheck resets
+# Each line after the first names one register bit, and their number must add
+# up to the three counts of the first line.
+count_registers() {
+  local file=$1 listed total
+  listed=$(grep -cE '^(set|unset|shown) ' "$file")
+  total=$(head -1 "$file" | grep -oE '[0-9]+ (set|unset)' | awk '{sum += $1} END {print sum + 0}')
+  [[ $listed -gt 0 && $listed == "$total" ]] || return 1
+  echo "$listed"
+}
+
+prove_rtl() {
+  # Let registers that the reset leaves unset start from any value
+  # A unit with data registers out of reset has no register relation from a
+  # fixed start, and the checker then ends with no answer. The verdict names
+  # this setting, as the claim is weaker under it.
+  local caveat="" set_count unset_count reference_registers netlist_registers dropped merged
+  (cd "$work" && timeout 600 eqcheck resets --config job.yaml --design 1) >"$work/resets.txt" 2>&1 || {
+    piece_verdict rtl error "the checker could not list the registers that the reset sets"
+    return
+  }
   read -r set_count _ unset_count _ <"$work/resets.txt"
-  if ! [[ $set_count =~ ^[0-9]+$ && $unset_count =~ ^[0-9]+$ ]]; then
+  [[ $set_count =~ ^[0-9]+$ && $unset_count =~ ^[0-9]+$ ]] || {
     piece_verdict rtl error "unparsed register list: $(head -1 "$work/resets.txt" | cut -c1-100)"
-  else
-    if ((unset_count > 0)); then
-      echo "unset_registers: chosen_after_reset" >>"$work/job.yaml"
-      caveat="; $unset_count registers out of reset chosen after reset"
-    fi
-    echo "equivalence $top rtl: $set_count registers set by the reset, $unset_count not"
-    echo "equivalence $top rtl: proving the synthesized netlist against the RTL"
-    prove "$work" "$((limit + 120))"
-
-    # Leave out the pulse rule where the registers step alike and only a pulse
-    # stops the proof. The unit has one clock and its peers sample every port
-    # on its edge, so a pulse between edges is no fault.
-    if ((rc == 2)) && grep -q 'control-hazard the paired registers step alike' "$work/eqcheck.out"; then
-      echo "equivalence $top rtl: registers step alike, proving again without the pulse rule"
-      mv "$work/eqcheck.out" "$work/eqcheck_pulse_rule.out"
-      echo "control_rule: off" >>"$work/job.yaml"
-      caveat="$caveat; pulses at the ports unchecked"
-      prove "$work" "$((limit + 120))"
-    fi
-
-    # Prove the one way that a netlist must meet where synthesis merged
-    # registers that load the same value. Out of reset the RTL may hold two
-    # values in such a pair and the netlist one, so reset mode, which asks
-    # both ways, ends with no answer. Mode replace proves that each power-up
-    # of the netlist acts as one of the RTL.
-    if ((rc == 2)) && grep -q 'registers without partner (merged)' "$work/eqcheck.out"; then
-      merged=$(grep -o 'registers without partner (merged):.*' "$work/eqcheck.out" | head -1 | cut -c1-160)
-      echo "equivalence $top rtl: $merged; proving one way in mode replace"
-      mv "$work/eqcheck.out" "$work/eqcheck_reset_mode.out"
-      sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$work/job.yaml"
-      caveat="${caveat/; $unset_count registers out of reset chosen after reset/}; mode replace, as synthesis merged registers"
-      prove "$work" "$((limit + 120))"
-    fi
-    judge rtl "$caveat" "$((limit + 120))"
+    return
+  }
+  if ((unset_count > 0)); then
+    echo "unset_registers: chosen_after_reset" >>"$work/job.yaml"
+    caveat="; $unset_count registers out of reset chosen after reset"
   fi
-fi
+  echo "equivalence $top rtl: $set_count registers set by the reset, $unset_count not"
+
+  # Count the register bits of both designs
+  (cd "$work" && timeout 600 eqcheck resets --config job.yaml --design 2) >"$work/resets_netlist.txt" 2>&1 || {
+    piece_verdict rtl error "the checker could not list the registers of the netlist"
+    return
+  }
+  reference_registers=$(count_registers "$work/resets.txt") || {
+    piece_verdict rtl error "unparsed register list of the reference: $(head -1 "$work/resets.txt" | cut -c1-100)"
+    return
+  }
+  netlist_registers=$(count_registers "$work/resets_netlist.txt") || {
+    piece_verdict rtl error "unparsed register list of the netlist: $(head -1 "$work/resets_netlist.txt" | cut -c1-100)"
+    return
+  }
+  echo "equivalence $top rtl: $reference_registers register bits in the reference, $netlist_registers in the netlist"
+
+  # Prove one way from the start where the netlist has fewer registers
+  # Synthesis drops registers that nothing reads and merges those that always
+  # load the same value. Reset mode, which asks both ways, pairs no such
+  # register and ends with no answer or a difference of power-up states. Mode
+  # replace proves that each power-up of the netlist acts as one of the RTL.
+  if ((netlist_registers < reference_registers)); then
+    dropped=$((reference_registers - netlist_registers))
+    echo "equivalence $top rtl: synthesis merged or removed $dropped register bits; proving one way in mode replace"
+    sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$work/job.yaml"
+    caveat="; mode replace, as synthesis merged or removed $dropped register bits"
+  fi
+
+  echo "equivalence $top rtl: proving the synthesized netlist against the RTL"
+  prove "$work" "$((limit + 120))"
+
+  # Leave out the pulse rule where the registers step alike and only a pulse
+  # stops the proof. The unit has one clock and its peers sample every port on
+  # its edge, so a pulse between edges is no fault.
+  if ((rc == 2)) && grep -q 'control-hazard the paired registers step alike' "$work/eqcheck.out"; then
+    echo "equivalence $top rtl: registers step alike, proving again without the pulse rule"
+    mv "$work/eqcheck.out" "$work/eqcheck_pulse_rule.out"
+    echo "control_rule: off" >>"$work/job.yaml"
+    caveat="$caveat; pulses at the ports unchecked"
+    prove "$work" "$((limit + 120))"
+  fi
+
+  # Prove the one way that a netlist must meet where synthesis merged
+  # registers that load the same value. Out of reset the RTL may hold two
+  # values in such a pair and the netlist one, so reset mode, which asks both
+  # ways, ends with no answer. Mode replace proves that each power-up of the
+  # netlist acts as one of the RTL.
+  if ((rc == 2)) && grep -q '^mode: reset$' "$work/job.yaml" &&
+    grep -q 'registers without partner (merged)' "$work/eqcheck.out"; then
+    merged=$(grep -o 'registers without partner (merged):.*' "$work/eqcheck.out" | head -1 | cut -c1-160)
+    echo "equivalence $top rtl: $merged; proving one way in mode replace"
+    mv "$work/eqcheck.out" "$work/eqcheck_reset_mode.out"
+    sed -i -e 's/^mode: reset$/mode: replace/' -e '/^unset_registers:/d' "$work/job.yaml"
+    caveat="${caveat/; $unset_count registers out of reset chosen after reset/}; mode replace, as synthesis merged registers"
+    prove "$work" "$((limit + 120))"
+  fi
+  judge rtl "$caveat" "$((limit + 120))"
+}
+prove_rtl
 
 mv "$dir/verdict.part" "$dir/verdict"

@@ -39,6 +39,13 @@
 
   bit full_redirect_watch = 1'b0;
 
+  // Detours: a back-end flush into a chain of jal blocks that were never
+  // fetched, each of which the check stage must redirect, and back
+  bit          detour_armed = 1'b0;
+  int unsigned slot_flushes_armed = 0;
+  int unsigned detours;
+  vaddr_t      detour_start;
+
   // Probing the FTB: flush redirects to chosen targets
   vaddr_t probe_queue[$];
   bit     probe_mode = 1'b0;
@@ -97,6 +104,8 @@
     measure_on = 1'b0;
     probe_mode = 1'b0;
     probe_queue.delete();
+    detour_armed = 1'b0;
+    slot_flushes_armed = 0;
   endfunction
 
   // ---------------------------------------------------------------------------
@@ -185,6 +194,33 @@
         fail($sformatf("entry %s op at %h, real path at %h", ptr_text(entry.ptr), op_pc, arch.pc));
         break;
       end
+      if (detour_armed) begin
+        detour_armed = 1'b0;
+        rd_entry = entry;
+        rd_kind = RD_BE_FLUSH;
+        rd_offset = offset_t'(p);
+        rd_taken = 1'b0;
+        rd_target = place_detour(op_pc);
+        entry.executed = 1'b1;
+        entry.correct_path = 1'b1;
+        entry.commit_due = '1;
+        arch.pc = rd_target;
+        return 1'b1;
+      end
+      // Flush at an op past a slot predicted not taken, so that the restart
+      // rebuilds that slot
+      if (slot_flushes_armed > 0 && slot_before(entry.pred, p)) begin
+        slot_flushes_armed--;
+        rd_entry = entry;
+        rd_kind = RD_BE_FLUSH;
+        rd_offset = offset_t'(p);
+        rd_taken = 1'b0;
+        rd_target = op_pc;
+        entry.executed = 1'b1;
+        entry.correct_path = 1'b1;
+        entry.commit_due = '1;
+        return 1'b1;
+      end
       if (flush_permille > 0 && rng.below(1000) < flush_permille) begin
         rd_entry = entry;
         rd_kind = RD_BE_FLUSH;
@@ -217,6 +253,40 @@
     entry.commit_due = cycle + commit_latency + rng.below(commit_jitter + 1);
     measure_block(entry);
     return 1'b0;
+  endfunction
+
+  function automatic bit slot_before(block_pred_t pred, int unsigned offset);
+    for (int k = 0; k < 2; k++) if (pred.slot_valid[k] && pred.slot_offset[k] < offset) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  function automatic bit in_detour(ftq_entry entry);
+    return detours > 0 && entry.pred.start_pc >= detour_start &&
+        entry.pred.start_pc < detour_start + vaddr_t'(64 * DETOUR_BLOCKS);
+  endfunction
+
+  // Write a new chain of blocks that returns to the given PC
+  function automatic vaddr_t place_detour(vaddr_t return_pc);
+    vaddr_t base;
+    base = DETOUR_BASE + vaddr_t'(DETOUR_STRIDE * detours);
+    for (int unsigned k = 0; k < DETOUR_BLOCKS; k++) begin
+      vaddr_t pc;
+      pc = base + vaddr_t'(64 * k);
+      if (k < DETOUR_BRANCHES) begin
+        block_with_branch(pc, pc + vaddr_t'(64), prog.add_pattern(PAT_ALWAYS, 0, 0, 0, 0));
+      end else if (k == DETOUR_BRANCHES) begin
+        prog.fill_ops(pc, 64);
+        prog.add_branch(pc + vaddr_t'(4), pc + vaddr_t'(12), prog.add_pattern(PAT_PERIODIC, 2, 64'h1, 0, 0));
+        prog.add_branch(pc + vaddr_t'(28), pc, prog.add_pattern(PAT_LOOP, 0, 0, DETOUR_TRIPS, 0));
+      end else begin
+        block_with_jal(pc, k + 1 < DETOUR_BLOCKS ? pc + vaddr_t'(64) : return_pc);
+      end
+    end
+    detours++;
+    detour_start = base;
+    $display("%s: detour %0d at cycle %0d, %0d blocks from %h back to %h", test_name, detours, cycle,
+             DETOUR_BLOCKS, base, return_pc);
+    return base;
   endfunction
 
   // Count loop iterations at the head block and time the window
@@ -388,9 +458,15 @@
     restart_pending = 1'b1;
 
     case (rd_kind)
-      RD_BE_MISPREDICT: cover_be_mispredict++;
+      RD_BE_MISPREDICT: begin
+        cover_be_mispredict++;
+        if (in_detour(entry)) cover_detour_mispredict++;
+      end
       RD_BE_FLUSH: cover_be_flush++;
-      default: cover_ifu_redirect++;
+      default: begin
+        cover_ifu_redirect++;
+        if (in_detour(entry)) cover_detour_redirect++;
+      end
     endcase
     if (last_kill) cover_back_to_back++;
   endfunction

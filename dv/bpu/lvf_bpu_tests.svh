@@ -244,7 +244,7 @@
     int unsigned found;
     found = 0;
     for (int unsigned way = 0; way < UBTB_ENTRIES; way++) begin
-      if (dut.u_ubtb.valid_q[way] === 1'b1 && dut.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
+      if (dut.u_core.u_ubtb.valid_q[way] === 1'b1 && dut.u_core.u_ubtb.tag_q[way] == hash_ubtb_tag(pc)) found++;
     end
     return found;
   endfunction
@@ -440,10 +440,10 @@
   // and the fills of any block that the FTB dropped
   always @(posedge clk) begin
     if (repeat_watch && rst_n) begin
-      if (dut.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
+      if (dut.u_core.ftb_train_push && !dut.u_ftb.train_write_valid) repeat_drops++;
       if (update.valid && update.ready && update.start_pc == repeat_pc && !update.old_hit && update.ftb_write)
         repeat_misses++;
-      if (dut.u_ftb.train_write_valid && dut.train_q.start_pc == repeat_pc && dut.train_q.entry.valid)
+      if (dut.u_ftb.train_write_valid && dut.u_core.train_req.start_pc == repeat_pc && dut.u_core.train_req.entry.valid)
         repeat_way_writes[dut.u_ftb.train_target_way]++;
     end
   end
@@ -493,6 +493,52 @@
   endtask
 
   // ---------------------------------------------------------------------------
+  // Local history hold with CTRL.LOCAL set and clear
+  // ---------------------------------------------------------------------------
+
+  // Fill the queue with one loop block while commits are held; return the
+  // most blocks in flight and the cycles that s1 waited with no kill,
+  // override, full write buffer or full return stack to explain it
+  task automatic fill_with_commits_held(output int unsigned most, output int unsigned held);
+    int unsigned waited;
+    most = 0;
+    held = 0;
+    commit_hold = 1'b1;
+    for (waited = 0; waited < 1500 && live.size() < FTQ_DEPTH - 2; waited++) begin
+      run_cycles(1);
+      if (live.size() > most) most = live.size();
+      if (dut.u_core.s1_valid_q && !ftq.enq_valid && !ftq.kill && !dut.u_core.s2_override &&
+          !dut.u_core.s3_override && dut.u_core.ftb_wbuf_full == '0 && !dut.u_core.ras_full)
+        held++;
+    end
+    commit_hold = 1'b0;
+    run_cycles(1000);
+  endtask
+
+  task automatic test_local_off();
+    int unsigned most[2];
+    int unsigned held[2];
+    gen_loops(1000000);
+    reset_and_boot();
+
+    // Let the loop branch take a local entry, then fill with it set and clear
+    progress(3000);
+    for (int unsigned round = 0; round < 2; round++) begin
+      cfg.local_hist = round == 0;
+      fill_with_commits_held(most[round], held[round]);
+      $display("%s: CTRL.LOCAL %0d: at most %0d blocks in flight, s1 held for %0d cycles",
+               test_name, cfg.local_hist, most[round], held[round]);
+    end
+
+    if (held[0] == 0 || most[0] >= FTQ_DEPTH - 2)
+      fail("with CTRL.LOCAL set, the local history did not hold s1 before the queue filled");
+    if (held[1] != 0) fail($sformatf("with CTRL.LOCAL clear, s1 waited %0d cycles for the local history", held[1]));
+    if (most[1] < FTQ_DEPTH - 2)
+      fail($sformatf("with CTRL.LOCAL clear, the queue held at most %0d blocks", most[1]));
+    cfg.local_hist = 1'b1;
+  endtask
+
+  // ---------------------------------------------------------------------------
   // Random traffic, with restarts of every kind
   // ---------------------------------------------------------------------------
 
@@ -519,9 +565,20 @@
     for (int unsigned done = 0; done < cycles; done += 5000) begin
       // One stretch in four with commits held back, so the queue fills
       commit_hold = (done / 5000) % 4 == 3;
+
+      // Take a detour at the next op the back end executes
+      detour_armed = 1'b1;
       progress(done + 5000 > cycles ? cycles - done : 5000);
     end
     commit_hold = 1'b0;
+
+    // Finish the last detour
+    for (int unsigned waited = 0; detour_armed && waited < 20; waited++) run_cycles(100);
+    if (detour_armed) fail("the last detour was not taken within 2,000 cycles");
+    progress(2000);
+    require("detour", detours, 2);
+    require("back-end mispredict in a detour block", cover_detour_mispredict, (DETOUR_BRANCHES - 1) * detours);
+    require("IFU redirect in a detour block", cover_detour_redirect, (DETOUR_JUMPS - 1) * detours);
     cfg.nlp = 1'b1;
     cfg.ubtb = 1'b1;
     require("back-end mispredict", cover_be_mispredict, 10);
@@ -562,7 +619,12 @@
     enq_ready_percent = 90;
     flush_permille = 8;
     reset_and_boot();
-    progress(60000);
+
+    // Three flushes past a not-taken slot in every 5,000 cycles
+    for (int unsigned done = 0; done < 60000; done += 5000) begin
+      slot_flushes_armed += 3;
+      progress(5000);
+    end
     require("back-end mispredict", cover_be_mispredict, 200);
     require("back-end flush", cover_be_flush, 20);
     require("IFU redirect", cover_ifu_redirect, 20);
@@ -709,6 +771,7 @@
       "bpu_reset_transfer":  test_reset(1'b1);
       "bpu_ftb_repeat_miss": test_repeat_miss(1);
       "bpu_ftb_repeat_miss_far": test_repeat_miss(40);
+      "bpu_local_off":       test_local_off();
       "bpu_random":          test_random(40000, 1'b1);
       "bpu_tage_on":         test_tage_on();
       "bpu_tage_reset":      test_tage_reset();
