@@ -16,6 +16,9 @@ VERDICTS = ["equivalent", "different", "undecided", "error"]
 # Pieces of the proof: synthesized against RTL, routed against synthesized
 PIECES = ["rtl", "layout"]
 UNIFORM_SDC = "syn/layout/constraints.sdc"
+# Settings of the proof that weaken its claim, as the verdict names them
+CAVEAT = re.compile(r"^(\d+ registers out of reset chosen after reset|pulses at the ports unchecked"
+                    r"|mode replace, as synthesis .*)$")
 
 # Lines of the router's violation report
 DRC_START = re.compile(r"^violation type: \S.*$")
@@ -122,8 +125,7 @@ def unit_row(folder):
     if outcome != "equivalent":
         failures.append(f"equivalence {outcome}")
         print(f"pnr {top}: equivalence {outcome}: {detail}")
-    caveats = [part.split(": ")[-1] for part in detail.split("; ")
-               if "chosen after reset" in part or "pulses at the ports" in part or "mode replace" in part]
+    caveats = [part for part in detail.split("; ") if CAVEAT.match(part)]
     equivalence = outcome + "".join(f" ({part})" for part in caveats)
     row.update(figures=figures, drc=drc, equivalence=equivalence, failures=failures)
     return row
