@@ -81,7 +81,7 @@ Target                                          Threads    Synth.   Layout      
 ``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s       not run
 ``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s     133 s
 ``make build/layout/lvf_regs/run.txt``          2, of 3    16 s     509 s       72 s
-``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    unfinished  not run
+``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    2,108 s     see below
 ``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped     not run
                                                                     after 990 s
 ==============================================  =========  =======  ==========  ===============
@@ -192,9 +192,12 @@ Known issues
    on ``ifu.wb_redirect`` to ``ifu.flush``, whose input delay is 1,619 ps.
    This is the IFU's unregistered writeback redirect of issue 2, and the
    run predates the registered writeback.
-9. ``lvf_fetch_mem`` on the release RTL, with its registers kept, was
-   proved equal to its RTL in the RTL piece, by the job that
-   ``make pnr-lvf_fetch_mem`` writes (but for its time budget) on the
-   identical synthesized netlist, in about 390 s. Its layout run in
-   ``make -j3 pnr-units`` had not finished, so its layout piece and figures
-   are not known.
+9. ``lvf_fetch_mem`` on the release RTL, with its registers kept and its
+   generated port delays, routed every net of 143,002 cells and 40 macros
+   with no DRC violation in ``make -j3 pnr-units``, but missed setup at WC
+   by 157 ps (TNS -4,799 ps) from ``u_mshr.buffer_q`` into the I-cache data
+   macros. BC setup slack is 117 ps and hold slack 39 ps (WC) and 17 ps
+   (BC). Its RTL piece was proved equal, before the register count moved
+   into it, by the job that ``make pnr-lvf_fetch_mem`` writes (but for its
+   time budget) on the identical synthesized netlist, in about 390 s. The
+   proof of both pieces by that run had not ended when this was written.
