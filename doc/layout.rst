@@ -71,9 +71,9 @@ Run time
 
 The machine has 8 cores and 23 GB, shared with other work, and the runs
 below were made while its load average stood between 30 and 50. A layout
-peaked at 1.1 GB (``lvf_ftq_8``), 1.9 GB (``lvf_fetch_mem`` up to detailed
-routing) and 2.7 GB (``lvf_ifu`` in detailed routing), and a proof at
-1.5 GB, so three units at once fit beside the other work.
+peaked at 1.1 GB (``lvf_ftq_8``), 2.8 GB (``lvf_fetch_mem``) and 2.7 GB
+(``lvf_ifu`` in detailed routing), and a proof at 1.5 GB, so three units at
+once fit beside the other work.
 
 ==============================================  =========  =======  ==========  ===============
 Target                                          Threads    Synth.   Layout      Proof
@@ -87,10 +87,9 @@ Target                                          Threads    Synth.   Layout      
 ==============================================  =========  =======  ==========  ===============
 
 "2, of 3" is ``NUM_CORES=2`` with three layouts running at once, (u) the
-uniform budgets and merged registers, and the proof time covers both pieces
-unless named. The ``lvf_regs`` proof was run by the same script after its
-layout, with figures as in the table below.
-Beside two others, ``lvf_ftq_8`` took 2.7 times as long as alone, so under
+uniform budgets and merged registers, and the proof time covers both pieces.
+The ``lvf_regs`` proof was run by the same script after its layout, with
+figures as in the table below. Beside two others, ``lvf_ftq_8`` took 2.7 times as long as alone, so under
 this load three at a time gained little. Scaled from these runs by cell
 count, one unit at a time takes about two and a half hours before the
 gate-level checks, which is more than 75 minutes, and the whole
