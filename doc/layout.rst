@@ -81,7 +81,7 @@ Target                                          Threads    Synth.   Layout      
 ``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s       not run
 ``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s     133 s
 ``make build/layout/lvf_regs/run.txt``          2, of 3    16 s     509 s       72 s
-``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    2,108 s     see below
+``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    2,108 s     140 s
 ``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped     not run
                                                                     after 990 s
 ==============================================  =========  =======  ==========  ===============
@@ -145,7 +145,7 @@ lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      
 lvf_ftq_8 (g)         52,655   0       -47 / 26     54 / 18     0      all      equivalent
 lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
 lvf_uop_cache (g)     73,268   46      -120 / -66   23 / 9      0      all      replace
-lvf_fetch_mem (u)     164,731  40      245 / 1178   59 / 21     0      all      undecided
+lvf_fetch_mem (g)     143,002  40      -157 / 117   39 / 17     0      all      replace
 lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
 lvf_tage_sc (g)       59,092   16      175 / 415    64 / 22     0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
@@ -192,11 +192,8 @@ Known issues
    This is the IFU's unregistered writeback redirect of issue 2, and the
    run predates the registered writeback.
 9. ``lvf_fetch_mem`` on the release RTL, with its registers kept and its
-   generated port delays, routed every net of 143,002 cells and 40 macros
-   with no DRC violation in ``make -j3 pnr-units``, but missed setup at WC
+   generated port delays, routed every net with no DRC violation and was
+   proved equal to its RTL in ``make -j3 pnr-units``, but missed setup at WC
    by 157 ps (TNS -4,799 ps) from ``u_mshr.buffer_q`` into the I-cache data
-   macros. BC setup slack is 117 ps and hold slack 39 ps (WC) and 17 ps
-   (BC). Its RTL piece was proved equal, before the register count moved
-   into it, by the job that ``make pnr-lvf_fetch_mem`` writes (but for its
-   time budget) on the identical synthesized netlist, in about 390 s. The
-   proof of both pieces by that run had not ended when this was written.
+   macros. Its RTL piece proves one way (replace), as synthesis removed 135
+   register bits that nothing reads.
