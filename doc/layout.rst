@@ -4,8 +4,9 @@ Layout
 Each unit top and the TAGE-SC, FTB and ITTAGE parts of the BPU are laid out
 alone on ASAP7 at 333 MHz. A unit passes when every net is routed, the
 router leaves no DRC violation, no slack is negative at the WC and BC
-corners, and the routed netlist is proved equal to the RTL. The BPU's
-smaller parts have no top of their own. The FTQ is laid out at 8 of its 64
+corners, and the routed netlist is proved equal to the RTL. The rest of the
+BPU is laid out as ``lvf_bpu_core``, which ``make pnr`` takes up whenever
+``rtl/bpu/lvf_bpu_core.sv`` exists. The FTQ is laid out at 8 of its 64
 entries (``lvf_ftq_8``, ``ENTRIES`` set in synthesis).
 
 Running the layout
@@ -20,6 +21,8 @@ Target                                 What it does
                                        and equivalence
 ``make pnr``                           every unit, the gate-level checks and
                                        the table
+``make -j3 pnr-units NUM_CORES=2``     every unit, three at a time with two
+                                       threads each, and the table
 ``make pnr-table``                     the table only
 ``make synth-kept``, ``layout-sdc``    the block with its units kept as
                                        hierarchy, and the port delays from it
@@ -42,7 +45,55 @@ from the clock at one of the unit's flip-flops, as the peers share the tree,
 and skew is held to 60 ps. There are no timing exceptions.
 ``syn/layout/macro_snap.tcl`` puts each RAM macro's pin edge on an M5 track,
 or the router's vias come too near the supply straps. The 8-entry FTQ keeps
-all 5,369 ports, so its core utilization is 40 % instead of 45 %.
+all 5,369 ports of ``lvf_ftq`` and takes its port delays, and its core
+utilization is 40 % instead of 45 %. A unit laid out with the uniform budgets
+instead of its generated port delays fails the table.
+
+Synthesis keeps every register of the source in ``lvf_fetch_mem`` and
+``lvf_ftq_8`` (``PNR_KEEP_REGISTERS``). Where synthesis merged registers, the
+proof against the RTL of these two units gave no answer.
+
+Equivalence
+-----------
+
+The routed netlist is proved equal to the RTL in two pieces. The layout
+piece compares the routed netlist with the synthesized one register by
+register, as layout keeps every register name. The RTL piece compares the
+synthesized netlist with the RTL from one reset cycle on, with the registers
+that the reset leaves unset free to start from any value. Where synthesis
+merged registers, the RTL piece proves one way only (replace), so that each
+power-up of the netlist acts as one of the RTL. A unit counts as equivalent
+only when both pieces are proved, and a piece that gives no answer fails the
+unit. Each piece leaves its run in ``build/layout/UNIT/equiv``.
+
+Run time
+--------
+
+The machine has 8 cores and 23 GB, shared with other work, and the runs
+below were made while its load average stood between 30 and 50. A layout
+peaked at 1.1 GB (``lvf_ftq_8``), 2.8 GB (``lvf_fetch_mem``) and 2.7 GB
+(``lvf_ifu`` in detailed routing), and a proof at 1.5 GB, so three units at
+once fit beside the other work.
+
+==============================================  =========  =======  ==========  ===============
+Target                                          Threads    Synth.   Layout      Proof
+==============================================  =========  =======  ==========  ===============
+``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s       not run
+``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s     133 s
+``make build/layout/lvf_regs/run.txt``          2, of 3    16 s     509 s       72 s
+``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    2,108 s     140 s
+``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped     not run
+                                                                    after 990 s
+==============================================  =========  =======  ==========  ===============
+
+"2, of 3" is ``NUM_CORES=2`` with three layouts running at once, (u) the
+uniform budgets and merged registers, and the proof time covers both pieces.
+The ``lvf_regs`` proof was run by the same script after its layout, with
+figures as in the table below. Beside two others, ``lvf_ftq_8`` took 2.7 times as long as alone, so under
+this load three at a time gained little. Scaled from these runs by cell
+count, one unit at a time takes about two and a half hours before the
+gate-level checks, which is more than 75 minutes, and the whole
+``make pnr`` was not run. The other units were not timed here.
 
 TAGE-SC and the micro-op cache place register file macros
 (``fakeregfile_128x64``, ``fakeregfile_32x46``), which have over 200 signal
@@ -91,10 +142,10 @@ lvf_regs (g)          9,692    0       225 / 473    54 / 25     0      all      
 lvf_ittage (g)        6,152    6       705 / 838    78 / 10     0      all      equivalent
 lvf_commit (g)        13,584   0       374 / 467    54 / 21     0      all      replace
 lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      equivalent [1]_
-lvf_ftq_8 (u)         63,022   0       724 / 1296   66 / 24     0      all      undecided
+lvf_ftq_8 (g)         52,655   0       -47 / 26     54 / 18     0      all      equivalent
 lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
 lvf_uop_cache (g)     73,268   46      -120 / -66   23 / 9      0      all      replace
-lvf_fetch_mem (u)     164,731  40      245 / 1178   59 / 21     0      all      undecided
+lvf_fetch_mem (g)     143,002  40      -157 / 117   39 / 17     0      all      replace
 lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
 lvf_tage_sc (g)       59,092   16      175 / 415    64 / 22     0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
@@ -109,18 +160,40 @@ Known issues
    with the generated port delays on this release's RTL.
 2. The IFU's router stopped with 84 open nets and 3,218 DRC violations, and
    ``ftq.wb_redirect`` (from ``f5_pred`` into the FTQ with no register
-   between) missed setup by 381 ps after global route.
+   between) missed setup by 381 ps after global route. The IFU holds the
+   micro-op cache and its 46 register file macros. In ``make pnr-lvf_ifu`` on
+   the release RTL the macro placer put a column of them through the
+   middle of the 252 um die, global routing left 99 gcell edges over
+   capacity (93 on M6, 67 within 50 um of that column), and the first
+   detailed routing pass left 24,845 violations (12,556 M2 spacing, 4,415 M4
+   spacing at the macro pin layer, 2,071 M5 shorts). That run was stopped
+   there, and no other utilization or macro halo was tried. The IFU should
+   be laid out without the micro-op cache, which ``lvf_uop_cache`` covers as
+   a unit of its own. This needs a layout top of the IFU's own logic with
+   the cache's ports at its edge, which is an RTL change.
 3. The micro-op cache misses setup by 120 ps (WC) and 66 ps (BC) at one
    endpoint, the path from the ``u3_hit`` input through one AND gate to the
    hit event output. Its generated budgets (2,193 ps in, 760 ps out) and the
    60 ps of uncertainty leave no time in the 3,000 ps period, because a path
    through a unit gets the 100 ps wire margin at both ends. The event cannot
    be registered, because the testbench times the micro-op hit latency by it.
-4. The proofs of ``lvf_fetch_mem`` (reset mode, merged registers) and
-   ``lvf_ftq_8`` (3,600 s) gave no answer.
+4. ``lvf_bpu_core`` has not been laid out, as its RTL landed after these
+   runs. At about 180,000 cells (``lvf_bpu`` less its three parts in
+   ``make synth-lvf_bpu`` of the release) it is expected to be within the
+   size of one run, and it has no size setting of its own.
 5. The full-size FTQ's back-end redirect path is timed only in synthesis.
 6. ``make synth-kept`` misses by 740 ps on paths that the flat block meets,
    so the port delays are pessimistic for the BPU parts, the IFU and the
    FTQ, and the 100 ps wire margin is a chosen value.
 7. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
+8. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
+   on ``ifu.wb_redirect`` to ``ifu.flush``, whose input delay is 1,619 ps.
+   This is the IFU's unregistered writeback redirect of issue 2, and the
+   run predates the registered writeback.
+9. ``lvf_fetch_mem`` on the release RTL, with its registers kept and its
+   generated port delays, routed every net with no DRC violation and was
+   proved equal to its RTL in ``make -j3 pnr-units``, but missed setup at WC
+   by 157 ps (TNS -4,799 ps) from ``u_mshr.buffer_q`` into the I-cache data
+   macros. Its RTL piece proves one way (replace), as synthesis removed 135
+   register bits that nothing reads.
