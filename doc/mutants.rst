@@ -61,11 +61,9 @@ stale line, a missing file and an undecided or failed proof never pass. The
 testbench's cycle watchdog kills. More than two waivers, or one without a
 reason, fail every row.
 
-Note that a top-level program that does not build (for example without the
-cross compiler) makes every seed fail with ``the reference model could not
-load the program``, which the script counts as a kill. Check the program's
-build log in ``top/cases`` of the row's build folder before you accept such
-a kill.
+A top-level program that does not build (for example without the cross
+compiler) makes every seed fail in the reference model's loader. The script
+reports that run as a build failure, never as a kill.
 
 A job names a top module and ``dv/mutants/equiv/JOB.f``. From any state and
 one reset cycle, the proof claims equal outputs in every cycle for every

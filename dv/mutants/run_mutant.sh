@@ -108,6 +108,11 @@ for result in "${results[@]}"; do
   IFS=$'\t' read -r status _ seed failure detail <"$result"
   case $failure in
     fail)
+      # A test program that did not build fails every seed in the model's
+      # loader. That is a build error of the run, never a kill.
+      if grep -q 'reference model could not load the program' "${result%/result}/sim.log" 2>/dev/null; then
+        finish FAIL missing "the test program did not build (${dir#"$here"/}/build/top/cases)"
+      fi
       # Quote the first error of the killing seed
       if [[ -z $killed ]]; then
         first=$(grep -m1 'ERROR' "${result%/result}/sim.log" 2>/dev/null | sed -e "s|$dir/tree/||g" -e 's|^ERROR: ||' | cut -c1-200)
