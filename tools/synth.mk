@@ -20,7 +20,7 @@ SYN_EFFORT   ?= medium
 SYN_TIMEOUT  ?= 1800
 
 export SYN_CELL_LIBS SYN_MACRO_LIBS SYN_LEFS SYN_WIRE_RC SYN_DONT_USE SYN_SDC SYN_THREADS
-export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES SYN_KEEP
+export SYN_MEMORY_MAX_BITS SYN_RESET SYN_EFFORT SYN_STAGES SYN_KEEP SYN_BOUNDARY
 
 # One run a top
 # A reduced top names its module (SYN_MODULE_TOP) and its parameters
@@ -41,12 +41,16 @@ $(foreach t,$(SYN_UNITS) $(SYN_PARTS) $(SYN_REDUCED),$(eval $(call lvf_synth_rul
 
 # The whole block with its units as hierarchy
 $(SYN_DIR)/lvf_top_kept/run.txt: SYN_KEEP := $(SYN_UNITS) $(SYN_PARTS)
+$(SYN_DIR)/lvf_top_kept/run.txt: SYN_BOUNDARY := $(SYN_KEPT_BOUNDARY)
 $(SYN_DIR)/lvf_top_kept/run.txt: FORCE
 	@$(SYN_RUN) lvf_top $(SYN_DIR)/lvf_top_kept synth-kept $(SYN_TIMEOUT) $(SYN_LISTS_lvf_top)
 .PHONY: synth-kept
 synth-kept: $(SYN_DIR)/lvf_top_kept/run.txt
 	@grep -q '^status	done' $< || { echo "synth-kept: synthesis did not finish"; exit 1; }
 	@grep -E '^(cells|worst slack) ' $(SYN_DIR)/lvf_top_kept/results.txt | sed 's/^/synth-kept: /'
+	@for f in $(SYN_DIR)/lvf_top_kept/boundary_*.txt; do \
+	  test -s $$f || { echo "synth-kept: $$f is missing or empty"; exit 1; }; \
+	  echo "synth-kept: $$(basename $$f .txt): $$(head -1 $$f)"; done
 
 .PHONY: synth-units
 synth-units: $(SYN_UNITS:%=$(SYN_DIR)/%/run.txt)

@@ -93,6 +93,29 @@ report_checks -path_count 10 > $out/paths.txt
 report_estimate -path_count 4 > $out/estimate.txt
 report_memories > $out/memories.txt
 report_check_types > $out/design_rules.txt
+
+# Paths between kept units. Each entry of SYN_BOUNDARY gives a name, the cells
+# where the paths start (an empty list takes every start) and the cells where
+# they end, and its worst endpoints go to boundary_NAME.txt.
+if {[info exists ::env(SYN_BOUNDARY)] && $::env(SYN_BOUNDARY) ne ""} {
+  foreach entry $::env(SYN_BOUNDARY) {
+    lassign $entry name starts ends
+    set ends_found [get_cells $ends]
+    if {[llength $ends_found] == 0} {
+      error "synth.tcl: boundary $name names no end cells"
+    }
+    set from {}
+    if {[llength $starts] > 0} {
+      set starts_found [get_cells $starts]
+      if {[llength $starts_found] == 0} {
+        error "synth.tcl: boundary $name names no start cells"
+      }
+      set from [list -from $starts_found]
+    }
+    puts "synth $top: boundary $name"
+    report_checks {*}$from -to $ends_found -path_count 50 -format end > $out/boundary_$name.txt
+  }
+}
 write_netlist $out/netlist.v
 
 # Write the reference for the equivalence checker
