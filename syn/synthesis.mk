@@ -16,6 +16,17 @@ SYN_UNITS := lvf_bpu lvf_ftq lvf_commit lvf_regs lvf_fetch_mem lvf_ifu lvf_ibuf 
 # Parts of the BPU, which is laid out part by part
 SYN_PARTS := lvf_tage_sc lvf_ftb lvf_ittage
 
+# Paths between kept units that the run with the units kept reports apart:
+# a name, the start cells (none for every start) and the end cells. IFU to
+# FTQ, FTQ to IFU and micro-op cache, BPU to the F5 registers, and BPU to the
+# IFU by any way, the FTQ's flush included.
+SYN_BPU_CELLS := u_bpu/* u_bpu/u_ftb/* u_bpu/u_ittage/* u_bpu/u_tage_sc/*
+SYN_IFU_CELLS := u_ifu/* u_ifu/u_uop_cache/*
+SYN_KEPT_BOUNDARY := {ifu_to_ftq {$(SYN_IFU_CELLS)} {u_ftq/*}} \
+                     {ftq_to_ifu {u_ftq/*} {$(SYN_IFU_CELLS)}} \
+                     {bpu_to_f5 {$(SYN_BPU_CELLS)} {u_ifu/f5_*}} \
+                     {bpu_to_ifu {$(SYN_BPU_CELLS)} {$(SYN_IFU_CELLS)}}
+
 # Tops at reduced size, which are laid out in place of their full-size units
 # The full FTQ is far past the size of one router run, so its layout top holds
 # 8 of its 64 entries. Every entry has the same logic, but the read
