@@ -300,7 +300,10 @@ module lvf_ftq_checker
 
   assign consume_ok = !head_consume || head_valid;
 
-  assign be_window_ok = !be_valid || be_age < ifu_wb_age;
+  // The back end may name the entry at ifu_wb_ptr in the cycle of its writeback, after an op
+  // that the IFU released early
+  assign be_window_ok = !be_valid || be_age < ifu_wb_age ||
+      (wb_accept && wb_ptr == be_ptr && be_age == ifu_wb_age);
 
   assign stage_live_ok = (!s2_valid || s2_age < bpu_age) && (!s3_valid || s3_age < bpu_age);
 
@@ -477,7 +480,8 @@ module lvf_ftq_checker
 
   // Neighbour protocol
   backend_redirect_window :
-  assert property (be_valid |-> be_age < ifu_wb_age)
+  assert property (be_valid |-> be_age < ifu_wb_age ||
+                   (wb_accept && wb_ptr == be_ptr && be_age == ifu_wb_age))
   else $error("back-end redirect names an entry not yet written back or already committed");
 
   s2_result_live :

@@ -16,6 +16,8 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .wb_ptr            (ftq.wb_ptr),
     .wb_redirect       (ftq.wb_redirect),
     .wb_target         (ftq.wb_target),
+    .done_redirect     (check_redirect),
+    .done_target       (check_target),
     .mem_req_valid     (mem.req_valid),
     .mem_req_ready     (mem.req_ready),
     .mem_req_ptr       (mem.req_ptr),
@@ -54,6 +56,7 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .f5_pred           (f5_pred),
     .uop_cache         (cfg.uop_cache),
     .lookup_valid      (lookup_valid),
+    .lookup_ready      (lookup_ready),
     .lookup_ptr        (lookup_ptr)
 );
 

@@ -21,6 +21,10 @@ module lvf_ifu_checker
     input logic     wb_redirect,
     input vaddr_t   wb_target,
 
+    // Check stage result, registered into the writeback
+    input logic   done_redirect,
+    input vaddr_t done_target,
+
     // Memory side
     input logic     mem_req_valid,
     input logic     mem_req_ready,
@@ -70,6 +74,7 @@ module lvf_ifu_checker
     // Micro-op lookups
     input logic     uop_cache,
     input logic     lookup_valid,
+    input logic     lookup_ready,
     input ftq_ptr_t lookup_ptr
 );
 
@@ -170,8 +175,35 @@ module lvf_ifu_checker
   assert property (@(posedge clk) disable iff (!rst_n)
     wb_valid && !be_flush && wb_seen |-> wb_ptr != wb_last);
 
-  a_wb_written :
-  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> f5_valid && f5_written);
+  a_done_written :
+  assert property (@(posedge clk) disable iff (!rst_n) f5_done |-> f5_valid && f5_written);
+
+  // The writeback register holds the block that completed in the cycle before, and its IFU
+  // redirect acts in its own cycle, when nothing in the check stage completes
+  a_wb_registered :
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      rst_n
+  ) |-> wb_valid == $past(
+      f5_done && !be_flush
+  ));
+
+  a_wb_registered_data :
+  assert property (@(posedge clk) disable iff (!rst_n) wb_valid |-> wb_ptr == $past(
+      f5_ptr
+  ) && wb_redirect == $past(
+      done_redirect
+  ) && wb_target == $past(
+      done_target
+  ));
+
+  a_redirect_stops_check :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ifu_redirect |-> !f5_done && !enq_valid && !f5_load);
+
+  a_redirect_next_ptr :
+  assert property (@(posedge clk) disable iff (!rst_n) ifu_redirect |=> next_ptr == ftq_ptr_inc(
+      $past(wb_ptr)
+  ));
 
   // A back-end flush that meets a writeback names that entry or an older one, so the FTQ
   // drops the writeback
@@ -196,13 +228,17 @@ module lvf_ifu_checker
 
   a_ifu_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ifu_redirect && mem_req_ready |->
+    ifu_redirect && mem_req_ready && (lookup_ready || !uop_cache) |->
       mem_req_valid && mem_req_ptr == ftq_ptr_inc(
       wb_ptr
   ) && mem_req_vaddr == wb_target);
 
   a_no_request_in_flush :
   assert property (@(posedge clk) disable iff (!rst_n) (be_flush || ifu_redirect) |-> !req_ready);
+
+  // The IFU takes flush_backend alone as a back-end flush
+  a_backend_with_valid :
+  assert property (@(posedge clk) disable iff (!rst_n) flush_backend |-> flush_valid);
 
   a_backend_kill :
   assert property (@(posedge clk) disable iff (!rst_n) be_flush |-> mem_kill_all);
@@ -219,9 +255,9 @@ module lvf_ifu_checker
     end
   end
 
-  a_wb_latest_fetch :
+  a_done_latest_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    wb_valid && !be_flush |-> f5_start_pc == fetched_pc[wb_ptr.idx]);
+    f5_done && !be_flush |-> f5_start_pc == fetched_pc[f5_ptr.idx]);
 
   // Buffer handshake
   a_enq_ready :
@@ -287,17 +323,13 @@ module lvf_ifu_checker
       s3_pred
   ));
 
-  // The fetch of an IFU redirect is looked up in the next cycle
-  ftq_ptr_t redirect_fetch_ptr;
-
-  always_ff @(posedge clk) begin
-    redirect_fetch_ptr <= ftq_ptr_inc(f5_ptr);
-  end
-
+  // The fetch of an IFU redirect is looked up with its request
   a_uop_redirect_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ifu_redirect && mem_req_ready && uop_cache |=>
-      (lookup_valid && lookup_ptr == redirect_fetch_ptr) || flush_valid || !uop_cache);
+    ifu_redirect && mem_req_valid && mem_req_ready && uop_cache |->
+      lookup_valid && lookup_ptr == ftq_ptr_inc(
+      wb_ptr
+  ));
 
   // Quiet in reset
   a_quiet_in_reset :

@@ -270,6 +270,13 @@ module lvf_ftq #(
       .read_data (pd_read)
   );
 
+  // Bypass the writeback for a back-end redirect of the entry it writes, which the back end may
+  // name in that cycle after an op that the IFU released early
+  pd_block_t redirect_pd_row;
+
+  assign redirect_pd_row = (ifu.wb_valid && ifu.wb_ptr.idx == be_redirect.ptr.idx) ? ifu.wb_pd :
+      pd_read[ROW_REDIRECT];
+
   // Predictor entries and meta, s3 ahead of s2 on the single write port
   logic                       ftb_write;
   logic       [FTQ_IDX_W-1:0] ftb_write_idx;
@@ -397,7 +404,7 @@ module lvf_ftq #(
       .wb_taken         (ifu.wb_taken),
       .wb_target        (ifu.wb_target),
       .wb_pd            (ifu.wb_pd),
-      .pd_row           (pd_read[ROW_REDIRECT]),
+      .pd_row           (redirect_pd_row),
       .pred_row         (target_read[READ_REDIRECT]),
       .be_start_pc      (target_read[READ_BE_START].start_pc),
       .wb_start_pc      (target_read[READ_WB_START].start_pc),

@@ -69,7 +69,8 @@ module lvf_ftq_commit_state
     end
   end
 
-  // Update every offset
+  // Update every offset. A writeback may meet a truncation or commit lanes of its own entry,
+  // for an op that was released before the block completed, and both then take effect.
   always_ff @(posedge clk) begin
     for (int e = 0; e < ENTRIES; e++) begin
       for (int k = 0; k < BLOCK_PARCELS; k++) begin
@@ -78,7 +79,15 @@ module lvf_ftq_commit_state
         end else if (enq_write && enq_idx[IDX_W-1:0] == IDX_W'(e)) begin
           state[e][k] <= CM_EMPTY;
         end else if (wb_write && wb_idx[IDX_W-1:0] == IDX_W'(e)) begin
-          state[e][k] <= (wb_op_valid[k] && wb_keep[k]) ? CM_VALID : CM_EMPTY;
+          if (!wb_op_valid[k] || !wb_keep[k] || (trunc_write &&
+                                                 trunc_idx[IDX_W-1:0] == IDX_W'(e) &&
+                                                 !trunc_keep[k])) begin
+            state[e][k] <= CM_EMPTY;
+          end else if (lane_hit[e][k]) begin
+            state[e][k] <= CM_COMMITTED;
+          end else begin
+            state[e][k] <= CM_VALID;
+          end
         end else if (trunc_write && trunc_idx[IDX_W-1:0] == IDX_W'(e) && !trunc_keep[k]) begin
           state[e][k] <= CM_EMPTY;
         end else if (lane_hit[e][k] && state[e][k] == CM_VALID) begin

@@ -206,11 +206,13 @@ module lvf_ftq_control
   assign be_fire_copy  = rst_n && be_valid && in_slots(be_ptr, slot_live_q, commit_ptr_q);
   assign be_flush_fire = be_fire_copy;
 
-  // Writeback of a sent entry that the back-end redirect does not kill
+  // Writeback of a sent entry that the back-end redirect does not kill. The writeback comes a
+  // cycle after the check stage, when the back end may already redirect on an op that the
+  // block released early, so one for the redirected entry itself is kept.
   logic wb_sent;
 
   assign wb_sent = in_slots(wb_ptr, slot_sent, commit_ptr_q);
-  assign wb_accept = rst_n && wb_valid && wb_sent && !(be_fire && !younger(be_ptr, wb_ptr));
+  assign wb_accept = rst_n && wb_valid && wb_sent && !(be_fire && younger(wb_ptr, be_ptr));
 
   // Drop an IFU redirect in any cycle with a back-end redirect, live or not,
   // so that the redirect rows can be read before the live check settles. It

@@ -11,6 +11,7 @@ module lvf_fetch_merge
     input logic     be_flush,
     input ftq_ptr_t flush_ptr,
     input logic     ifu_redirect,
+    input ftq_ptr_t redirect_ptr,
     input logic     override,
     input ftq_ptr_t override_ptr,
 
@@ -84,9 +85,9 @@ module lvf_fetch_merge
   endfunction
 
   function automatic logic stage_killed(ftq_ptr_t ptr, logic all, logic redirect,
-                                        ftq_ptr_t redirect_ptr, logic override_now,
+                                        ftq_ptr_t redirect_at, logic override_now,
                                         ftq_ptr_t override_at);
-    return all || (redirect && ftq_younger(ptr, redirect_ptr)) ||
+    return all || (redirect && ftq_younger(ptr, redirect_at)) ||
         (override_now && ftq_younger(ptr, override_at));
   endfunction
 
@@ -103,7 +104,9 @@ module lvf_fetch_merge
   logic u3_usable;
 
   assign u3_dead = ftq_younger(next_ptr_q, u3_ptr);
-  assign u3_killed = stage_killed(u3_ptr, be_flush, ifu_redirect, f5_ptr, override, override_ptr);
+  assign u3_killed = stage_killed(
+      u3_ptr, be_flush, ifu_redirect, redirect_ptr, override, override_ptr
+  );
   assign u3_turn = u3_ptr == next_ptr_q && can_load;
   assign u3_usable = !u3_data_bad && u3_skip == ahead_spilled(
       u3_ptr, u3_start_pc, f5_valid, f5_ptr, f5_spill, spill_valid, spill_ptr, ahead_seq_pc
@@ -125,12 +128,15 @@ module lvf_fetch_merge
   // F3 waits neither for the choice between the copies nor for the kills
   assign f4_leave = f4_valid && f4_ptr == next_ptr_q && can_load;
 
-  // Step to the next block as one enters F5
+  // Step to the next block as one enters F5. A block may have entered behind an IFU redirect
+  // before it acts, so the redirect sets the pointer back to the entry after its own.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       next_ptr_q <= '0;
     end else if (be_flush) begin
       next_ptr_q <= ftq_ptr_inc(flush_ptr);
+    end else if (ifu_redirect) begin
+      next_ptr_q <= ftq_ptr_inc(redirect_ptr);
     end else if (f5_load) begin
       next_ptr_q <= ftq_ptr_inc(next_ptr_q);
     end

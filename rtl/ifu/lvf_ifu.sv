@@ -21,30 +21,20 @@ module lvf_ifu
     output lvf_pkg::uop_events_t  uop_events
 );
 
-  // Split of a direct target into the bits summed and the bits selected
-  localparam int unsigned LOW_W = TARGET_OFFSET_W;
-  localparam int unsigned HIGH_W = VADDR_W - TARGET_OFFSET_W;
-
   // Redirects and kills of this cycle
-  logic     be_flush;
-  logic     be_fetch;
-  logic     override;
-  logic     f5_done;
-  logic     complete;
-  logic     ifu_redirect;
+  logic                              be_flush;
+  logic                              be_fetch;
+  logic                              override;
+  logic                              f5_done;
+  logic                              complete;
+  logic                              ifu_redirect;
 
   // Merge of the two paths into F5
-  logic     f5_load;
-  logic     f5_capture;
-  logic     u3_take;
-  logic     u3_pick;
-  ftq_ptr_t next_ptr;
-
-  function automatic logic killed(ftq_ptr_t ptr, logic be_flush_now, logic ifu_redirect_now,
-                                  ftq_ptr_t ifu_ptr, logic override_now, ftq_ptr_t override_ptr);
-    return be_flush_now || (ifu_redirect_now && ftq_younger(ptr, ifu_ptr)) ||
-        (override_now && ftq_younger(ptr, override_ptr));
-  endfunction
+  logic                              f5_load;
+  logic                              f5_capture;
+  logic                              u3_take;
+  logic                              u3_pick;
+  ftq_ptr_t                          next_ptr;
 
   // -------------------------------------------------------------------------
   // Stage registers
@@ -58,26 +48,6 @@ module lvf_ifu
   ftq_ptr_t                          fault_ptr;
   vaddr_t                            fault_vaddr;
   exc_cause_e                        fault_cause;
-
-  // F3
-  logic                              f3_valid;
-  ftq_ptr_t                          f3_ptr;
-  vaddr_t                            f3_vaddr;
-  logic          [  WINDOW_BITS-1:0] f3_data;
-  logic          [              1:0] f3_exc_valid;
-  exc_cause_e    [              1:0] f3_exc_cause;
-  logic                              f3_fault_block;
-  logic                              f3_global;
-
-  // F4
-  logic                              f4_valid;
-  block_info_t                       f4_block;
-  parcel_t       [BLOCK_PARCELS-1:0] f4_parcels;
-  parcel_info_t  [BLOCK_PARCELS-1:0] f4_info;
-  logic          [BLOCK_PARCELS-1:0] f4_start_plain;
-  logic          [BLOCK_PARCELS-1:0] f4_start_skip;
-  logic          [       HIGH_W-1:0] f4_high_inc;
-  logic          [       HIGH_W-1:0] f4_high_dec;
 
   // F5
   logic                              f5_valid;
@@ -94,6 +64,18 @@ module lvf_ifu
   logic                              f5_fresh;
   logic                              f5_from_uop;
   logic                              early_sent;
+
+  // Writeback register
+  logic                              wb_valid_q;
+  logic                              wb_redirect_q;
+  ftq_ptr_t                          wb_ptr_q;
+  pd_block_t                         wb_pd_q;
+  logic          [BLOCK_PARCELS-1:0] wb_op_valid_q;
+  ifu_redirect_e                     wb_reason_q;
+  offset_t                           wb_offset_q;
+  logic                              wb_taken_q;
+  vaddr_t                            wb_target_q;
+  logic                              wb_false_hit_q;
 
   // Spill bit of the last block that left F5, kept with its FTQ pointer
   logic                              spill_valid;
@@ -143,12 +125,14 @@ module lvf_ifu
   logic override_f4;
   logic pred_final;
 
-  assign be_flush     = ftq.flush.valid && ftq.flush.backend;
+  // Take backend alone as a back-end flush. The FTQ raises it only with valid, and valid also
+  // carries the late overrides from the BPU, which then stay off the fetch address.
+  assign be_flush     = ftq.flush.backend;
   assign be_fetch     = be_flush && ftq.flush.refetch;
+  assign ifu_redirect = rst_n && wb_valid_q && wb_redirect_q && !be_flush;
   assign pred_final   = f5_final || (f5_fresh && ftq.chk_final);
-  assign f5_done      = f5_valid && f5_written && pred_final && ibuf.enq_ready;
+  assign f5_done      = f5_valid && f5_written && pred_final && ibuf.enq_ready && !ifu_redirect;
   assign complete     = f5_done && !be_flush;
-  assign ifu_redirect = complete && check_redirect;
   assign override     = ftq.flush.valid && !ftq.flush.backend && !ifu_redirect;
   assign override_f5  = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == f5_block.ptr;
   assign override_f4  = ftq.flush.valid && !ftq.flush.backend && ftq.flush.ptr == next_ptr;
@@ -158,30 +142,54 @@ module lvf_ifu
   logic s3_f5;
   logic s3_f4;
 
-  assign s3_f5            = s3_valid && s3_ptr == f5_block.ptr;
-  assign s3_f4            = s3_valid && s3_ptr == next_ptr;
+  assign s3_f5 = s3_valid && s3_ptr == f5_block.ptr;
+  assign s3_f4 = s3_valid && s3_ptr == next_ptr;
 
-  // Writeback
-  assign ftq.wb_valid     = rst_n && f5_done;
-  assign ftq.wb_ptr       = f5_block.ptr;
-  assign ftq.wb_pd        = check_pd;
-  assign ftq.wb_op_valid  = check_op_valid;
-  assign ftq.wb_redirect  = rst_n && f5_done && check_redirect;
-  assign ftq.wb_reason    = check_reason;
-  assign ftq.wb_offset    = check_offset;
-  assign ftq.wb_taken     = check_taken;
-  assign ftq.wb_target    = check_target;
-  assign ftq.wb_false_hit = check_false_hit;
+  // Register the writeback at the end of the check stage. Its IFU redirect acts in the next
+  // cycle, in the FTQ and here alike, so nothing that leaves the IFU waits for the check.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wb_valid_q    <= 1'b0;
+      wb_redirect_q <= 1'b0;
+    end else begin
+      wb_valid_q    <= complete;
+      wb_redirect_q <= complete && check_redirect;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (complete) begin
+      wb_ptr_q       <= f5_block.ptr;
+      wb_pd_q        <= check_pd;
+      wb_op_valid_q  <= check_op_valid;
+      wb_reason_q    <= check_reason;
+      wb_offset_q    <= check_offset;
+      wb_taken_q     <= check_taken;
+      wb_target_q    <= check_target;
+      wb_false_hit_q <= check_false_hit;
+    end
+  end
+
+  assign ftq.wb_valid     = rst_n && wb_valid_q;
+  assign ftq.wb_ptr       = wb_ptr_q;
+  assign ftq.wb_pd        = wb_pd_q;
+  assign ftq.wb_op_valid  = wb_op_valid_q;
+  assign ftq.wb_redirect  = rst_n && wb_redirect_q;
+  assign ftq.wb_reason    = wb_reason_q;
+  assign ftq.wb_offset    = wb_offset_q;
+  assign ftq.wb_taken     = wb_taken_q;
+  assign ftq.wb_target    = wb_target_q;
+  assign ftq.wb_false_hit = wb_false_hit_q;
 
   // Release the first op of a micro-op hit early, when it belongs to the block whatever the
   // final prediction says and the block will complete before the op can be taken
   logic early_release;
 
   assign early_release = f5_valid && f5_from_uop && !f5_final && !early_sent && f5_written &&
-      !f5_skip && f5_lane_count != '0 && ibuf.empty && !be_flush && !f5_done;
+      !f5_skip && f5_lane_count != '0 && ibuf.empty && !be_flush && !ifu_redirect && !f5_done;
 
   always_ff @(posedge clk) begin
-    if (!rst_n || be_flush || f5_done || f5_load) begin
+    if (!rst_n || be_flush || ifu_redirect || f5_done || f5_load) begin
       early_sent <= 1'b0;
     end else if (early_release) begin
       early_sent <= 1'b1;
@@ -202,97 +210,75 @@ module lvf_ifu
     end
   end
 
-  assign ibuf.dlv_hold = dlv_hold_q;
+  assign ibuf.dlv_hold  = dlv_hold_q;
 
-  // Enqueue the kept ops. The buffer takes every lane and the mask only counts them, so the
-  // late check result reaches nothing wide. After an early release the lanes move down by one.
-  logic   [IFU_OPS_MAX-1:0] keep_mask;
-  fe_op_t [IFU_OPS_MAX-1:0] lane_ops;
-
-  always_comb begin
-    for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      keep_mask[i] = LANE_COUNT_W'(i) < f5_lane_count && keep_parcels[f5_lanes[i].offset];
-    end
-  end
-
+  // Enqueue the kept ops
   assign ibuf.enq_valid = rst_n && (f5_done || early_release);
 
-  always_comb begin
-    if (early_release) begin
-      ibuf.enq_mask = IFU_OPS_MAX'(1);
-    end else if (early_sent) begin
-      ibuf.enq_mask = keep_mask >> 1;
-    end else begin
-      ibuf.enq_mask = keep_mask;
-    end
-    for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      ibuf.enq_ops[i] = (early_sent && i < IFU_OPS_MAX - 1) ? lane_ops[(i+1)%IFU_OPS_MAX] :
-          lane_ops[i];
-    end
-  end
-
-  always_comb begin
-    for (int i = 0; i < IFU_OPS_MAX; i++) begin
-      logic   [5:0] low;
-      fe_op_t       op;
-      low = {1'b0, f5_block.start_pc[5:1]} + 6'(f5_lanes[i].offset);
-
-      op.pc = f5_block.start_pc;
-      op.pc[5:1] = low[4:0];
-      if (low[5]) begin
-        op.pc[VADDR_W-1:6] = f5_block.upper_inc;
-      end
-      op.inst             = f5_lanes[i].inst;
-      op.raw              = f5_lanes[i].raw;
-      op.is_rvc           = f5_lanes[i].is_rvc;
-      op.fusion           = f5_lanes[i].fusion;
-      op.inst2            = f5_lanes[i].inst2;
-      op.raw2             = f5_lanes[i].raw2;
-      op.is_rvc2          = f5_lanes[i].is_rvc2;
-      op.ftq_ptr          = f5_block.ptr;
-      op.ftq_offset       = f5_lanes[i].offset;
-      op.exc_valid        = f5_lanes[i].exc_valid;
-      op.exc_cause        = f5_lanes[i].exc_cause;
-      op.exc_second_half  = f5_lanes[i].exc_second_half;
-      op.pc_from_redirect = f5_block.fault_block;
-      lane_ops[i]         = op;
-    end
-  end
-
-  // -------------------------------------------------------------------------
-  // Stage movement
-  // -------------------------------------------------------------------------
-
-  logic f4_free;
-  logic f3_free;
-  logic f4_killed;
-  logic f3_killed;
-  logic f4_dead;
-  logic f4_leave;
-  logic f3_dead;
-  logic f4_move;
-  logic f3_move;
-  logic fault_load;
-  logic resp_killed;
-  logic resp_take;
-
-  assign f4_killed = killed(
-      f4_block.ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
-  );
-  assign f3_killed = killed(f3_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr);
-  assign resp_killed = killed(
-      mem.resp_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr
+  lvf_ifu_enqueue u_enqueue (
+      .block        (f5_block),
+      .lanes        (f5_lanes),
+      .lane_count   (f5_lane_count),
+      .keep_parcels (keep_parcels),
+      .early_release(early_release),
+      .early_sent   (early_sent),
+      .enq_mask     (ibuf.enq_mask),
+      .enq_ops      (ibuf.enq_ops)
   );
 
-  // A copy that the other path already served is dropped at once
-  assign f3_dead = f3_valid && ftq_younger(next_ptr, f3_ptr);
-  assign f4_free = !f4_valid || f4_dead || f4_leave;
-  assign f3_free = !f3_valid || f3_dead || f4_free;
-  assign f3_move = f3_valid && f4_free && !f3_killed && !f3_dead;
+  // -------------------------------------------------------------------------
+  // F3 and F4: predecode, fusion and placement
+  // -------------------------------------------------------------------------
 
-  assign fault_load = fault_valid && f3_free && !be_flush;
-  assign mem.resp_ready = rst_n && f3_free && !fault_valid;
-  assign resp_take = mem.resp_valid && mem.resp_ready && !resp_killed;
+  logic                            f4_valid;
+  logic                            f4_killed;
+  logic                            f4_dead;
+  logic                            f4_leave;
+  logic                            f4_move;
+  logic                            f4_skip;
+  block_info_t                     f4_block;
+  lane_op_t    [  IFU_OPS_MAX-1:0] f4_lanes;
+  logic        [ LANE_COUNT_W-1:0] f4_lane_count;
+  parcel_chk_t [BLOCK_PARCELS-1:0] f4_chk;
+  vaddr_t      [BLOCK_PARCELS-1:0] f4_target;
+  logic                            fault_load;
+  logic                            resp_take;
+
+  lvf_ifu_decode u_decode (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .fusion        (cfg.fusion),
+      .be_flush      (be_flush),
+      .ifu_redirect  (ifu_redirect),
+      .redirect_ptr  (wb_ptr_q),
+      .override      (override),
+      .override_ptr  (ftq.flush.ptr),
+      .fault_valid   (fault_valid),
+      .fault_ptr     (fault_ptr),
+      .fault_vaddr   (fault_vaddr),
+      .fault_cause   (fault_cause),
+      .fault_load    (fault_load),
+      .resp_valid    (mem.resp_valid),
+      .resp_ready    (mem.resp_ready),
+      .resp_ptr      (mem.resp_ptr),
+      .resp_vaddr    (mem.resp_vaddr),
+      .resp_data     (mem.resp_data),
+      .resp_exc_valid(mem.resp_exc_valid),
+      .resp_exc_cause(mem.resp_exc_cause),
+      .resp_global   (mem.resp_global),
+      .resp_take     (resp_take),
+      .next_ptr      (next_ptr),
+      .f4_dead       (f4_dead),
+      .f4_leave      (f4_leave),
+      .f4_skip       (f4_skip),
+      .f4_valid      (f4_valid),
+      .f4_killed     (f4_killed),
+      .f4_block      (f4_block),
+      .f4_lanes      (f4_lanes),
+      .f4_lane_count (f4_lane_count),
+      .f4_chk        (f4_chk),
+      .f4_target     (f4_target)
+  );
 
   // -------------------------------------------------------------------------
   // F0: block selection
@@ -305,44 +291,29 @@ module lvf_ifu
   logic     take_ftq;
   logic     lookup_ready;
   logic     uop_hold;
-  logic     late_lookup;
-  logic     late_live;
 
-  // Look up the fetch of an IFU redirect in the next cycle from the held fetch registers,
-  // which keeps its late target off the tag SRAM address. F0 sends nothing in that cycle, so
-  // the lookups stay in request order.
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      late_lookup <= 1'b0;
-    end else begin
-      late_lookup <= ifu_redirect && mem.req_ready && cfg.uop_cache;
-    end
-  end
-
-  // Hold a request while U1 cannot take its lookup, or while the late lookup takes U0. A
-  // back-end flush empties U1, so its fetch never waits.
-  assign uop_hold     = cfg.uop_cache && (!lookup_ready || late_lookup);
+  // Hold a request while U1 cannot take its lookup. A back-end flush empties U1, so its fetch
+  // never waits.
+  assign uop_hold     = cfg.uop_cache && !lookup_ready;
 
   assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
-  assign ifu_next_ptr = ftq_ptr_inc(f5_block.ptr);
+  assign ifu_next_ptr = ftq_ptr_inc(wb_ptr_q);
   assign req_stale    = override && ftq_younger(ftq.req_ptr, ftq.flush.ptr);
   assign pend_killed  = override && ftq_younger(pend_ptr, ftq.flush.ptr);
-  assign late_live    = late_lookup && cfg.uop_cache && !be_flush && !pend_killed;
   assign take_ftq     = !be_flush && !ifu_redirect && !pend_valid && !req_stale;
 
   always_comb begin
     mem.req_valid = 1'b0;
     mem.req_ptr   = ftq.req_ptr;
     mem.req_vaddr = ftq.req_start_pc;
-    // An IFU redirect never meets a back-end flush, so its late target takes the last mux
-    if (ifu_redirect) begin
-      mem.req_valid = 1'b1;
-      mem.req_ptr   = ifu_next_ptr;
-      mem.req_vaddr = check_target;
-    end else if (be_flush) begin
+    if (be_flush) begin
       mem.req_valid = be_fetch && !ftq.flush.target_fault;
       mem.req_ptr   = be_next_ptr;
       mem.req_vaddr = ftq.flush.target;
+    end else if (ifu_redirect) begin
+      mem.req_valid = !uop_hold;
+      mem.req_ptr   = ifu_next_ptr;
+      mem.req_vaddr = wb_target_q;
     end else if (pend_valid) begin
       mem.req_valid = !pend_killed && !uop_hold;
       mem.req_ptr   = pend_ptr;
@@ -360,7 +331,7 @@ module lvf_ifu
   // Kill requests that the memory side still holds
   assign mem.kill_all   = rst_n && be_flush;
   assign mem.kill_valid = rst_n && !be_flush && (ifu_redirect || override);
-  assign mem.kill_ptr   = ifu_redirect ? f5_block.ptr : ftq.flush.ptr;
+  assign mem.kill_ptr   = ifu_redirect ? wb_ptr_q : ftq.flush.ptr;
 
   // Hold a redirect fetch that the memory side could not take
   always_ff @(posedge clk) begin
@@ -369,7 +340,7 @@ module lvf_ifu
     end else if (be_flush) begin
       pend_valid <= be_fetch && !ftq.flush.target_fault && !mem.req_ready;
     end else if (ifu_redirect) begin
-      pend_valid <= !mem.req_ready;
+      pend_valid <= !mem.req_ready || uop_hold;
     end else if (pend_valid && ((mem.req_ready && !uop_hold) || pend_killed)) begin
       pend_valid <= 1'b0;
     end
@@ -381,7 +352,7 @@ module lvf_ifu
       pend_vaddr <= ftq.flush.target;
     end else if (ifu_redirect) begin
       pend_ptr   <= ifu_next_ptr;
-      pend_vaddr <= check_target;
+      pend_vaddr <= wb_target_q;
     end
   end
 
@@ -405,159 +376,24 @@ module lvf_ifu
   end
 
   // -------------------------------------------------------------------------
-  // F3: predecode
-  // -------------------------------------------------------------------------
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      f3_valid <= 1'b0;
-    end else if (fault_load || resp_take) begin
-      f3_valid <= 1'b1;
-    end else if (f3_move || f3_killed || f3_dead) begin
-      f3_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (fault_load) begin
-      f3_ptr         <= fault_ptr;
-      f3_vaddr       <= fault_vaddr;
-      f3_data        <= '0;
-      f3_exc_valid   <= 2'b11;
-      f3_exc_cause   <= {fault_cause, fault_cause};
-      f3_fault_block <= 1'b1;
-      f3_global      <= 1'b0;
-    end else if (resp_take) begin
-      f3_ptr         <= mem.resp_ptr;
-      f3_vaddr       <= mem.resp_vaddr;
-      f3_data        <= mem.resp_data;
-      f3_exc_valid   <= mem.resp_exc_valid;
-      f3_exc_cause   <= mem.resp_exc_cause;
-      f3_fault_block <= 1'b0;
-      f3_global      <= mem.resp_global;
-    end
-  end
-
-  parcel_t      [BLOCK_PARCELS-1:0] f3_parcels;
-  parcel_info_t [BLOCK_PARCELS-1:0] f3_info;
-  logic         [BLOCK_PARCELS-1:0] f3_start_plain;
-  logic         [BLOCK_PARCELS-1:0] f3_start_skip;
-
-  lvf_predecode u_predecode (
-      .data       (f3_data),
-      .page_offset(f3_vaddr[11:1]),
-      .exc_valid  (f3_exc_valid),
-      .exc_cause  (f3_exc_cause),
-      .parcels    (f3_parcels),
-      .info       (f3_info),
-      .start_plain(f3_start_plain),
-      .start_skip (f3_start_skip)
-  );
-
-  // Prepare the upper bits of the start plus and minus one for the targets
-  pc_upper_t              f3_upper_inc;
-  logic      [HIGH_W-1:0] f3_high_inc;
-  logic      [HIGH_W-1:0] f3_high_dec;
-  logic                   f3_fill_ok;
-
-  assign f3_upper_inc = f3_vaddr[VADDR_W-1:6] + pc_upper_t'(1);
-  assign f3_high_inc  = f3_vaddr[VADDR_W-1:LOW_W] + HIGH_W'(1);
-  assign f3_high_dec  = f3_vaddr[VADDR_W-1:LOW_W] - HIGH_W'(1);
-
-  // Keep windows with an exception or a page crossing out of the micro-op cache
-  assign f3_fill_ok   = !f3_fault_block && f3_exc_valid == '0 && !(&f3_vaddr[11:5]);
-
-  // -------------------------------------------------------------------------
-  // F4: fusion and placement
-  // -------------------------------------------------------------------------
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      f4_valid <= 1'b0;
-    end else if (f3_move) begin
-      f4_valid <= 1'b1;
-    end else if (f4_leave || f4_killed || f4_dead) begin
-      f4_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (f3_move) begin
-      f4_block.ptr         <= f3_ptr;
-      f4_block.start_pc    <= f3_vaddr;
-      f4_block.upper_inc   <= f3_upper_inc;
-      f4_block.fault_block <= f3_fault_block;
-      f4_block.global_page <= f3_global;
-      f4_block.fill_ok     <= f3_fill_ok;
-      f4_parcels           <= f3_parcels;
-      f4_info              <= f3_info;
-      f4_start_plain       <= f3_start_plain;
-      f4_start_skip        <= f3_start_skip;
-      f4_high_inc          <= f3_high_inc;
-      f4_high_dec          <= f3_high_dec;
-    end
-  end
-
-  // The merge skips the first parcel when the block ahead spilled into it
-  logic                            f4_skip;
-
-  lane_op_t    [  IFU_OPS_MAX-1:0] f4_lanes;
-  logic        [ LANE_COUNT_W-1:0] f4_lane_count;
-  parcel_chk_t [BLOCK_PARCELS-1:0] f4_chk;
-
-  lvf_fusion u_fusion (
-      .enable     (cfg.fusion),
-      .skip       (f4_skip),
-      .parcels    (f4_parcels),
-      .info       (f4_info),
-      .start_plain(f4_start_plain),
-      .start_skip (f4_start_skip),
-      .lanes      (f4_lanes),
-      .lane_count (f4_lane_count),
-      .chk        (f4_chk)
-  );
-
-  // Direct targets at every parcel. Each adds only the low bits of the block start, and picks
-  // its upper bits from the start's upper bits, plus one or minus one, prepared in F3.
-  logic   [   HIGH_W-1:0] start_high;
-  vaddr_t [BLOCK_PARCELS-1:0] f4_target;
-
-  assign start_high = f4_block.start_pc[VADDR_W-1:LOW_W];
-
-  always_comb begin
-    for (int p = 0; p < BLOCK_PARCELS; p++) begin
-      logic [LOW_W:0] low_sum;
-      logic           negative;
-      low_sum = {1'b0, f4_block.start_pc[LOW_W-1:0]} + {1'b0, f4_info[p].target_offset};
-      negative = f4_info[p].target_offset[LOW_W-1];
-      f4_target[p][LOW_W-1:0] = low_sum[LOW_W-1:0];
-      if (low_sum[LOW_W] && !negative) begin
-        f4_target[p][VADDR_W-1:LOW_W] = f4_high_inc;
-      end else if (!low_sum[LOW_W] && negative) begin
-        f4_target[p][VADDR_W-1:LOW_W] = f4_high_dec;
-      end else begin
-        f4_target[p][VADDR_W-1:LOW_W] = start_high;
-      end
-    end
-  end
-
-  // -------------------------------------------------------------------------
   // Micro-op path: lookup beside the window request, U3 view and merge
   // -------------------------------------------------------------------------
 
-  // The fetch of an IFU redirect is looked up in the next cycle
+  // Look up every request beside its fetch
   logic     lookup_valid;
   ftq_ptr_t lookup_ptr;
   vaddr_t   lookup_vaddr;
 
-  assign lookup_valid = late_live ||
-      (mem.req_valid && mem.req_ready && cfg.uop_cache && !ifu_redirect);
+  assign lookup_valid = mem.req_valid && mem.req_ready && cfg.uop_cache;
 
   always_comb begin
     if (be_flush) begin
       lookup_ptr   = be_next_ptr;
       lookup_vaddr = ftq.flush.target;
-    end else if (pend_valid || late_lookup) begin
+    end else if (ifu_redirect) begin
+      lookup_ptr   = ifu_next_ptr;
+      lookup_vaddr = wb_target_q;
+    end else if (pend_valid) begin
       lookup_ptr   = pend_ptr;
       lookup_vaddr = pend_vaddr;
     end else begin
@@ -644,7 +480,9 @@ module lvf_ifu
   // block that a kill removes is not reported, because a new request of its entry may follow.
   logic u3_killed;
 
-  assign u3_killed = killed(u3_ptr, be_flush, ifu_redirect, f5_block.ptr, override, ftq.flush.ptr);
+  assign u3_killed = entry_killed(
+      u3_ptr, be_flush, ifu_redirect, wb_ptr_q, override, ftq.flush.ptr
+  );
   assign mem.uop_valid = rst_n && u3_valid && u3_decide && !u3_killed;
   assign mem.uop_ptr = u3_ptr;
   assign mem.uop_hit = u3_take;
@@ -655,6 +493,7 @@ module lvf_ifu
       .be_flush    (be_flush),
       .flush_ptr   (ftq.flush.ptr),
       .ifu_redirect(ifu_redirect),
+      .redirect_ptr(wb_ptr_q),
       .override    (override),
       .override_ptr(ftq.flush.ptr),
       .f5_valid    (f5_valid),
@@ -730,21 +569,36 @@ module lvf_ifu
   // F5 registers
   // -------------------------------------------------------------------------
 
+  // Load the valid bit as a block enters. Both candidates carry next_ptr, so the kills of the
+  // entering block are those of next_ptr, which meet the late override only at the last gate.
+  logic entry_killed_now;
+
+  assign entry_killed_now = entry_killed(
+      next_ptr, be_flush, ifu_redirect, wb_ptr_q, override, ftq.flush.ptr
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      f5_valid    <= 1'b0;
+      f5_valid <= 1'b0;
+    end else begin
+      f5_valid <= (f5_capture && !entry_killed_now) ||
+          (f5_valid && !f5_done && !be_flush && !ifu_redirect);
+    end
+  end
+
+  // Load the flags with the capture, which waits for no kill. A killed block leaves F5 empty,
+  // and nothing reads the flags of an empty F5.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
       f5_written  <= 1'b0;
       f5_final    <= 1'b0;
       f5_fresh    <= 1'b0;
       f5_from_uop <= 1'b0;
-    end else if (f5_load) begin
-      f5_valid    <= 1'b1;
+    end else if (f5_capture) begin
       f5_written  <= ftq.chk_written;
       f5_final    <= ftq.chk_final;
       f5_fresh    <= !override_f4 || s3_f4;
-      f5_from_uop <= u3_take;
-    end else if (f5_done || be_flush) begin
-      f5_valid <= 1'b0;
+      f5_from_uop <= u3_pick;
     end else if (f5_valid && !f5_final) begin
       f5_written <= ftq.chk_written;
       f5_final   <= ftq.chk_final;
@@ -761,8 +615,6 @@ module lvf_ifu
       f5_target     <= u3_target;
       f5_lanes      <= u3_lanes;
       f5_lane_count <= u3_lane_count;
-      f5_pred       <= s3_f4 ? s3_pred : ftq.chk_pred;
-      f5_ras_top    <= ftq.chk_ras_top;
     end else if (f5_capture) begin
       f5_block      <= f4_block;
       f5_skip       <= f4_skip;
@@ -770,13 +622,28 @@ module lvf_ifu
       f5_target     <= f4_target;
       f5_lanes      <= f4_lanes;
       f5_lane_count <= f4_lane_count;
-      f5_pred       <= s3_f4 ? s3_pred : ftq.chk_pred;
-      f5_ras_top    <= ftq.chk_ras_top;
-    end else begin
-      if (f5_valid && !f5_final) begin
-        f5_pred    <= s3_f5 ? s3_pred : ftq.chk_pred;
-        f5_ras_top <= ftq.chk_ras_top;
-      end
+    end
+  end
+
+  // Read the prediction of the entering block, or of the F5 block until it is final. The s3
+  // result arrives late from the BPU, so it takes the last mux in front of the register.
+  logic pred_read;
+  logic pred_from_s3;
+
+  assign pred_read    = f5_capture || (f5_valid && !f5_final);
+  assign pred_from_s3 = pred_read && (f5_capture ? s3_f4 : s3_f5);
+
+  always_ff @(posedge clk) begin
+    if (pred_from_s3) begin
+      f5_pred <= s3_pred;
+    end else if (pred_read) begin
+      f5_pred <= ftq.chk_pred;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pred_read) begin
+      f5_ras_top <= ftq.chk_ras_top;
     end
   end
 

@@ -90,4 +90,12 @@ package lvf_ifu_pkg;
     end
   endfunction
 
+  // Return whether a kill of this cycle removes the block of an entry
+  function automatic logic entry_killed(ftq_ptr_t ptr, logic be_flush, logic ifu_redirect,
+                                        ftq_ptr_t redirect_ptr, logic override,
+                                        ftq_ptr_t override_ptr);
+    return be_flush || (ifu_redirect && ftq_younger(ptr, redirect_ptr)) ||
+        (override && ftq_younger(ptr, override_ptr));
+  endfunction
+
 endpackage
