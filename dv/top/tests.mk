@@ -214,3 +214,13 @@ $$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
 endef
 $(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=any +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
+
+# The same jump chain with a probe bound to the block, which follows every IFU
+# redirect from the check stage's decision to the BPU's restart and to the
+# target's first op at the delivery port, on both fetch paths
+define lvf_top_probe_test_rules
+$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/ifu_redirect_probe.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+endef
+$(eval $(call lvf_top_probe_test_rules,top_ifu_redirect_timing,hold_chain,1,))
+$(eval $(call lvf_top_probe_test_rules,top_ifu_redirect_timing_cache_path,hold_chain,1,+ctrl=3FE))

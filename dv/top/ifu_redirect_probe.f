@@ -1,0 +1,1 @@
+dv/top/lvf_tb_ifu_redirect.sv
