@@ -24,7 +24,8 @@ neighbour is also a concurrent assertion in simulation.
        per kill, flush fields, handshakes
      - 5: a consume only with ``head_valid``, writebacks only of sent
        entries, in order and once per allocation, back-end redirects in
-       [``commit_ptr``, ``ifu_wb_ptr``), s2 and s3 results for live entries
+       [``commit_ptr``, ``ifu_wb_ptr``) or at ``ifu_wb_ptr`` with its
+       writeback, s2 and s3 results for live entries
    * - ``ftq_progress``
      - ``lvf_ftq``, 8 entries
      - ``abc pdr``, unbounded

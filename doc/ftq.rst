@@ -90,11 +90,19 @@ The check stage drives ``chk_ptr`` and reads, from flops, ``chk_pred``,
 [``commit_ptr``, ``bpu_ptr``)) and ``chk_final`` (written, and s3 or a
 redirect has written the entry).
 
-A writeback (``wb_valid``) is accepted when ``wb_ptr`` is in [``commit_ptr``,
-``ifu_ptr``) and no back-end redirect or override of the cycle kills it. It
-stores ``wb_pd``, marks the offsets in ``wb_op_valid`` valid and the others
-empty, records ``wb_false_hit`` and moves ``ifu_wb_ptr`` to ``wb_ptr + 1``.
-With ``wb_redirect`` it is an IFU redirect.
+The IFU drives the writeback from a register, in the cycle after its check
+stage completes the block. A writeback (``wb_valid``) is accepted when
+``wb_ptr`` is in [``commit_ptr``, ``ifu_ptr``) and no back-end redirect of an
+older entry or override of the cycle kills it. It stores ``wb_pd``, marks the
+offsets in ``wb_op_valid`` valid and the others empty, records
+``wb_false_hit`` and moves ``ifu_wb_ptr`` to ``wb_ptr + 1``. With
+``wb_redirect`` it is an IFU redirect.
+
+An op that the IFU released early can reach the back end in the cycle before
+the writeback, so commit lanes and a back-end redirect may name the entry in
+the writeback cycle. The lanes then mark their offsets committed, and a
+back-end redirect of the entry takes the writeback first and truncates the
+offsets it wrote, with ``wb_pd`` in place of the stored predecode results.
 
 Commit
 ~~~~~~
@@ -144,10 +152,11 @@ Redirects
 ---------
 
 For a back-end redirect at (``i``, ``o``) or an IFU redirect at ``wb_offset``,
-the FTQ in cycle 0 raises ``bpu.kill``, takes ``o + 2`` as the resolved offset
-of a mispredict on a fused jump (``pd.fused_jump[o]``, ``o`` at most 13),
-updates the entry, moves ``bpu_ptr``, ``pf_ptr``, ``ifu_ptr`` and
-``ifu_wb_ptr`` to the next entry and sets ``early_sent``.
+cycle 0 being the writeback cycle for the latter, the FTQ in cycle 0 raises
+``bpu.kill``, takes ``o + 2`` as the resolved offset of a mispredict on a
+fused jump (``pd.fused_jump[o]``, ``o`` at most 13), updates the entry, moves
+``bpu_ptr``, ``pf_ptr``, ``ifu_ptr`` and ``ifu_wb_ptr`` to the next entry and
+sets ``early_sent``.
 
 ============== ============== ====================== ====================== ============= ==========
 Redirect       Offsets kept   ``taken``,             ``fall_through``       ``next_pc``   Mispredict
@@ -186,8 +195,8 @@ Priority in one cycle
 ========================================== ==========================================================
 Events                                     Outcome
 ========================================== ==========================================================
-back-end redirect ``i``, writeback ``j``   accepted without its redirect when ``j`` is older, else
-                                           dropped
+back-end redirect ``i``, writeback ``j``   accepted without its redirect when ``j`` is older than
+                                           ``i`` or equal, else dropped
 override ``k``, writeback ``j``            ``j`` younger than ``k``: dropped. Otherwise accepted, and
                                            its redirect beats the override.
 redirect, s2 or s3 results                 Overrides and results for younger entries are dropped. One
@@ -200,7 +209,8 @@ redirect or override, request              Pointers take the redirect value. A r
 redirect, commit lanes                     All take effect, truncation wins on a shared offset
 ========================================== ==========================================================
 
-A back-end redirect must name an entry in [``commit_ptr``, ``ifu_wb_ptr``).
+A back-end redirect must name an entry in [``commit_ptr``, ``ifu_wb_ptr``), or
+the entry at ``ifu_wb_ptr`` in the cycle of its writeback.
 One that names an entry that is not live is ignored, with any IFU redirect of
 its cycle.
 

@@ -39,15 +39,21 @@ Stage    Cycle  Module                             Work
 ======== ====== ================================== ======================================================
 F0       0      ``lvf_ifu``                        select the block, send ``mem.req_*``
 F1, F2   1, 2   memory side                        response in F2 on a hit
-F3       3      ``lvf_predecode``,                 predecode, expansion, line exceptions, fusible pairs
+F3       3      ``lvf_ifu_decode``,                predecode, expansion, line exceptions, fusible pairs
+                ``lvf_predecode``,
                 ``lvf_rvc_expand``
-F4       4      ``lvf_fusion``                     choose the chain, fuse, place ops in lanes 0 to 15,
-                                                   add direct targets
-F5       5      ``lvf_ifu_check``,                 check, write back, IFU redirect, enqueue
+F4       4      ``lvf_ifu_decode``,                choose the chain, fuse, place ops in lanes 0 to 15,
+                ``lvf_fusion``                     add direct targets
+F5       5      ``lvf_ifu_check``,                 check, enqueue, register the writeback
+                ``lvf_ifu_enqueue``,
                 ``lvf_fetch_merge``
+W        6      ``lvf_ifu``                        writeback to the FTQ, IFU redirect
 ======== ====== ================================== ======================================================
 
 With an empty buffer, the first op can reach the delivery port in cycle 6.
+The writeback leaves F5 through a register, so the FTQ takes it in the cycle
+after the block completes, and an IFU redirect acts in that cycle in the IFU
+and in the FTQ alike. No output of the IFU waits for the check.
 ``mem.resp_ready`` is low while F3 is full. A block in F3 or F4 older than
 ``next_ptr`` was served by the micro-op cache and is dropped at once.
 
@@ -61,8 +67,9 @@ Source                                   Request
 ======================================== ==========================================================
 back-end flush (``backend``)             entry ``flush.ptr + 1`` at ``flush.target`` when
                                          ``refetch`` is set and ``target_fault`` clear
-IFU redirect of entry ``j``              entry ``j + 1`` at the target
-held redirect                            the entry and address that ``mem.req_ready`` refused
+IFU redirect of entry ``j``              entry ``j + 1`` at the registered target
+held redirect                            the entry and address that ``mem.req_ready`` or a full
+                                         lookup skid register refused
 FTQ request (``ftq.req_valid``)          ``req_ptr`` at ``req_start_pc``
 ======================================== ==========================================================
 
@@ -78,8 +85,8 @@ Event                IFU stages                               Memory side       
 back-end flush       all, with U1 to U3, the skid register,   ``kill_all``                       emptied
                      the fill, the held redirect and the
                      spill bit
-IFU redirect ``j``   entries younger than ``j``, the spill    ``kill_ptr`` = ``j``               kept
-                     bit
+IFU redirect ``j``   entries younger than ``j``, the block    ``kill_ptr`` = ``j``               kept
+                     in F5 and the spill bit
 override             entries younger than ``flush.ptr``       ``kill_ptr`` = ``flush.ptr``       kept
 ==================== ======================================== ================================== ==========
 
@@ -87,6 +94,11 @@ A back-end flush drops a same-cycle IFU redirect, which drops a same-cycle
 override. A flush without ``backend`` is an override, and its ``refetch`` and
 ``target`` are ignored. A killed entry's response in the kill cycle is
 dropped.
+
+An IFU redirect acts one cycle after the check stage decides it. Blocks
+younger than ``j`` may move on in that cycle, as after any late kill. The
+redirect then kills every stage behind the writeback register, F5 included,
+and sets ``next_ptr`` back to ``j + 1``.
 
 Predecode
 ---------
@@ -144,13 +156,16 @@ and then ``next_ptr``, the only block that may enter F5. F5 registers
 ``chk_pred``, ``chk_written`` and ``chk_final`` every cycle until
 ``chk_final`` is 1. When ``s3_valid`` and ``s3_ptr`` name the F5 block, it
 registers ``s3_pred`` instead, which counts as read after every override of
-the entry.
+the entry. ``s3_pred`` reaches the register through one multiplexer, because
+it arrives late in the cycle from the BPU.
 
 A block completes when its registered ``chk_written`` is 1, its prediction is
-final and ``ibuf.enq_ready`` is high. The prediction is final when the
+final and ``ibuf.enq_ready`` is high, and no IFU redirect acts in the cycle.
+The prediction is final when the
 registered ``chk_final`` is 1, or ``chk_final`` is 1 now and no override has
-named the entry since the registered copy was read. Its ops leave F5 with its
-writeback unless released early.
+named the entry since the registered copy was read. Its ops leave F5 in the
+completion cycle unless released early, and its writeback is registered in
+that cycle unless a back-end flush arrives.
 
 The FTQ must not change a prediction after ``chk_final`` until a redirect, and
 must send an override flush with every s2 or s3 result that changes ``taken``,
@@ -185,6 +200,63 @@ offset. ``wb_op_valid`` marks the offsets of the enqueued ops, a fused op at
 its first offset. ``wb_pd`` holds the kept instructions' predecode results,
 with ``jal_valid``, ``jal_offset`` and ``jal_target`` set when the last one is
 a jal.
+
+IFU redirect timing
+~~~~~~~~~~~~~~~~~~~
+
+Cycle 0 is the cycle in which the check stage completes the block and decides
+the redirect. In cycle 1 the writeback register presents it to the FTQ, and
+the IFU kills the younger blocks and sends the target fetch with its micro-op
+lookup. The FTQ restarts the BPU in cycle 2. Before the writeback was
+registered, all of this happened in cycle 0 and the restart in cycle 1.
+
+The monitor ``lvf_tb_ifu_redirect`` follows every IFU redirect of a jump chain
+whose every jump is found by the check stage. It counts cycles from cycle 0 to
+the BPU restart for the redirected entry, and to the first cycle in which the
+target op of entry ``j + 1`` is valid at the delivery port. The earlier column
+comes from the same test run on the RTL before the writeback register.
+
+================================= ====================== ====================== =========================================
+Figure                            Before                 Now                    Make target
+================================= ====================== ====================== =========================================
+BPU restart                       cycle 1, every one of  cycle 2, every one of  ``make test-top_ifu_redirect_timing``
+                                  2,056 redirects        2,053 redirects
+first target op, cache hit        cycle 6 (525 of        cycle 7 (513 of        ``make test-top_ifu_redirect_timing``
+                                  2,054)                 2,051)
+first target op, cache hit,       cycle 6 (524 of        cycle 7 (575 of        ``make test-top_ifu_redirect_timing_cache_path``
+micro-op cache disabled           2,053)                 2,052)
+================================= ====================== ====================== =========================================
+
+The other redirects of the chain wait for line fills from the L2 model. A
+micro-op hit on an IFU redirect's target was not reached by this program, so
+its timing was not measured. Its lookup starts in cycle 1 both before and now.
+
+Timing at the unit boundaries
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every writeback field and the IFU redirect leave the IFU from flops, and the
+s3 prediction enters ``f5_pred`` through one multiplexer. The IFU takes
+``flush.backend`` alone as a back-end flush, so the late s2 and s3 overrides
+that ``flush.valid`` carries stay off the fetch and lookup address. The FTQ
+raises ``backend`` only with ``valid``, which ``a_backend_with_valid``
+asserts. ``make synth-kept`` reports the worst path of each boundary below,
+with the units kept as hierarchy.
+
+=========================================== ============ =================================================
+Boundary                                    Worst slack  Worst path
+=========================================== ============ =================================================
+IFU to FTQ                                  +383 ps      ``wb_ptr_q`` to the FTQ's fetch targets
+FTQ to IFU and micro-op cache               +145 ps      ``ifu_ptr`` to F4
+BPU to the F5 registers                     +609 ps      s3 to ``f5_fresh``
+BPU to the IFU by any way                   -265 ps      s2 through the FTQ's override flush to the
+                                                         micro-op cache's U1
+=========================================== ============ =================================================
+
+Before the writeback register, the worst IFU to FTQ path missed by 696 ps
+(``f5_pred`` through the check into the FTQ's restart register). The last row
+is a path that starts in the BPU and crosses the FTQ without a flop. It is
+left as a known issue, because only a registered override flush, which costs
+a cycle on every override, removes it.
 
 Micro-op cache
 --------------
@@ -244,9 +316,9 @@ Lookup
 ~~~~~~
 
 Every window request accepted with ``CTRL.UOP_CACHE`` 1 is looked up, and
-``mem.req_lookup`` carries that bit. An IFU redirect's fetch is looked up a
-cycle later, when F0 sends no request. A lookup that U1 cannot take waits in a
-one-entry skid register, and F0 holds requests while it is full.
+``mem.req_lookup`` carries that bit. An IFU redirect's fetch is looked up with
+its request. A lookup that U1 cannot take waits in a one-entry skid register,
+and F0 holds requests while it is full, an IFU redirect's fetch included.
 
 U0 reads the set's tags, U1 compares the 8 ways for both lines and both skips,
 checks tag parity and reads both lines, U2
@@ -297,7 +369,10 @@ delivery register are empty, it does not complete and no back-end flush
 arrives. The block completes or is flushed within two cycles, and its other
 kept ops follow shifted down a lane. The released op is not valid at the port
 before its block completes. When an override not from s3 leaves ``chk_final`` 0
-next cycle, the IFU registers ``dlv_hold`` for that cycle.
+next cycle, the IFU registers ``dlv_hold`` for that cycle. The op can thus
+transfer in the completion cycle, and the back end may commit it or redirect
+on it in the next cycle, together with the block's writeback (see the FTQ's
+document, Check read).
 
 Invalidation
 ~~~~~~~~~~~~
@@ -354,5 +429,9 @@ Limitations
 
 * When both skip forms are cached and the block ahead was not found, U1
   expects skip 0, and a block that needs skip 1 takes the cache path.
-* The FTQ must not drive ``flush.backend`` from the same cycle's writeback,
-  which the IFU leaves ungated to avoid a loop.
+* The s2 and s3 overrides reach the request and lookup logic from the BPU
+  through the FTQ without a flop, and miss by 265 ps with the units kept
+  (Timing at the unit boundaries).
+* Since the IFU redirect acts a cycle after the check, ``top_uop_paths``
+  seed 2 shows one loop window with 4 micro-op hits against its bound of 5.
+  It is listed as a known issue, and its cause was not investigated.

@@ -26,9 +26,10 @@ Commit and update ``lvf_commit``                               FTB entry build, 
 Memory side       ``lvf_fetch_mem``, ``lvf_itlb``,             translation, protection, 64 KiB cache,
                   ``lvf_pmp``, ``lvf_icache``,                 four MSHRs, AXI reads
                   ``lvf_icache_mshr``, ``lvf_axi_read``
-IFU               ``lvf_ifu``, ``lvf_predecode``,              F0 to F5, predecode, expansion, fusion,
-                  ``lvf_rvc_expand``, ``lvf_fusion``,          check, IFU redirects, merge of the two
-                  ``lvf_ifu_check``, ``lvf_fetch_merge``       fetch paths
+IFU               ``lvf_ifu``, ``lvf_ifu_decode``,             F0 to F5, predecode, expansion, fusion,
+                  ``lvf_predecode``, ``lvf_rvc_expand``,       check, IFU redirects, merge of the two
+                  ``lvf_fusion``, ``lvf_ifu_check``,           fetch paths
+                  ``lvf_ifu_enqueue``, ``lvf_fetch_merge``
 Micro-op cache    ``lvf_uop_cache``                            2,048 ops in 256 lines
 IBuffer           ``lvf_ibuf``                                 48 entries, 16 in, 8 out
 Registers         ``lvf_regs``, ``lvf_regs_counters``          APB slave, configuration, status, counters
@@ -91,7 +92,9 @@ cycle. In cycle 2 s1 writes entry ``i + 1``, well before the block reaches the
 check stage.
 
 An IFU redirect is handled alike, but the IFU starts the target fetch
-itself and the IBuffer keeps its ops. A back-end redirect wins over an IFU
+itself and the IBuffer keeps its ops. It acts in the cycle after the check
+stage decides it, from the register that holds the writeback, so cycle 0 is
+that cycle. A back-end redirect wins over an IFU
 redirect, which wins over an s3 and then an s2 override (see the FTQ's
 document, Priority in one cycle).
 

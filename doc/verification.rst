@@ -122,6 +122,8 @@ Monitor                                           Fails when
                                                   line read after eviction
 ``lvf_tb_fetch_hold`` (``top_fetch_hold``)        no IFU redirect or back-end flush had its
                                                   target refused by ``mem.req_ready``
+``lvf_tb_ifu_redirect``                            no IFU redirect decided, one without a BPU
+(``top_ifu_redirect_timing``, ``_cache_path``)    restart, or no target op at the port
 ================================================= ==========================================
 
 The micro-op cache's tag word ``set`` holds way w from bit 64w, and data
