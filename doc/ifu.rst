@@ -432,6 +432,11 @@ Limitations
 * The s2 and s3 overrides reach the request and lookup logic from the BPU
   through the FTQ without a flop, and miss by 265 ps with the units kept
   (Timing at the unit boundaries).
+* With the writeback register, ``make synth`` misses 333 MHz by 86 ps on
+  three endpoints of the statistical corrector's threshold in the BPU (from
+  its training meta register), while the RTL before it meets with 78 ps of
+  slack. No IFU or FTQ endpoint has negative slack. The cause in the BPU
+  path was not investigated.
 * Since the IFU redirect acts a cycle after the check, ``top_uop_paths``
   seed 2 shows one loop window with 4 micro-op hits against its bound of 5.
   It is listed as a known issue, and its cause was not investigated.
