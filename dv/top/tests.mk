@@ -221,3 +221,13 @@ $(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=
 $(call lvf_top_test,top_local_off_full,loop_full,1 2,+ctrl=1FF +stall_pct=10 +reach=loop_full +full_queue_every=2500 +full_queue_loop=spin)
 # With CTRL.LOCAL set, s1 stops at 45 outcomes of the loop's branch in flight
 $(call lvf_top_test,top_local_on_full,loop_full,1,+reach=loop_full +loop_live_min=45 +loop_live_max=46 +full_queue_every=2500 +full_queue_loop=spin)
+
+# The same jump chain with a probe bound to the block, which follows every IFU
+# redirect from the check stage's decision to the BPU's restart and to the
+# target's first op at the delivery port, on both fetch paths
+define lvf_top_probe_test_rules
+$$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/ifu_redirect_probe.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+endef
+$(eval $(call lvf_top_probe_test_rules,top_ifu_redirect_timing,hold_chain,1,))
+$(eval $(call lvf_top_probe_test_rules,top_ifu_redirect_timing_cache_path,hold_chain,1,+ctrl=3FE))
