@@ -81,9 +81,10 @@ one row.
 Results
 -------
 
-In ``make mutants``, 61 of the 66 rows are killed, 3 are proved equivalent
+In ``make mutants``, 60 of the 65 rows are killed, 3 are proved equivalent
 and 2 are waived. M060 to M064 were first run before they were committed,
-against the rule above.
+against the rule above. M025 left the table when the FTQ's fetch request
+moved into registers, because its line is gone.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.
