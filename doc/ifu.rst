@@ -437,6 +437,3 @@ Limitations
   its training meta register), while the RTL before it meets with 78 ps of
   slack. No IFU or FTQ endpoint has negative slack. The cause in the BPU
   path was not investigated.
-* Since the IFU redirect acts a cycle after the check, ``top_uop_paths``
-  seed 2 shows one loop window with 4 micro-op hits against its bound of 5.
-  It is listed as a known issue, and its cause was not investigated.
