@@ -720,3 +720,22 @@ Limitations
   when it was cleared, and the local tables still train from them. After
   ``CTRL.LOCAL`` is set again, each entry predicts from those old outcomes
   until its branch has run 16 more times.
+* Every FTQ snapshot holds the 32 entries' ``local_ptr`` fields (192 bits),
+  which costs 12,288 flops over the 64 entries.
+* The return stack keeps no count of repeated pushes of one address
+  (``ras_sctr`` is 0), so in a call chain deeper than 32 the returns past the
+  32 most recent calls are mispredicted.
+* An indirect call that is not predicted and whose target equals the block's
+  predicted next PC is pushed only when the back end redirects on it, so a
+  return fetched before that redirect is mispredicted.
+* TAGE-SC trains from the counters read at prediction, so when a second
+  packet for an entry was looked up before the first one was written, it
+  overwrites the first one's step. Training takes the useful counters of the
+  last 8 rows it wrote per table (`Recent useful writes`_) ahead of the meta,
+  and a stale counter of an older row can undo an aging clear.
+* An FTB fill is dropped when more than 16 writes of its bank happen between
+  the block's lookup and its training (`Repeated misses`_), so cold code
+  under a stalled back end can take more than one pass to reach the FTB. An
+  update can still overwrite another one in flight for the same entry (see
+  the commit unit's document, Limitations). Both cost prediction accuracy,
+  never correctness.

@@ -87,7 +87,8 @@ What is not proved
   path. Simulation compares every bit.
 * The instruction buffer beyond 7 cycles from reset, so the read pointer
   going round the end after a full buffer is checked only in simulation,
-  and a delivery bound.
+  and a delivery bound. No unbounded proof of the instruction buffer was
+  obtained.
 * MSHR lines other than the drawn ones, the grant fields, the fill data,
   merges, the prefetch reserve and L2 latency.
 * Request-queue replay order, line waits, retries, faults, and F1 and F2 of
@@ -96,6 +97,8 @@ What is not proved
   (``walk_for_waiting_miss``) and the single hit report of the micro-op
   cache (``hit_only_undecided``) are checked only in simulation, and the
   walk owner proof rests on the last two.
+* The return stack, the micro-op cache and the prefetcher, which have no
+  proof.
 * Behaviour outside the assumptions.
 
 Walk owner

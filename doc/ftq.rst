@@ -244,3 +244,11 @@ All control state is reset and the data arrays are not. In reset no handshake,
 
 ``lvf_ftq_checker`` asserts these rules, and the formal proofs assume the
 neighbours' handshake rules.
+
+Limitations
+-----------
+
+If the IFU writes back the oldest entry a second time while all 64 entries
+are written back, the FTQ moves ``ifu_wb_ptr`` back to the entry after it.
+The IFU never does this, the ``ftq`` proof assumes it does not, and
+``lvf_ftq_checker`` asserts it in simulation.

@@ -437,3 +437,8 @@ Limitations
   its training meta register), while the RTL before it meets with 78 ps of
   slack. No IFU or FTQ endpoint has negative slack. The cause in the BPU
   path was not investigated.
+* A micro-op fill that completes while line 1 of the previous fill waits is
+  dropped, because the fill holds one block at a time (Fill).
+* An ``sfence.vma`` that names an address clears every valid line with G
+  clear of its ASID, or every line when it names no ASID (Invalidation),
+  because lines do not record their page size.

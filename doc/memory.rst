@@ -320,3 +320,21 @@ Reset clears all control state, and ``req_ready``, ``pf_req_ready`` and
 ``resp_valid`` are low in reset. The tag arrays are then cleared one row per
 cycle for 128 cycles, and ``init_done`` is high from the 129th cycle with
 ``rst_n`` high.
+
+Limitations
+-----------
+
+* A read data beat that arrives after reset for a read made before it is
+  dropped only until an MSHR uses its ID again, and a later one is taken as
+  data of the new read. If your L2 does not reset with the block, it must
+  finish a read cut by reset before the block reads again on that ID. The
+  MSHR proof assumes that the L2 sends no such beat (see the formal proofs'
+  document, MSHRs).
+* The prefetcher does not consult the micro-op cache, so the lines of a block
+  that hits there are still prefetched when it is more than 8 entries ahead
+  of the demand fetch.
+* Prefetches may hold only two of the four MSHRs (`MSHR reserve`_), the tag
+  probe runs only in cycles in which the demand path leaves the tag arrays
+  idle (`Translation and probe`_), and prefetches of blocks that an IFU
+  redirect or an override removes still read their lines (`Redirects and
+  enable`_).

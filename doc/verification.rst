@@ -284,9 +284,19 @@ Limits
   QEMU per 4 bytes.
 * ``axi_arprot`` bit 0 is not checked.
 * No flip meets a fill or a kill, or hits a word twice.
-* Counter high words stay 0, memory-side and micro-op counters are checked
-  against bounds, and micro-op hits per window, not per block.
-* The saturation of ``PARITY_ERRORS`` is not tested, as the read-only
-  register would need 2^31 cycles of parity events.
+* Counter high words stay 0. The instruction cache, ITLB, micro-op,
+  prefetch and IFU redirect counters are checked against the bounds of the
+  interface specification (Counter map), because their events are not seen
+  at the ports. Micro-op hits are checked per window, not per block.
+* The saturation of ``PARITY_ERRORS`` is not tested and no test can reach
+  it, as the read-only register leaves reset at 0 and would need at least
+  2^31 cycles of parity events.
+* The access fault of a 32-bit instruction split at the end of memory is
+  tested through PMP (``top_pmp``), not through an AXI error.
+* ``plru``, ``fifo`` and ``fifo_random_init`` do not run under Verilator
+  (Coverage), so ``make coverage`` leaves them out. The top-level tests
+  reach both pieces.
 * ``make vl-test`` matched ``make test`` only on the 60 top-level runs
   that precede the return stack, TAGE-SC and ITTAGE tests.
+* In the pre-landing run of this release, ``.ci/run`` took 30 minutes at
+  ``-j8`` on a shared machine, most of it in the coverage builds.
