@@ -167,118 +167,67 @@ Which tool runs each step, and their versions, is in `tools/README.rst`.
 
 ## Known issues
 
-Checks not built yet:
+Checks and features not built yet:
 
+- Two-thread fetch (SMT), the first item of the requirements' later work, is
+  not built yet.
 - No formal proof covers completion by op, the return stack, the micro-op
-  cache or the prefetcher, and the progress proofs bound only the FTQ's send
-  and its BPU restart (`doc/formal.rst`, What is not proved).
+  cache or the prefetcher, and the progress proofs cover only the FTQ's send
+  and BPU restart (`doc/formal.rst`, What is not proved).
 - The instruction buffer proof is bounded at 7 cycles from reset, so the
-  read pointer going round the end after a full buffer is checked only in
-  simulation. No unbounded proof of it was obtained.
-- A read data beat that arrives after reset for a read made before it is
-  dropped only until an MSHR uses its ID again. A later one would be taken
-  as data of the new read. The MSHR proof assumes that the L2 sends none
-  (`doc/formal.rst`, MSHRs), so the L2 must finish a read cut by reset
-  before the block reads again on its ID.
+  read pointer's wrap after a full buffer is checked only in simulation
+  (`doc/formal.rst`, What is not proved).
+- The MSHR proof assumes that no read beat from before a reset arrives after
+  an MSHR reuses its ID, which the block would take as data of the new read
+  (`doc/memory.rst`, Limitations).
+- The instruction cache, ITLB, micro-op, prefetch and IFU redirect counters
+  are tested against bounds only, because their events are not seen at the
+  ports (`doc/verification.rst`, Limits).
+- The access fault of a 32-bit instruction split at the end of memory is
+  tested through PMP, not through an AXI error (`doc/verification.rst`,
+  Limits).
+- `plru`, `fifo` and `fifo_random_init` do not run under Verilator, so
+  `make coverage` leaves them out (`doc/verification.rst`, Coverage).
+- `make coverage` leaves a few lines and branches unreached, among them the
+  `PARITY_ERRORS` saturation, which no test can reach
+  (`doc/verification.rst`, Coverage).
 
 Misses and weaknesses:
 
-- Layout (`doc/layout.rst`, Known issues) misses the requirements' figure
-  after two attempts: only `lvf_regs`, ITTAGE and `lvf_commit` pass every
-  check on this release's RTL with the generated port delays. The IFU's
-  router stopped with 84 open nets and 3,218 DRC violations and missed setup
-  by 381 ps on a path from the check stage into the FTQ with no register
-  between, TAGE-SC leaves 1,799 router DRC violations and its routed netlist
-  was found different from its RTL (cause not found), and the micro-op cache
-  leaves 118 at its register file pins. The proofs of the fetch memory side
-  and the 8-entry FTQ gave no answer. The FTB, the fetch memory side, the
-  instruction buffer, the micro-op cache and the 8-entry FTQ were laid out
-  with the uniform port budgets, the fetch memory side on the RTL before the
-  micro-op lookup verdict and the micro-op cache before its data read
-  slices. The rest of the BPU has no top, and the full-size FTQ's back-end
-  redirect path is timed only in synthesis, where it misses alone by 122 ps
-  and meets in the whole block.
-- The local history holds s1 while one of its entries has 45 outcomes in
-  flight, also with `CTRL.LOCAL` clear, so a one-block loop runs at most
-  about 45 iterations ahead of commit (`bpu_random` seed 2 holds s1 in
-  thousands of cycles while its back end stalls). It tracks 32 branches
-  (`doc/bpu.rst`, Limitations). Each FTQ snapshot holds 192 bits of local
-  history pointers (12,288 flops). With it, the mean cache-hit redirect
-  latency of `top_latency_cache` rose from 5.51 to 5.70 cycles (the maximum
-  stays 6).
-- The request queue keeps the demand walk owner when it drops a served head.
-  This is safe only while a served request never owns a walk, which F2 and
-  the micro-op cache ensure but no proof covers (`doc/formal.rst`, What is
-  not proved).
-- When both skip forms of a start PC are cached and the block ahead was not
-  found in the micro-op cache, the lookup expects skip 0, so a block that
-  needs skip 1 then takes the cache path.
-- The prefetcher does not consult the micro-op cache, so the lines of a
-  block that hits are still prefetched when it is more than 8 entries ahead
-  of the demand fetch (`doc/memory.rst`, Lookup verdict).
-- A micro-op fill that completes while line 1 of the previous fill waits is
-  dropped, and an `sfence.vma` that names an address clears every
-  non-global line of its ASID (or every line), because lines do not record
-  their page size.
-- The return stack shares no entry between repeated pushes of one address,
-  so the returns past the 32 most recent calls of a deeper chain are
-  mispredicted (`doc/bpu.rst`, Committed stack). An indirect call that is not predicted
-  and whose target equals the block's predicted next PC is pushed only when
-  the back end redirects on it, so a return fetched before that redirect is
-  mispredicted.
-- TAGE-SC trains from the counters read at prediction, so a second packet
-  for an entry that was looked up before the first one was written
-  overwrites that step. Training prefers the useful counters of the last 8
-  rows it wrote per table to the meta, and a stale counter of an older row
-  can undo an aging clear (`doc/bpu.rst`, TAGE-SC).
-- Prefetches may hold only two of the four MSHRs, the tag probe runs only in
-  cycles in which the demand path leaves the tag arrays idle, and
-  prefetches of blocks that an IFU redirect or an override removes still
-  read their lines (`doc/memory.rst`, Prefetcher).
-- Under Verilator, whose seeds draw other random numbers than the
-  simulator, `top_uop_paths` seed 2 shows one loop window under its bound of
-  5 micro-op hits (set 0 of that program receives more hot lines than its 8
-  ways), and `local_random` seed 1 reaches 1 local history allocation
-  against its bound of 10. `make coverage` lists both in
-  `dv/coverage/known_issues.txt`.
-- A unit test's seed value is drawn from `$urandom` under the simulator's
-  seed unless `+seed=N` is given, and that draw depends on the order of the
-  testbench's processes. `bpu_random` and `bpu_tage_on` with
-  `+seed=202866261` reach the IFU redirect scenario 5 and 6 times against its
-  bound of 10, so that bound holds for the registered seeds only.
-- No lint build reads the testbench files, and slang refuses the FTQ
-  testbench's `'{default: '0}` on structs with enum fields.
-- `plru`, `fifo` and `fifo_random_init` do not run under Verilator 5.052
-  (`dv/coverage/exclusions.txt` gives the reasons), so `make coverage` leaves
-  them out. The top-level tests reach both pieces.
-- `make coverage` leaves 12 lines and 18 branches unreached
-  (`build/coverage/holes.txt`). Among them are the IFU's held redirect
-  fetch, which `top_fetch_hold` does not reach (it fails as a known issue),
-  one of the check stage's two false-hit arms, and the saturation of
-  `PARITY_ERRORS`, which no test can reach because the register is
-  read-only from a reset value of 0 and needs at least 2^31 cycles of parity
-  events. In the pre-landing run of `.ci/run` the six checks took 30 minutes
-  at `-j8` on a shared machine, the coverage builds most of it.
-- A probe of `top_fetch_hold` saw the memory side take requests in fill
-  cycles. The RTL refuses one only while the request in F1 cannot read the
-  arrays, and the memory side's document (Window requests), which said every
-  fill cycle, now says so. By reasoning, an IFU redirect's target is refused
-  only while a request older than the redirect replays or four such requests
-  are held, which no test program makes happen.
-- The counter tests check the instruction cache, ITLB, micro-op,
-  prefetch and IFU redirect counters against bounds only, because their
-  events are not seen at the ports (`doc/interface.rst`, Performance
-  counters, gives the bound of each).
-- An FTB fill is dropped when more than 16 writes of its bank happen between
-  the block's lookup and its training, so cold code with a stalled back end
-  can take more than one pass to reach the FTB, and an update can still
-  overwrite another one in flight for the same entry (`doc/bpu.rst`,
-  Repeated misses). This costs prediction accuracy, never correctness.
-- The scattered benchmark placements close their loop with a `bne` farther
-  away than a conditional branch reaches, so `bpu_bench_scatter1m` includes
-  an IFU redirect per iteration that a real program would not have.
-- The FTQ moves `ifu_wb_ptr` back if the IFU writes back the oldest entry a
-  second time while every entry is written back. The IFU never does this, the
-  proof assumes it does not, and the simulation checker asserts it.
-- The access-fault form of a 32-bit instruction split at the end of memory
-  is covered through PMP (`top_pmp`), not through an AXI error.
+- Layout misses the requirements' figure (doc/layout.rst, Known issues).
+- top_fetch_hold: see dv/known_issues.txt
+- `make synth` misses 333 MHz by 86 ps in a BPU path since the check stage's
+  writeback is registered (`doc/ifu.rst`, Limitations).
+- The local history tracks only 32 branches, and its pointers add 12,288
+  flops to the FTQ snapshots (`doc/bpu.rst`, Limitations).
+- When both skip forms are cached and the block ahead was not found, the
+  micro-op lookup expects skip 0, so a block that needs skip 1 takes the
+  cache path (`doc/ifu.rst`, Limitations).
+- A micro-op fill that completes while the previous fill's line 1 waits is
+  dropped, because the fill holds one block at a time (`doc/ifu.rst`,
+  Limitations).
+- An `sfence.vma` that names an address clears every non-global micro-op
+  cache line of its ASID, because lines do not record their page size
+  (`doc/ifu.rst`, Limitations).
+- The prefetcher does not consult the micro-op cache, so it still reads the
+  lines of blocks that hit there (`doc/memory.rst`, Limitations).
+- Prefetches hold at most two MSHRs, probe the tags only when the demand
+  path leaves them idle, and still read the lines of blocks that an IFU
+  redirect or override removed (`doc/memory.rst`, Limitations).
+- The return stack mispredicts the returns past the 32 most recent calls of
+  a deeper chain (`doc/bpu.rst`, Limitations).
+- An unpredicted indirect call whose target equals the predicted next PC is
+  pushed only at its back-end redirect, so an earlier return mispredicts
+  (`doc/bpu.rst`, Limitations).
+- TAGE-SC can lose a training step to a second packet for the same entry,
+  and a stale useful counter can undo an aging clear (`doc/bpu.rst`,
+  Limitations).
+- An FTB fill is dropped after more than 16 writes of its bank between
+  lookup and training, which costs accuracy, never correctness
+  (`doc/bpu.rst`, Limitations).
+- `bpu_bench_scatter1m` takes an IFU redirect per iteration that a real
+  program would not, because its closing `bne` is out of a branch's reach
+  (`doc/verification_bpu.rst`, Directed sequences).
+- The FTQ moves `ifu_wb_ptr` back on a second writeback of the oldest entry
+  while all 64 are written back, which the IFU never sends
+  (`doc/ftq.rst`, Limitations).
