@@ -408,7 +408,7 @@
     bit    [META_BITS-1:0] exp_s3_meta;
     block_t                b;
 
-    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(s2_block), longint'(s2_pc), int'(s2_ftb_hit), pack_slots(s2_entry),
+    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), 1, int'(s2_block), longint'(s2_pc), int'(s2_ftb_hit), pack_slots(s2_entry),
                         int'(s2_dir), int'(s3_tsc_taken), int'(s3_override), int'(restart_valid), restart_ptr,
                         longint'(restart_start_pc), pack_restart_slots(), int'(restart_cfi_valid),
                         int'(restart_cfi_offset), int'(restart_cfi_taken), restart_cfi_kind == CFI_BRANCH ? 0 : 1,

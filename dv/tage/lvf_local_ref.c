@@ -282,7 +282,7 @@ static int lt_read(int table, int row)
     return table ? lt1[row] : lt0[row];
 }
 
-void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc, int s2_ftb_hit,
+void lvf_local_ref_cycle(int rst_n, int cfg_local, int cfg_hist, int s2_block, long long s2_pc, int s2_ftb_hit,
                          const svBitVecVal *s2_slots, int s2_dir, int s3_tsc_taken, int s3_override,
                          int restart_valid, const svBitVecVal *restart_ptr,
                          long long restart_start_pc, const svBitVecVal *restart_slots,
@@ -329,9 +329,10 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
         snprintf(message, sizeof message, "cycle %d: traffic before the first reset", cycle);
     }
 
-    /* Stall from the pointers at the start of the cycle */
+    /* Stall from the pointers at the start of the cycle, only while the
+       histories are on */
     for (int e = 0; e < ENTRIES; e++)
-        if (((entry[e].spec_ptr - entry[e].commit_ptr) & PTR_MASK) >= STALL_AT)
+        if (cfg_hist && ((entry[e].spec_ptr - entry[e].commit_ptr) & PTR_MASK) >= STALL_AT)
             *out_full = 1;
     if (*out_full)
         coverage[LEV_FULL]++;
@@ -430,8 +431,8 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
             coverage[LEV_RESTART_CFI_BIT]++;
         }
 
-        /* Match now, append in the next cycle */
-        for (int i = 0; i < n; i++) {
+        /* Match now, append in the next cycle, while the histories are on */
+        for (int i = 0; i < n && cfg_hist; i++) {
             int e = match(address[i]);
             if (e < 0)
                 continue;
@@ -460,12 +461,13 @@ void lvf_local_ref_cycle(int rst_n, int cfg_local, int s2_block, long long s2_pc
         }
         for (int e = 0; e < ENTRIES; e++)
             pointer[e] = (pointer[e] - (unsigned)s3.appended[e]) & PTR_MASK;
-        block_bits(s3.slot, s3.matched, *out_s3_taken, count, pointer, buf);
+        if (cfg_hist)
+            block_bits(s3.slot, s3.matched, *out_s3_taken, count, pointer, buf);
         if (*out_s3_taken != s3.dir)
             coverage[LEV_OVERRIDE_CHANGED_BITS]++;
         coverage[LEV_OVERRIDE]++;
     } else {
-        if (s2_block)
+        if (s2_block && cfg_hist)
             block_bits(next.slot, next.matched, s2_dir, next.appended, pointer, buf);
         for (int e = 0; e < ENTRIES; e++)
             vec_put(out_s1_ptr, 6 * e, 6, pointer[e]);

@@ -7,6 +7,7 @@
   import "DPI-C" function void lvf_local_ref_cycle(
     input  int                               rst_n,
     input  int                               cfg_local,
+    input  int                               cfg_hist,
     input  int                               s2_block,
     input  longint                           s2_pc,
     input  int                               s2_ftb_hit,

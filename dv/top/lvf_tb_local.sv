@@ -11,6 +11,7 @@ module lvf_tb_local
     input logic                   clk,
     input logic                   rst_n,
     input logic                   cfg_local,
+    input logic                   cfg_hist,
     input logic                   s2_block,
     input vaddr_t                 s2_pc,
     input logic                   s2_ftb_hit,
@@ -137,7 +138,7 @@ module lvf_tb_local
     int             exp_s3_taken;
     bit     [ 67:0] exp_s3_meta;
 
-    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(s2_block), longint'(s2_pc), int'(s2_ftb_hit), pack_slots(s2_entry),
+    lvf_local_ref_cycle(int'(rst_n), int'(cfg_local), int'(cfg_hist), int'(s2_block), longint'(s2_pc), int'(s2_ftb_hit), pack_slots(s2_entry),
                         int'(s2_dir), int'(s3_tsc_taken), int'(s3_override), int'(restart_valid), restart_ptr,
                         longint'(restart_start_pc), pack_restart_slots(), int'(restart_cfi_valid),
                         int'(restart_cfi_offset), int'(restart_cfi_taken), restart_cfi_kind == CFI_BRANCH ? 0 : 1,
