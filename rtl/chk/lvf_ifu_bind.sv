@@ -57,7 +57,8 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .uop_cache         (cfg.uop_cache),
     .lookup_valid      (lookup_valid),
     .lookup_ready      (lookup_ready),
-    .lookup_ptr        (lookup_ptr)
+    .lookup_ptr        (lookup_ptr),
+    .skid_ptr          (u_uop_cache.u_lookup.skid_ptr)
 );
 
 bind lvf_ibuf lvf_ibuf_checker u_ibuf_checker (

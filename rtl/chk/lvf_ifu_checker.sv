@@ -75,7 +75,8 @@ module lvf_ifu_checker
     input logic     uop_cache,
     input logic     lookup_valid,
     input logic     lookup_ready,
-    input ftq_ptr_t lookup_ptr
+    input ftq_ptr_t lookup_ptr,
+    input ftq_ptr_t skid_ptr
 );
 
   logic be_flush;
@@ -218,18 +219,18 @@ module lvf_ifu_checker
       f5_ptr, flush_ptr
   ));
 
-  // Redirect fetches
+  // Take every redirect fetch in its own cycle. The IFU keeps no held fetch, so a refused one
+  // would be lost.
   a_backend_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    be_flush && flush_refetch && !flush_target_fault && mem_req_ready |->
-      mem_req_valid && mem_req_ptr == ftq_ptr_inc(
+    be_flush && flush_refetch && !flush_target_fault |->
+      mem_req_valid && mem_req_ready && mem_req_ptr == ftq_ptr_inc(
       flush_ptr
   ) && mem_req_vaddr == flush_target);
 
   a_ifu_fetch :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ifu_redirect && mem_req_ready && (lookup_ready || !uop_cache) |->
-      mem_req_valid && mem_req_ptr == ftq_ptr_inc(
+    ifu_redirect |-> mem_req_valid && mem_req_ready && mem_req_ptr == ftq_ptr_inc(
       wb_ptr
   ) && mem_req_vaddr == wb_target);
 
@@ -326,9 +327,16 @@ module lvf_ifu_checker
   // The fetch of an IFU redirect is looked up with its request
   a_uop_redirect_lookup :
   assert property (@(posedge clk) disable iff (!rst_n)
-    ifu_redirect && mem_req_valid && mem_req_ready && uop_cache |->
-      lookup_valid && lookup_ptr == ftq_ptr_inc(
+    ifu_redirect && uop_cache |-> lookup_valid && lookup_ptr == ftq_ptr_inc(
       wb_ptr
+  ));
+
+  // The redirect's lookup goes ahead of the skid register, whose lookup must die with the
+  // redirect because it would otherwise be lost
+  a_uop_redirect_skid :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ifu_redirect && uop_cache && !lookup_ready |-> ftq_younger(
+      skid_ptr, wb_ptr
   ));
 
   // Quiet in reset

@@ -40,10 +40,7 @@ module lvf_ifu
   // Stage registers
   // -------------------------------------------------------------------------
 
-  // Redirect fetches waiting for the memory side
-  logic                              pend_valid;
-  ftq_ptr_t                          pend_ptr;
-  vaddr_t                            pend_vaddr;
+  // Redirect to a faulting target
   logic                              fault_valid;
   ftq_ptr_t                          fault_ptr;
   vaddr_t                            fault_vaddr;
@@ -287,20 +284,20 @@ module lvf_ifu
   ftq_ptr_t be_next_ptr;
   ftq_ptr_t ifu_next_ptr;
   logic     req_stale;
-  logic     pend_killed;
   logic     take_ftq;
   logic     lookup_ready;
   logic     uop_hold;
 
-  // Hold a request while U1 cannot take its lookup. A back-end flush empties U1, so its fetch
-  // never waits.
+  // Hold an FTQ request while U1 cannot take its lookup. A redirect fetch never waits. A
+  // back-end flush empties the memory side and U1. An IFU redirect of entry j comes after every
+  // request of j and older was answered or served, and its kill removes the younger ones, which
+  // then count neither against req_ready nor in U1's skid register.
   assign uop_hold     = cfg.uop_cache && !lookup_ready;
 
   assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
   assign ifu_next_ptr = ftq_ptr_inc(wb_ptr_q);
   assign req_stale    = override && ftq_younger(ftq.req_ptr, ftq.flush.ptr);
-  assign pend_killed  = override && ftq_younger(pend_ptr, ftq.flush.ptr);
-  assign take_ftq     = !be_flush && !ifu_redirect && !pend_valid && !req_stale;
+  assign take_ftq     = !be_flush && !ifu_redirect && !req_stale;
 
   always_comb begin
     mem.req_valid = 1'b0;
@@ -311,13 +308,9 @@ module lvf_ifu
       mem.req_ptr   = be_next_ptr;
       mem.req_vaddr = ftq.flush.target;
     end else if (ifu_redirect) begin
-      mem.req_valid = !uop_hold;
+      mem.req_valid = 1'b1;
       mem.req_ptr   = ifu_next_ptr;
       mem.req_vaddr = wb_target_q;
-    end else if (pend_valid) begin
-      mem.req_valid = !pend_killed && !uop_hold;
-      mem.req_ptr   = pend_ptr;
-      mem.req_vaddr = pend_vaddr;
     end else begin
       mem.req_valid = ftq.req_valid && !req_stale && !uop_hold;
     end
@@ -332,29 +325,6 @@ module lvf_ifu
   assign mem.kill_all   = rst_n && be_flush;
   assign mem.kill_valid = rst_n && !be_flush && (ifu_redirect || override);
   assign mem.kill_ptr   = ifu_redirect ? wb_ptr_q : ftq.flush.ptr;
-
-  // Hold a redirect fetch that the memory side could not take
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pend_valid <= 1'b0;
-    end else if (be_flush) begin
-      pend_valid <= be_fetch && !ftq.flush.target_fault && !mem.req_ready;
-    end else if (ifu_redirect) begin
-      pend_valid <= !mem.req_ready || uop_hold;
-    end else if (pend_valid && ((mem.req_ready && !uop_hold) || pend_killed)) begin
-      pend_valid <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (be_flush) begin
-      pend_ptr   <= be_next_ptr;
-      pend_vaddr <= ftq.flush.target;
-    end else if (ifu_redirect) begin
-      pend_ptr   <= ifu_next_ptr;
-      pend_vaddr <= wb_target_q;
-    end
-  end
 
   // Turn a redirect to a faulting target into a window with no bytes
   always_ff @(posedge clk) begin
@@ -393,9 +363,6 @@ module lvf_ifu
     end else if (ifu_redirect) begin
       lookup_ptr   = ifu_next_ptr;
       lookup_vaddr = wb_target_q;
-    end else if (pend_valid) begin
-      lookup_ptr   = pend_ptr;
-      lookup_vaddr = pend_vaddr;
     end else begin
       lookup_ptr   = ftq.req_ptr;
       lookup_vaddr = ftq.req_start_pc;
@@ -429,6 +396,7 @@ module lvf_ifu
       .kill_all    (mem.kill_all),
       .kill_valid  (mem.kill_valid),
       .kill_ptr    (mem.kill_ptr),
+      .ifu_redirect(wb_redirect_q),
       .u3_valid    (u3_valid),
       .u3_ptr      (u3_ptr),
       .u3_vaddr    (u3_vaddr),

@@ -19,6 +19,7 @@ module lvf_uop_cache
     input logic     kill_all,
     input logic     kill_valid,
     input ftq_ptr_t kill_ptr,
+    input logic     ifu_redirect,
 
     // Block in U3 and its decision
     output logic                        u3_valid,
@@ -226,6 +227,7 @@ module lvf_uop_cache
       .kill_all        (kill_all),
       .kill_valid      (kill_valid),
       .kill_ptr        (kill_ptr),
+      .ifu_redirect    (ifu_redirect),
       .clear_all       (clear_all_q),
       .clear_asid      (clear_asid_q),
       .clear_asid_value(clear_asid_value_q),

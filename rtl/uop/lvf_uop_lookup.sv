@@ -19,6 +19,7 @@ module lvf_uop_lookup
     input logic     kill_all,
     input logic     kill_valid,
     input ftq_ptr_t kill_ptr,
+    input logic     ifu_redirect,
 
     // Registered clears, not yet in the line state
     input logic  clear_all,
@@ -91,11 +92,12 @@ module lvf_uop_lookup
   assign skid_read = skid_valid && !skid_killed && u1_take;
   assign new_read = lookup_valid && enable && u1_take && !(skid_valid && !skid_killed);
   assign tag_read = skid_read || new_read;
-  // Pick the address without the late kills: a waiting lookup goes first unless a back-end
-  // flush removes it, and F0 sends no other request while one waits
+  // Pick the address without the late kills. A waiting lookup goes first unless a back-end
+  // flush or an IFU redirect removes it, and F0 sends only a redirect's fetch while one waits.
+  // The lookup waiting in an IFU redirect cycle is always younger than the redirected entry.
   logic skid_first;
 
-  assign skid_first = skid_valid && !kill_all;
+  assign skid_first = skid_valid && !kill_all && !ifu_redirect;
   assign read_ptr = skid_first ? skid_ptr : lookup_ptr;
   assign read_vaddr = skid_first ? skid_vaddr : lookup_vaddr;
   assign tag_read_set = uop_set(read_vaddr);
