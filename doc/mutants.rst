@@ -14,7 +14,7 @@ The columns are ``id`` (``M`` and three digits), ``unit`` (the folder under
 (``control`` or ``data``) and ``test``. Rows are committed before they run
 and only appended, so a number is never reused (``last_drawn.txt`` keeps the
 last). A row leaves only when its copy does not build (M007, M052, M059) or its line is
-gone (M004, M017, M021, M031, M033, M050).
+gone (M004, M017, M019, M021, M031, M033, M050).
 When ``line`` no longer holds ``old`` but ``old`` occurs once in the file,
 the row applies there. Otherwise it fails as stale, and its line number
 is moved by hand to the line that holds the same statement (M009, M011,
@@ -84,7 +84,10 @@ Results
 In ``make mutants``, 60 of the 65 rows are killed, 3 are proved equivalent
 and 2 are waived. M060 to M064 were first run before they were committed,
 against the rule above. M025 left the table when the FTQ's fetch request
-moved into registers, because its line is gone.
+moved into registers, because its line is gone. M019 (killed in that run)
+left it when the IFU's held redirect fetch was removed, for the same reason,
+which leaves 59 killed rows of 64. ``make mutants`` was not run again after
+that change.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.
