@@ -120,8 +120,9 @@ Monitor                                           Fails when
 ``lvf_tb_counters``                               a counter leaves its exact count or bounds
 ``lvf_tb_uop``, ``lvf_tb_evict``                  too few ``UOP_HITS`` per pass, or a hot
                                                   line read after eviction
-``lvf_tb_fetch_hold`` (``top_fetch_hold``)        no IFU redirect or back-end flush had its
-                                                  target refused by ``mem.req_ready``
+``lvf_tb_fetch_hold`` (``top_fetch_hold``)        a redirect target fetch is not taken in its
+                                                  cycle, or too few targets are taken, cross
+                                                  a line or are answered late
 ``lvf_tb_ifu_redirect``                            no IFU redirect decided, one without a BPU
 (``top_ifu_redirect_timing``, ``_cache_path``)    restart, or no target op at the port
 ================================================= ==========================================
@@ -213,7 +214,7 @@ Tests                                                     Reach
 ``top_uop_evict``, ``_parity_*``                          eviction, a parity drop and refill
 ``top_pair_end``                                          stale block ends inside fused pairs, no pair
                                                           split
-``top_fetch_hold``                                        a held redirect fetch (not reached)
+``top_fetch_hold``                                        redirect target fetches taken in their cycle
 the other ``top_*`` tests                                 see Measurements and Local history
 ========================================================= ==============================================
 
@@ -267,9 +268,11 @@ Block                      4,165/4,177, 99.7%  1,394/1,412, 98.7%
 ========================== =================== ===================
 
 ``top_pair_end`` reaches the check stage's end inside a fused pair
-(``END_PAIR_HIT``). Among the lines still unreached are the IFU's held
-redirect fetch, one of the check stage's two false-hit arms, the saturation of ``PARITY_ERRORS`` and a
-carry of the micro-op unpack's target add.
+(``END_PAIR_HIT``). Among the lines still unreached are one of the check
+stage's two false-hit arms, the saturation of ``PARITY_ERRORS`` and a carry
+of the micro-op unpack's target add. The IFU's held redirect fetch was also
+unreached in the run above and has since been removed, and the coverage was
+not measured again.
 
 
 Limits

@@ -1,4 +1,4 @@
-// Redirect fetches that the memory side refuses
+// Redirect target fetches at the memory side
 
 module lvf_tb_fetch_hold
   import lvf_pkg::*;
@@ -25,168 +25,123 @@ module lvf_tb_fetch_hold
     input logic   [6:0] uop_ptr
 );
 
-  // The last redirect whose target has not been requested yet
-  bit     pending = 0;
-  bit     pending_backend = 0;
-  bit     refused = 0;
-  vaddr_t target;
+  // Count a target answered this late as one that waited for a line fill. A hit is answered
+  // two cycles after its request.
+  localparam longint FillLatency = 8;
 
-  longint ifu_redirects = 0;
-  longint backend_flushes = 0;
+  // Minimum counts, all required
+  longint ifu_min = -1;
+  longint backend_min = -1;
+  longint cross_min = -1;
+  longint fill_min = -1;
+
+  longint cycle = 0;
+  longint ifu_taken = 0;
+  longint backend_taken = 0;
+  longint faulting = 0;
+  longint refused = 0;
+  longint crossing = 0;
+  longint filled = 0;
   longint served = 0;
-  longint held_ifu = 0;
-  longint held_backend = 0;
-  longint held_cycles = 0;
-  longint hold_max = 0;
-  longint hold_length = 0;
-  longint delay = 0;
-  longint late = 0;
-  longint delay_max = 0;
-  string  reach = "";
+  longint other_refusals = 0;
 
-  // Requests accepted and not yet answered, served or killed, by pointer
-  bit     open[int];
-  bit     previous_refused = 0;
-  vaddr_t previous_vaddr;
-  longint refusals = 0;
+  // Accept cycle of each redirect target request not yet answered, served or killed
+  longint target_open[int];
 
-  // Partial kills, classified a cycle late against the IFU redirects of the
-  // cycles before, of and after the kill
-  bit     kill_seen = 0;
-  int     kill_seen_ptr;
-  int     kill_seen_kept;
-  bit     redirect_seen[2] = '{0, 0};
-  int     redirect_seen_ptr[2];
-  longint ifu_kills = 0;
-  longint ifu_kills_open = 0;
-  longint ifu_open_max = 0;
-  longint other_kills = 0;
-  longint other_kills_open = 0;
-  longint other_open_max = 0;
-
-  initial void'($value$plusargs("hold_reach=%s", reach));
+  initial begin
+    void'($value$plusargs("hold_ifu_min=%d", ifu_min));
+    void'($value$plusargs("hold_backend_min=%d", backend_min));
+    void'($value$plusargs("hold_cross_min=%d", cross_min));
+    void'($value$plusargs("hold_fill_min=%d", fill_min));
+  end
 
   // Return 1 when pointer a is younger than b
   function automatic bit younger(int a, int b);
     return a[6] == b[6] ? a[5:0] > b[5:0] : a[5:0] < b[5:0];
   endfunction
 
-  // Count the open requests that a kill at ptr keeps
-  function automatic int open_kept(int ptr);
-    int count = 0;
-    foreach (open[p]) if (!younger(p, ptr)) count++;
-    return count;
+  // Check that the target request of the cycle's redirect is taken in that cycle
+  function automatic bit target_taken(int ptr, vaddr_t target);
+    return req_valid && req_ready && int'(req_ptr) == ptr && req_vaddr == target;
   endfunction
 
-  // Follow the memory side's open requests at the ports, and count those
-  // that a partial kill keeps, split into IFU redirects and other kills
   always @(posedge clk) begin
     if (!rst_n) begin
-      open.delete();
-      kill_seen = 0;
-      redirect_seen = '{0, 0};
+      target_open.delete();
     end else begin
-      automatic bit redirect_now = wb_valid && wb_redirect;
+      automatic bit     be_flush = flush.valid && flush.backend;
+      automatic bit     redirect = !be_flush && wb_valid && wb_redirect;
+      automatic bit     expect_target = 0;
+      automatic int     target_ptr;
+      automatic vaddr_t target;
 
-      // Classify the last cycle's kill
-      if (kill_seen) begin
-        if (redirect_seen[0] && redirect_seen_ptr[0] == kill_seen_ptr ||
-            redirect_seen[1] && redirect_seen_ptr[1] == kill_seen_ptr ||
-            redirect_now && int'(wb_ptr) == kill_seen_ptr) begin
-          ifu_kills++;
-          if (kill_seen_kept != 0) ifu_kills_open++;
-          if (kill_seen_kept > ifu_open_max) ifu_open_max = kill_seen_kept;
-        end else begin
-          other_kills++;
-          if (kill_seen_kept != 0) other_kills_open++;
-          if (kill_seen_kept > other_open_max) other_open_max = kill_seen_kept;
-        end
+      cycle++;
+
+      // Follow the open target requests through answers, served blocks and kills
+      if (resp_valid && resp_ready && target_open.exists(int'(resp_ptr))) begin
+        if (cycle - target_open[int'(resp_ptr)] >= FillLatency) filled++;
+        target_open.delete(int'(resp_ptr));
       end
-      kill_seen = kill_valid && !kill_all;
-      kill_seen_ptr = int'(kill_ptr);
-      kill_seen_kept = kill_seen ? open_kept(int'(kill_ptr)) : 0;
-      redirect_seen[0] = redirect_seen[1];
-      redirect_seen_ptr[0] = redirect_seen_ptr[1];
-      redirect_seen[1] = redirect_now;
-      redirect_seen_ptr[1] = int'(wb_ptr);
-
-      // Apply the cycle's answers, served blocks, kills and new requests
-      if (resp_valid && resp_ready) open.delete(int'(resp_ptr));
-      if (uop_valid && uop_hit) open.delete(int'(uop_ptr));
+      if (uop_valid && uop_hit && target_open.exists(int'(uop_ptr))) begin
+        served++;
+        target_open.delete(int'(uop_ptr));
+      end
       if (kill_all) begin
-        open.delete();
+        target_open.delete();
       end else if (kill_valid) begin
         automatic int killed[$];
-        foreach (open[p]) if (younger(p, int'(kill_ptr))) killed.push_back(p);
-        foreach (killed[i]) open.delete(killed[i]);
+        foreach (target_open[p]) if (younger(p, int'(kill_ptr))) killed.push_back(p);
+        foreach (killed[i]) target_open.delete(killed[i]);
       end
-      if (req_valid && req_ready) open[int'(req_ptr)] = 1;
-      if (req_valid && !req_ready) refusals++;
-    end
-  end
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      pending = 0;
-    end else begin
-      // Take the cycle's redirect, a back-end flush first
-      if (flush.valid && flush.backend) begin
-        pending = flush.refetch && !flush.target_fault;
-        pending_backend = 1;
-        refused = 0;
-        hold_length = 0;
+      // Find the cycle's redirect target, a back-end flush first
+      if (be_flush && flush.refetch && flush.target_fault) begin
+        faulting++;
+      end else if (be_flush && flush.refetch) begin
+        expect_target = 1;
+        target_ptr = (int'(flush.ptr) + 1) % 128;
         target = flush.target;
-        backend_flushes++;
-      end else if (wb_valid && wb_redirect) begin
-        pending = 1;
-        pending_backend = 0;
-        refused = 0;
-        hold_length = 0;
+      end else if (redirect) begin
+        expect_target = 1;
+        target_ptr = (int'(wb_ptr) + 1) % 128;
         target = wb_target;
-        ifu_redirects++;
-
-        // Take a target that the IFU sent and the memory side refused a cycle ahead
-        if (previous_refused && previous_vaddr == target) begin
-          held_ifu++;
-          refused = 1;
-          held_cycles++;
-          hold_length = 1;
-        end
       end
 
-      // Follow the target's request until the memory side takes it
-      if (pending && (flush.valid && flush.backend || wb_valid && wb_redirect)) delay = 0;
-      else if (pending) delay++;
-      if (pending && req_valid && req_vaddr == target) begin
-        if (req_ready) begin
-          pending = 0;
-          served++;
-          if (delay > 0) late++;
-          if (delay > delay_max) delay_max = delay;
-          if (hold_length > hold_max) hold_max = hold_length;
-        end else begin
-          if (!refused) begin
-            if (pending_backend) held_backend++;
-            else held_ifu++;
-          end
-          refused = 1;
-          held_cycles++;
-          hold_length++;
+      if (expect_target && !target_taken(target_ptr, target)) begin
+        refused++;
+        $error("hold: the %s target %h of entry %0d was not taken in its cycle (valid %0b, ready %0b)",
+               be_flush ? "back-end flush" : "IFU redirect", target, target_ptr, req_valid,
+               req_ready);
+      end else if (expect_target) begin
+        if (be_flush) backend_taken++;
+        else ifu_taken++;
+        if (req_vaddr[5]) crossing++;
+        target_open[target_ptr] = cycle;
+        if (redirect && ifu_taken % 512 == 0) begin
+          $display("hold: %0d IFU redirect and %0d back-end flush targets taken at cycle %0d",
+                   ifu_taken, backend_taken, cycle);
         end
+      end else if (req_valid && !req_ready) begin
+        other_refusals++;
       end
-      previous_refused = req_valid && !req_ready;
-      previous_vaddr = req_vaddr;
     end
   end
 
   final begin
-    $display("hold: %0d IFU redirects and %0d back-end flushes, %0d targets requested, refused by the memory side %0d and %0d times, %0d cycles in all, longest %0d",
-             ifu_redirects, backend_flushes, served, held_ifu, held_backend, held_cycles, hold_max);
-    $display("hold: targets requested after the redirect cycle %0d, at most %0d cycles after it", late, delay_max);
-    $display("hold: %0d requests refused in all; open requests kept by IFU redirect kills in %0d of %0d, at most %0d; by other partial kills in %0d of %0d, at most %0d",
-             refusals, ifu_kills_open, ifu_kills, ifu_open_max, other_kills_open, other_kills, other_open_max);
-    if (reach == "ifu" && held_ifu == 0) $error("hold: no IFU redirect target was refused by the memory side");
-    if (reach == "any" && held_ifu + held_backend == 0) $error("hold: no redirect target was refused by the memory side");
+    $display("hold: %0d IFU redirect and %0d back-end flush targets taken in their cycle, %0d refused, %0d faulting targets",
+             ifu_taken, backend_taken, refused, faulting);
+    $display("hold: of the targets, %0d crossed a line, %0d were answered %0d or more cycles late, as after a fill, and %0d were served by the micro-op cache; %0d other requests were refused",
+             crossing, filled, FillLatency, served, other_refusals);
+    if (ifu_min < 0 || backend_min < 0 || cross_min < 0 || fill_min < 0) begin
+      $error("hold: a +hold_*_min plusarg is missing");
+    end
+    if (ifu_taken < ifu_min) $error("hold: %0d IFU redirect targets taken, fewer than %0d", ifu_taken, ifu_min);
+    if (backend_taken < backend_min) begin
+      $error("hold: %0d back-end flush targets taken, fewer than %0d", backend_taken, backend_min);
+    end
+    if (crossing < cross_min) $error("hold: %0d targets crossed a line, fewer than %0d", crossing, cross_min);
+    if (filled < fill_min) $error("hold: %0d targets answered late, fewer than %0d", filled, fill_min);
+    if (other_refusals == 0) $error("hold: the memory side refused no request");
   end
 
 endmodule

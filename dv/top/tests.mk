@@ -207,14 +207,16 @@ $(call lvf_top_local_test,top_local_pair_end,pair_end,1,+reach=pair_end +local_r
 
 # A cold jump chain whose every jump is found by the check stage, with windows
 # that cross a line and fills from a slow L2 around the IFU redirects. The
-# monitor, bound to the IFU's memory-side port, needs a redirect target that
-# mem.req_ready refused and so was held by the IFU. It also counts the open
-# requests that each IFU redirect's kill keeps, which a refusal needs.
+# monitor, bound to the IFU's memory-side port, fails on any back-end flush or
+# IFU redirect whose target fetch is not taken in the redirect cycle. Each of
+# the 2,048 segments starts 44 bytes into its line, so it needs as many IFU
+# redirect targets taken and crossing a line, half of them answered late as
+# after a fill, and at least one back-end flush.
 define lvf_top_hold_test_rules
 $$(call lvf_sim_test,$1,$(TOP_LISTS) dv/top/fetch_hold_monitor.f,tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
 $(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
 endef
-$(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_reach=any +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
+$(eval $(call lvf_top_hold_test_rules,top_fetch_hold,hold_chain,1 2,+hold_ifu_min=2048 +hold_backend_min=1 +hold_cross_min=2048 +hold_fill_min=1024 +axi_latency_min=4 +axi_latency_max=40 +stall_pct=20))
 
 # A one-block loop closed by a taken branch, with commit held until the queue
 # fills. With CTRL.LOCAL clear the BPU must predict until 63 entries are live.
