@@ -68,13 +68,21 @@ Source                                   Request
 back-end flush (``backend``)             entry ``flush.ptr + 1`` at ``flush.target`` when
                                          ``refetch`` is set and ``target_fault`` clear
 IFU redirect of entry ``j``              entry ``j + 1`` at the registered target
-held redirect                            the entry and address that ``mem.req_ready`` or a full
-                                         lookup skid register refused
 FTQ request (``ftq.req_valid``)          ``req_ptr`` at ``req_start_pc``
 ======================================== ==========================================================
 
-``ftq.req_ready`` follows ``mem.req_ready``, and an FTQ request younger than
-an override of its cycle is not taken.
+``ftq.req_ready`` follows ``mem.req_ready``. An FTQ request younger than an
+override of its cycle is not taken, and FTQ requests wait while the micro-op
+cache's lookup skid register is full.
+
+A redirect's target fetch is never held, because the memory side and the
+micro-op cache take it in the redirect cycle. A back-end flush's ``kill_all``
+empties both. An IFU redirect of entry ``j`` comes after ``j`` entered F5, so
+every request and lookup of ``j`` and older was answered or served, and the
+younger ones that its kill removes do not count against ``mem.req_ready`` or
+the skid register. The IFU checker asserts that both fetches are taken in
+their cycle (``a_backend_fetch``, ``a_ifu_fetch``), and ``top_fetch_hold``
+checks it at the memory-side port.
 
 Kills
 -----
@@ -83,8 +91,7 @@ Kills
 Event                IFU stages                               Memory side                        Buffer
 ==================== ======================================== ================================== ==========
 back-end flush       all, with U1 to U3, the skid register,   ``kill_all``                       emptied
-                     the fill, the held redirect and the
-                     spill bit
+                     the fill and the spill bit
 IFU redirect ``j``   entries younger than ``j``, the block    ``kill_ptr`` = ``j``               kept
                      in F5 and the spill bit
 override             entries younger than ``flush.ptr``       ``kill_ptr`` = ``flush.ptr``       kept
@@ -316,9 +323,11 @@ Lookup
 ~~~~~~
 
 Every window request accepted with ``CTRL.UOP_CACHE`` 1 is looked up, and
-``mem.req_lookup`` carries that bit. An IFU redirect's fetch is looked up with
-its request. A lookup that U1 cannot take waits in a one-entry skid register,
-and F0 holds requests while it is full, an IFU redirect's fetch included.
+``mem.req_lookup`` carries that bit. A lookup that U1 cannot take waits in a
+one-entry skid register, and F0 holds FTQ requests while it is full. An IFU
+redirect's fetch is looked up with its request even then, and its lookup goes
+ahead of the waiting one, which is always younger than the redirected entry
+and dies with it (``a_uop_redirect_skid``).
 
 U0 reads the set's tags, U1 compares the 8 ways for both lines and both skips,
 checks tag parity and reads both lines, U2
