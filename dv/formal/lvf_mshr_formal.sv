@@ -69,10 +69,12 @@ module lvf_mshr_formal
       .beat_id     (beat_id),
       .beat_data   ('0),
       .beat_error  (beat_error),
+      .line_valid  (),
+      .line_key    (),
+      .line_data   (),
       .fill_valid  (),
       .fill_id     (),
       .fill_key    (),
-      .fill_data   (),
       .done        (),
       .done_error  ()
   );

@@ -144,7 +144,9 @@ module lvf_fetch_mem
   logic                                      fill_valid;
   mshr_id_t                                  fill_id;
   mshr_key_t                                 fill_key;
-  logic         [  LINE_BITS-1:0]            fill_data;
+  logic                                      line_valid;
+  mshr_key_t                                 line_key;
+  logic         [  LINE_BITS-1:0]            line_data;
 
   logic                                      ar_req_valid;
   mshr_id_t                                  ar_req_id;
@@ -506,9 +508,10 @@ module lvf_fetch_mem
       .f2_done     (f2_act),
       .f2_used     (used),
       .parity_error(parity_error),
+      .line_valid  (line_valid),
+      .line_key    (line_key),
+      .line_data   (line_data),
       .fill_valid  (fill_valid),
-      .fill_key    (fill_key),
-      .fill_data   (fill_data),
       .probe_read  (probe_read),
       .probe_set   (probe_set),
       .probe_ppn   (probe_ppn),
@@ -541,10 +544,12 @@ module lvf_fetch_mem
       .beat_id     (beat_id),
       .beat_data   (beat_data),
       .beat_error  (beat_error),
+      .line_valid  (line_valid),
+      .line_key    (line_key),
+      .line_data   (line_data),
       .fill_valid  (fill_valid),
       .fill_id     (fill_id),
       .fill_key    (fill_key),
-      .fill_data   (fill_data),
       .done        (mshr_done),
       .done_error  (mshr_error)
   );

@@ -24,10 +24,11 @@ module lvf_icache
     input  logic [LINES-1:0] f2_used,
     output logic             parity_error,
 
-    // Fill from an MSHR, written in the cycle it is offered
+    // Line of an MSHR's last beat, and its fill in the next cycle
+    input logic                      line_valid,
+    input mshr_key_t                 line_key,
+    input logic      [LINE_BITS-1:0] line_data,
     input logic                      fill_valid,
-    input mshr_key_t                 fill_key,
-    input logic      [LINE_BITS-1:0] fill_data,
 
     // Prefetch probe: tag read in a free cycle, compare in the next
     input  logic probe_read,
@@ -93,7 +94,17 @@ module lvf_icache
   logic      [       LINES-1:0] touch_q;
   logic      [       WAY_W-1:0] touch_way_q       [     LINES];
 
-  assign fill_set  = fill_key.set;
+  // Fill line, registered in the beat cycle
+  // A fill is always of the line whose last beat came in the cycle before, so its set, tag word
+  // and data are registered from the beat. The arrays take their own copies, to keep the write
+  // data off long wires in the fill cycle.
+  set_t                         fill_set_q;
+
+  always_ff @(posedge clk) begin
+    if (line_valid) fill_set_q <= line_key.set;
+  end
+
+  assign fill_set  = fill_set_q;
 
   // Chain the fill's touch after a pending touch of the same set. The victim itself ignores that
   // touch, so the victim path starts at the array.
@@ -142,9 +153,9 @@ module lvf_icache
 
   // Tag arrays, banked by line parity
   logic [     BANKS-1:0][CACHE_WAYS-1:0][TAG_WORD_W-1:0] tag_rdata;
-  logic [TAG_WORD_W-1:0]                                 fill_tag_word;
+  logic [TAG_WORD_W-1:0]                                 line_tag_word;
 
-  assign fill_tag_word = {^fill_key.ppn, fill_key.ppn};
+  assign line_tag_word = {^line_key.ppn, line_key.ppn};
 
   for (genvar t = 0; t < BANKS; t++) begin : g_tag_bank
     tag_row_t read_row;
@@ -154,15 +165,25 @@ module lvf_icache
     assign fill_here = fill_valid && (fill_set[0] == 1'(t));
 
     for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_way
-      logic     write;
-      tag_row_t row;
+      logic                      write;
+      tag_row_t                  row;
+      tag_row_t                  fill_row_q;
+      logic     [TAG_WORD_W-1:0] fill_word_q;
+
+      // Copy the fill's row and tag word beside the array
+      always_ff @(posedge clk) begin
+        if (line_valid) begin
+          fill_row_q  <= line_key.set[SET_W-1:1];
+          fill_word_q <= line_tag_word;
+        end
+      end
 
       assign write = init_q || (fill_here && fill_ways[w]);
 
       // The probe only runs when F1 and the fill leave the array idle
       always_comb begin
         if (init_q) row = init_row_q;
-        else if (fill_valid) row = fill_set[SET_W-1:1];
+        else if (fill_valid) row = fill_row_q;
         else if (probe_read) row = probe_set[SET_W-1:1];
         else row = read_row;
       end
@@ -175,7 +196,7 @@ module lvf_icache
           .en   (read || write || probe_read),
           .we   (write),
           .addr (row),
-          .wdata(init_q ? '0 : fill_tag_word),
+          .wdata(init_q ? '0 : fill_word_q),
           .rdata(tag_rdata[t][w])
       );
     end
@@ -189,14 +210,14 @@ module lvf_icache
   assign read_bank_set[0] = read_swap ? read_set[1] : read_set[0];
   assign read_bank_set[1] = read_set[0];
 
-  // Data parity of a fill, one bit per 64-bit word
-  bank_parity_t [BANKS-1:0] fill_parity;
+  // Data parity of a line, one bit per 64-bit word
+  bank_parity_t [BANKS-1:0] line_parity;
 
   always_comb begin
     for (int b = 0; b < BANKS; b++) begin
       for (int k = 0; k < BANK_PARITY_W; k++) begin
-        fill_parity[b][k] =
-            even_parity(fill_data[b*BANK_BITS+k*PARITY_WORD_BITS+:PARITY_WORD_BITS]);
+        line_parity[b][k] =
+            even_parity(line_data[b*BANK_BITS+k*PARITY_WORD_BITS+:PARITY_WORD_BITS]);
       end
     end
   end
@@ -206,7 +227,19 @@ module lvf_icache
 
   for (genvar b = 0; b < BANKS; b++) begin : g_data_bank
     for (genvar w = 0; w < CACHE_WAYS; w++) begin : g_way
-      bank_parity_t parity_q[CACHE_SETS];
+      bank_parity_t                 parity_q      [CACHE_SETS];
+      set_t                         fill_row_q;
+      logic         [BANK_BITS-1:0] fill_data_q;
+      bank_parity_t                 fill_parity_q;
+
+      // Copy the fill's row, data and parity beside the array
+      always_ff @(posedge clk) begin
+        if (line_valid) begin
+          fill_row_q    <= line_key.set;
+          fill_data_q   <= line_data[b*BANK_BITS+:BANK_BITS];
+          fill_parity_q <= line_parity[b];
+        end
+      end
 
       lvf_sram_1rw #(
           .DEPTH(CACHE_SETS),
@@ -215,13 +248,13 @@ module lvf_icache
           .clk  (clk),
           .en   (read || fill_ways[w]),
           .we   (fill_ways[w]),
-          .addr (fill_valid ? fill_set : read_bank_set[b]),
-          .wdata(fill_data[b*BANK_BITS+:BANK_BITS]),
+          .addr (fill_valid ? fill_row_q : read_bank_set[b]),
+          .wdata(fill_data_q),
           .rdata(data_rdata[b][w])
       );
 
       always_ff @(posedge clk) begin
-        if (fill_ways[w]) parity_q[fill_set] <= fill_parity[b];
+        if (fill_ways[w]) parity_q[fill_row_q] <= fill_parity_q;
       end
 
       always_ff @(posedge clk) begin

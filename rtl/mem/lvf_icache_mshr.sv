@@ -37,11 +37,15 @@ module lvf_icache_mshr
     input logic     [AXI_DATA_W-1:0] beat_data,
     input logic                      beat_error,
 
+    // Line of a last beat, which the cache registers for the next cycle's fill
+    output logic                      line_valid,
+    output mshr_key_t                 line_key,
+    output logic      [LINE_BITS-1:0] line_data,
+
     // Fill, written in the cycle it is offered
-    output logic                      fill_valid,
-    output mshr_id_t                  fill_id,
-    output mshr_key_t                 fill_key,
-    output logic      [LINE_BITS-1:0] fill_data,
+    output logic      fill_valid,
+    output mshr_id_t  fill_id,
+    output mshr_key_t fill_key,
 
     // MSHRs that finish this cycle
     output logic [MSHRS-1:0] done,
@@ -59,7 +63,7 @@ module lvf_icache_mshr
   mshr_mask_t                             drop_q;
   mshr_mask_t                             error_q;
   mshr_mask_t                             second_q;
-  logic        [MSHRS-1:0][LINE_BITS-1:0] buffer_q;
+  logic        [MSHRS-1:0][BANK_BITS-1:0] buffer_q;
   mshr_mask_t  [MSHRS-1:0]                older_q;
 
   mshr_mask_t                             idle;
@@ -109,7 +113,12 @@ module lvf_icache_mshr
   assign fill_valid = fill_pick != '0;
   assign fill_id = encode(fill_pick);
   assign fill_key = key_q[fill_id];
-  assign fill_data = buffer_q[fill_id];
+
+  // Pass the line on with its last beat. Only the first beat is buffered, because an MSHR fills in
+  // the cycle after its last beat and no two MSHRs wait to fill at once.
+  assign line_valid = last_beat != '0;
+  assign line_key = key_q[beat_id];
+  assign line_data = {beat_data, buffer_q[beat_id]};
 
   always_comb begin
     for (int m = 0; m < MSHRS; m++) begin
@@ -294,12 +303,9 @@ module lvf_icache_mshr
       end
     end
 
-    // First beat is bytes 0 to 31 of the line
+    // Keep the first beat, bytes 0 to 31 of the line
     always_ff @(posedge clk) begin
-      if (beat_hit[m]) begin
-        if (second_q[m]) buffer_q[m][BANK_BITS+:BANK_BITS] <= beat_data;
-        else buffer_q[m][0+:BANK_BITS] <= beat_data;
-      end
+      if (beat_hit[m] && !second_q[m]) buffer_q[m] <= beat_data;
     end
   end
 
