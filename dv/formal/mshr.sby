@@ -21,6 +21,6 @@ prep -top lvf_mshr_formal
 
 # Count the properties, so that a lost define or bind cannot pass an empty
 # proof and an added assumption is seen
-prove: select -assert-count 6 t:$check r:FLAVOR=assert %i
+prove: select -assert-count 7 t:$check r:FLAVOR=assert %i
 prove: select -assert-count 3 t:$check r:FLAVOR=assume %i
 cover: select -assert-count 4 t:$check r:FLAVOR=cover %i

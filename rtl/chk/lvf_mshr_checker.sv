@@ -124,6 +124,23 @@ module lvf_mshr_checker
   assign window_ok = (dm_valid & ~dm_pending) == '0 && (!dm_pending[1] || dm_pending[0]) &&
       (!dm_pending[1] || dm_key[0] != dm_key[1]);
 
+  // A line waits to fill only in the cycle after its last beat, which the cache relies on to
+  // register the fill from the beat
+  logic [MSHRS-1:0] last_beat_q;
+  logic             fill_fresh_ok;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) last_beat_q <= '0;
+    else last_beat_q <= last_beat;
+  end
+
+  always_comb begin
+    fill_fresh_ok = 1'b1;
+    for (int m = 0; m < MSHRS; m++) begin
+      if (state[m] == MSHR_FILL && !last_beat_q[m]) fill_fresh_ok = 1'b0;
+    end
+  end
+
 `ifdef LVF_FORMAL
 
   // Count the cycles since each MSHR's last beat
@@ -167,6 +184,7 @@ module lvf_mshr_checker
   assert property (@(posedge clk) !rst_n || beat_ok);
   assert property (@(posedge clk) !rst_n || busy_ok);
   assert property (@(posedge clk) !rst_n || fill_ok);
+  assert property (@(posedge clk) !rst_n || fill_fresh_ok);
 
   // Neighbour protocol, assumed in the proofs
   assume property (@(posedge clk) !rst_n || l2_ok);
@@ -206,6 +224,10 @@ module lvf_mshr_checker
     assert property (last_beat[m] |-> ##[0:FILL_BOUND] done[m])
     else $error("MSHR %0d not done within %0d cycles of its last beat", m, FILL_BOUND);
   end
+
+  fill_after_last_beat :
+  assert property (fill_fresh_ok)
+  else $error("an MSHR waits to fill later than the cycle after its last beat");
 
   // Neighbour protocol
   beat_for_read_sent :
