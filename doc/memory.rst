@@ -62,11 +62,10 @@ F1 and F2 ahead of new requests, followed by the others in order. One that
 still misses waits again.
 
 A miss found at F2 (t+2) takes an MSHR, ``axi_arvalid`` rises at t+4 when the
-AR register is free, the fill is written the cycle after the second beat (b+1)
-unless a lower MSHR waits to fill, and the request is answered at b+4 at the
-earliest, or a cycle after the request ahead of it when that is later. One
-that ``resp_ready`` held in F2 during a fill takes no MSHR when it leaves, and
-replays.
+AR register is free, the fill is written the cycle after the second beat (b+1),
+and the request is answered at b+4 at the earliest, or a cycle after the
+request ahead of it when that is later. One that ``resp_ready`` held in F2
+during a fill takes no MSHR when it leaves, and replays.
 
 Lookup verdict
 ~~~~~~~~~~~~~~
@@ -196,6 +195,12 @@ cycle, into the lowest invalid way, else the pseudo-LRU victim, chosen from
 the state before the previous lookup's updates, and its own touch lands after
 them.
 
+The set, tag word, data and data parity of a line are registered in the cycle
+of its second beat, in one copy beside each tag and data array, so the fill
+cycle drives the arrays' write ports from flip-flops placed next to them. This
+relies on every fill being written in the cycle right after its second beat,
+which the MSHR proof (``make formal-mshr``) checks.
+
 Parity
 ~~~~~~
 
@@ -221,7 +226,7 @@ MSHRs and AXI
 -------------
 
 An MSHR holds the physical line, the set, the fetch's privilege (for
-``axi_arprot``), a 64-byte fill buffer and a state: ``IDLE``, ``ADDR``
+``axi_arprot``), the first 32-byte beat and a state: ``IDLE``, ``ADDR``
 (waiting for the AR register), ``SENT`` (ARVALID high), ``DATA`` (waiting for
 beats) or ``FILL`` (both beats good, waiting to write). Its number is its AXI
 ID.
@@ -305,9 +310,9 @@ walks and MSHRs already out complete.
 Where requests meet
 -------------------
 
-A fill delays the F1 read by one cycle. One fill is written per cycle, lowest
-MSHR first. A line miss at F2 in the cycle of that line's fill replays or
-takes the access fault, without a second read. A fill of a way whose parity
+A fill delays the F1 read by one cycle. Beats arrive one per cycle, so at most
+one MSHR waits to fill at a time. A line miss at F2 in the cycle of that line's
+fill replays or takes the access fault, without a second read. A fill of a way whose parity
 error a lookup found in that cycle or the one before leaves the way valid with
 the new line, and a line filled in a ``fence.i`` cycle is invalid from the
 next cycle. A lookup of a page in the cycle of its walker response misses and
