@@ -195,11 +195,12 @@ cycle, into the lowest invalid way, else the pseudo-LRU victim, chosen from
 the state before the previous lookup's updates, and its own touch lands after
 them.
 
-The set, tag word, data and data parity of a line are registered in the cycle
-of its second beat, in one copy beside each tag and data array, so the fill
-cycle drives the arrays' write ports from flip-flops placed next to them. This
-relies on every fill being written in the cycle right after its second beat,
-which the MSHR proof (``make formal-mshr``) checks.
+The set, tag word, data and data parity of a line are registered with its
+second beat, in one copy for each tag and data array, so that in the fill
+cycle every array's write port is driven from its own flip-flops, which layout
+can place next to it. This relies on every fill being written in the cycle
+right after its second beat, which the MSHR proof (``make formal-mshr``)
+checks.
 
 Parity
 ~~~~~~
