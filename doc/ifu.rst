@@ -228,13 +228,15 @@ Figure                            Before                 Now                    
 ================================= ====================== ====================== =========================================
 BPU restart                       cycle 1, every one of  cycle 2, every one of  ``make test-top_ifu_redirect_timing``
                                   2,056 redirects        2,053 redirects
-first target op, cache hit        cycle 6 (525 of        cycle 7 (513 of        ``make test-top_ifu_redirect_timing``
+first target op, cache hit        cycle 6 (525 of        cycle 7 (173 of        ``make test-top_ifu_redirect_timing``
                                   2,054)                 2,051)
-first target op, cache hit,       cycle 6 (524 of        cycle 7 (575 of        ``make test-top_ifu_redirect_timing_cache_path``
-micro-op cache disabled           2,053)                 2,052)
+first target op, cache hit,       cycle 6 (524 of        cycle 7 (175 of        ``make test-top_ifu_redirect_timing_cache_path``
+micro-op cache disabled           2,053)                 2,051)
 ================================= ====================== ====================== =========================================
 
-The other redirects of the chain wait for line fills from the L2 model. A
+The other redirects of the chain wait for line fills from the L2 model. The
+earlier column was measured before the chain's windows were made to cross a
+line, so only its cycle counts compare with the later one. A
 micro-op hit on an IFU redirect's target was not reached by this program, so
 its timing was not measured. Its lookup starts in cycle 1 both before and now.
 
