@@ -90,9 +90,10 @@ fetch was removed, because their lines are gone.
 M075 makes the micro-op cache's skid register load in the cycles without a
 lookup. It survives ``top_uop_paths``, ``top_uop_collide``,
 ``top_uop_loops``, ``top_latency_uop`` and ``top_random_1``, and a run of
-the micro-op paths program in its earlier placement, since the skid
-register no longer takes an IFU redirect's lookup and the FTQ's request now
-holds its address from the cycle before. It is listed as a known issue
+the micro-op paths program in its earlier placement. The likely cause,
+not shown, is that the skid register no longer takes an IFU redirect's
+lookup and the FTQ's request now holds its address from the cycle before.
+It is listed as a known issue
 until a test fills the skid register behind a lookup of the cycle before.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
