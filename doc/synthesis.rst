@@ -43,15 +43,14 @@ Results
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
 loads by fan-out. ``lvf_top`` and ``lvf_top_kept`` were run on the RTL of
-this release, and the unit tops on the RTL of their last change.
+this commit, and the unit tops on the RTL of their last change.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
 =================  ========  =======  ==========  ===============================
-``lvf_top``        842,957   153,753  78          ``sc_train_meta_q`` to the
-                                                  corrector's ``theta_q``
-``lvf_top_kept``   834,974   156,389  -740        ``s3_ftb_entry_q`` to the uBTB's
-                                                  replacement state
+``lvf_top``        841,407   153,734  55          ``f2_vaddr_q`` to the MSHR state
+``lvf_top_kept``   854,857   156,428  -250        the BPU core's ``s1_pc_q`` to a
+                                                  TAGE RAM's read address
 ``lvf_bpu``        272,986   47,627   49          ``ftq.restart`` port to the
                                                   return stack state
 ``lvf_ftq``        245,424   51,144   63          ``bpu.s3_ptr`` port to the
@@ -66,11 +65,9 @@ Top                Cells     Flops    Slack (ps)  Worst path
 ``lvf_uop_cache``  58,918    14,765   382         ``w_set`` to ``u1_written``
 =================  ========  =======  ==========  ===============================
 
-The whole block has 144 macros. Its next worst endpoints are the FTQ's
-target queue from the PC read index (83 ps) and the fetch memory side's F1
-address from the BPU's s3 pointer (111 ps). ``lvf_top_kept`` keeps the unit tops
-and BPU parts as hierarchy for the layout's port delays, so no logic moves
-across their edges, and misses where the flat block meets.
+``lvf_top_kept`` keeps the unit tops and BPU parts as hierarchy for the
+layout's port delays, so no logic moves across their edges, and misses where
+the flat block meets.
 
 Known issues
 ------------
@@ -78,6 +75,12 @@ Known issues
 1. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-2. Synthesis warns, as expected, that kept address copies share gates or
+2. ``make synth-kept`` misses by 250 ps (740 ps on release 1.0). The
+   failing groups are the BPU core's s1 into TAGE-SC's RAM addresses
+   (-250 ps), paths inside the BPU core (-148 ps) and the IFU (-127 ps), the
+   IFU into the buffer (-55 ps), the BPU core into the FTQ's fetch targets
+   (-52 ps) and the FTQ's pointer into the micro-op cache's skid register
+   (-1 ps).
+3. Synthesis warns, as expected, that kept address copies share gates or
    names (the FTB ways, the FTQ's back-end fire, the micro-op cache's
    slices).

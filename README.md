@@ -64,48 +64,53 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5 in every case: first op plain (2,475), a fused pair (107), a branch or jump (198), an s3 override in the release cycle (57), and targets at every op offset and in an entry's second line; 2,837 redirects, mean 5.00 | `make test-top_latency_uop` |
-| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.70; at most 6 in every case of the micro-op test program | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
-| Direction mispredictions after warm-up, periodic loop exits (periods 1 to 16) and correlated branches | under 2% | 0.23%; 0.62% and 0.68% with resolution delayed 1 to 40 cycles and replays; 10.62% with the local history off (`CTRL.LOCAL` clear) | `make test-top_direction`, `test-top_direction_delays`, `test-top_direction_local_off` |
-| Direction mispredictions after warm-up, sixteen interleaved periodic patterns that are not loop exits (periods 2 to 16), correlated branches and a nested loop | under 2% | 0.49% | `make test-top_direction_patterns` |
-| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,481 and 0 of 5,493 | `make test-top_ras_calls` |
+| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5 in every case: first op plain (2,471), a fused pair (107), an s3 override in the release cycle (56), and targets at every op offset and in an entry's second line; 2,832 and 2,839 redirects, mean 5.00 | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.52; at most 6 in every case of the micro-op test program (mean 5.87) | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
+| Direction mispredictions after warm-up, periodic loop exits (periods 1 to 16) and correlated branches | under 2% | 0.23%; 0.49% and 0.59% with resolution delayed 1 to 40 cycles and replays; 10.60% with the local history off (`CTRL.LOCAL` clear) | `make test-top_direction`, `test-top_direction_delays`, `test-top_direction_local_off` |
+| Direction mispredictions after warm-up, sixteen interleaved periodic patterns that are not loop exits (periods 2 to 16), correlated branches and a nested loop | under 2% | 0.61% | `make test-top_direction_patterns` |
+| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,493 and 0 of 5,496 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
-| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 76.91% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
-| Cold code, prefetcher on against off | fewer miss stalls | 16.5% fewer empty cycles, 15.2% fewer cycles | `make test-top_pf_cold` |
-| Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.37 and 7.31 without, no read of its lines | `make test-top_uop_evict` |
-| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 78 ps of slack | `make synth` |
-| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of ten units and parts laid out, only `lvf_regs`, ITTAGE and `lvf_commit` pass every check on this release's RTL with the generated port delays (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
-| Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass, `top_straight` and reset from X | `make pnr-gates-test`, `make pnr-gates-reset` |
+| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.75% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
+| Cold code, prefetcher on against off | fewer miss stalls | 17.3% fewer empty cycles, 15.9% fewer cycles | `make test-top_pf_cold` |
+| Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.33 and 7.40 without, no read of its lines | `make test-top_uop_evict` |
+| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 55 ps of slack | `make synth` |
+| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, six pass every check, three miss setup, the IFU does not route and `lvf_bpu_core` is not laid out, on RTL of several commits (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
+| Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass on release 1.0's RTL, not run on this commit | `make pnr-gates-test`, `make pnr-gates-reset` |
 | Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.7% (registers) to 100% per unit, 99.7% (4,165 of 4,177) for the block; branches 94.9% (commit) to 100%, 98.7% (1,394 of 1,412) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size (842,957 cells, 153,753 flops,
-144 RAM macros) meets 333 MHz at the ASAP7 slow corner before layout with
-78 ps of slack (`make synth`). The unit tops, each timed alone with the
-block's port budgets, are in `doc/synthesis.rst`.
+Synthesis of the whole block at full size (841,407 cells, 153,734 flops)
+meets 333 MHz at the ASAP7 slow corner before layout with 55 ps of slack
+(`make synth`). With the units kept as hierarchy, so that no logic moves
+across their edges, it misses by 250 ps (`make synth-kept`, was 740 ps), on
+paths from the BPU's s1 into TAGE-SC's RAM addresses, inside the BPU core
+and the IFU, and from the IFU into the buffer. The unit tops, each timed
+alone with the block's port budgets, are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
-config (`syn/layout`), because the block is about 843,000 cells. The BPU is
-laid out as its TAGE-SC, FTB and ITTAGE parts, and the FTQ at 8 of its 64
-entries. The port delays of each unit are generated from the block's
-synthesis with the units kept as hierarchy. The whole block's synthesized
-netlist passes `top_straight` and leaves reset with every control output
-known from X. `doc/layout.rst` gives every figure and the settings of each
-run.
+config (`syn/layout`), because the block is about 841,000 cells. The BPU is
+laid out as its core (`lvf_bpu_core`) and its TAGE-SC, FTB and ITTAGE parts,
+and the FTQ at 8 of its 64 entries. The port delays of each unit are
+generated from the block's synthesis with the units kept as hierarchy. Each
+routed netlist is proved equal to its synthesized netlist, and that to the
+RTL. The rows come from runs on the RTL named beside them, not from one run
+of `make pnr` on this commit. `doc/layout.rst` gives every figure and the
+settings of each run.
 
-| Unit | Cells | Result | RTL and constraints |
-|---|---|---|---|
-| `lvf_regs` | 9,692 | passes every check | this release, generated port delays |
-| ITTAGE | 6,152 | passes every check | this release, generated port delays |
-| `lvf_commit` | 13,584 | passes every check, proved one way as synthesis merged registers | this release, generated port delays |
-| FTB | 23,435 | passes every check | this release, uniform port budgets |
-| FTQ at 8 entries | 63,022 | routed, no DRC violation, timing met; no proof answer | this release, uniform port budgets |
-| `lvf_ibuf` | 92,908 | passes every check | this release, uniform port budgets |
-| micro-op cache | 73,745 | timing met with estimated parasitics; 118 DRC violations, no proof answer | before the data read slices |
-| `lvf_fetch_mem` | 164,731 | routed, no DRC violation, timing met; no proof answer | before the micro-op lookup verdict |
-| `lvf_ifu` | 122,562 | router stopped: 84 open nets, 3,218 DRC violations, setup -381 ps | port delays from the RTL before the timing fixes |
-| TAGE-SC | 65,302 | routed, timing met with estimated parasitics; 1,799 DRC violations, proof found it different | port delays from the RTL before the timing fixes |
+| Unit | Result | RTL and constraints |
+|---|---|---|
+| `lvf_regs` | passes every check | release 1.0, generated port delays |
+| ITTAGE | passes every check | release 1.0, generated port delays |
+| `lvf_commit` | passes every check, proved one way as synthesis merged registers | release 1.0, generated port delays |
+| TAGE-SC | passes every check, proved one way as synthesis merged registers | release 1.0's TAGE-SC, generated port delays |
+| FTB | passes every check | release 1.0, uniform port budgets |
+| `lvf_ibuf` | passes every check | release 1.0, uniform port budgets |
+| FTQ at 8 entries | routed, no DRC violation, proved equal; setup -47 ps on the IFU's writeback, now registered | release 1.0, generated port delays |
+| micro-op cache | routed, no DRC violation, proved equal; setup -120 ps on a path through the unit | the split micro-op cache, generated port delays |
+| `lvf_fetch_mem` | routed, no DRC violation, proved equal; setup -121 ps on a path through the unit | the registered fill, generated port delays |
+| `lvf_ifu` | router stopped with the micro-op cache's macros in the die | release 1.0 |
+| `lvf_bpu_core` | not laid out | |
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -115,10 +120,11 @@ request queue's deferred kills and micro-op verdicts (a served request is
 never replayed and leaves from the head, a parked one replays only after its
 verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
-for 7 cycles from reset (`make formal`, `doc/formal.rst`). Of the 66 rows
-of the mutant table, 61 are killed by their tests, three are proved
-equivalent and two are waived with their reasons (`make mutants`,
-`doc/mutants.rst`).
+for 7 cycles from reset (`make formal`, `doc/formal.rst`). A served request
+of the request queue never owns the demand walk, proved unbounded. Of the 64
+rows of the mutant table, 58 are killed by their tests, three are proved
+equivalent, two are waived with their reasons and one (M075) survives
+(`make mutants`, `doc/mutants.rst`).
 
 ## Running
 
@@ -194,10 +200,18 @@ Checks and features not built yet:
 
 Misses and weaknesses:
 
-- Layout misses the requirements' figure (doc/layout.rst, Known issues).
-- top_fetch_hold: see dv/known_issues.txt
-- `make synth` misses 333 MHz by 86 ps in a BPU path since the check stage's
-  writeback is registered (`doc/ifu.rst`, Limitations).
+- Layout misses the requirements' figure: three units miss setup, the IFU
+  does not route with the micro-op cache inside it, `lvf_bpu_core` is not
+  laid out, and no single `make pnr` run covers one commit (`doc/layout.rst`,
+  Known issues).
+- `make synth-kept` misses by 250 ps on paths that cross unit edges, so the
+  generated port delays of the BPU parts, the IFU and the buffer are
+  pessimistic (`doc/synthesis.rst`, Known issues).
+- `top_uop_fence_fill_late` seed 1 reaches 177 micro-op hits against its
+  bound of 200 since the check stage's writeback is registered, for a cause
+  not yet found (`dv/known_issues.txt`).
+- Mutant M075 survives every micro-op test tried (`doc/mutants.rst`,
+  Results).
 - The local history tracks only 32 branches, and its pointers add 12,288
   flops to the FTQ snapshots (`doc/bpu.rst`, Limitations).
 - When both skip forms are cached and the block ahead was not found, the
