@@ -131,7 +131,8 @@ release's RTL, (r) the uniform budgets with these settings before the
 micro-op data read slices, (u) the uniform budgets from the clock root
 without the skew limit and macro snap (``lvf_fetch_mem`` before the micro-op
 lookup verdict), (o) delays generated from the RTL before this release's
-timing fixes, and (e) estimated parasitics. Free registers start from any
+timing fixes, (f) generated port delays on the RTL with the registered
+fill data, and (e) estimated parasitics. Free registers start from any
 value in the proof, which is one way (replace) where synthesis merged
 registers.
 
@@ -145,7 +146,7 @@ lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      
 lvf_ftq_8 (g)         52,655   0       -47 / 26     54 / 18     0      all      equivalent
 lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
 lvf_uop_cache (g)     73,268   46      -120 / -66   23 / 9      0      all      replace
-lvf_fetch_mem (g)     143,002  40      -157 / 117   39 / 17     0      all      replace
+lvf_fetch_mem (f)     153,249  40      -121 / 136   34 / 8      0      all      replace
 lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
 lvf_tage_sc (g)       59,092   16      175 / 415    64 / 22     0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
@@ -189,11 +190,15 @@ Known issues
    return prediction checks.
 8. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
    on ``ifu.wb_redirect`` to ``ifu.flush``, whose input delay is 1,619 ps.
-   This is the IFU's unregistered writeback redirect of issue 2, and the
-   run predates the registered writeback.
-9. ``lvf_fetch_mem`` on the release RTL, with its registers kept and its
-   generated port delays, routed every net with no DRC violation and was
-   proved equal to its RTL in ``make -j3 pnr-units``, but missed setup at WC
-   by 157 ps (TNS -4,799 ps) from ``u_mshr.buffer_q`` into the I-cache data
-   macros. Its RTL piece proves one way (replace), as synthesis removed 135
-   register bits that nothing reads.
+   The run predates the registered writeback, which removes that path.
+9. ``lvf_fetch_mem`` with the fill data registered per RAM routes every net
+   with no DRC violation and is proved equal to its RTL (the RTL piece one
+   way, as synthesis removed 135 register bits that nothing reads). It
+   misses setup at WC by 121 ps on one path through the unit, from
+   ``ifu.kill_ptr`` to ``ifu.req_ready``, whose generated budgets leave
+   384 ps for 478 ps of logic. On the release RTL it missed by 157 ps from
+   the MSHR fill buffer into the data RAMs, which the registered fill data
+   removes.
+10. The rows come from runs on RTL of several commits, not from one
+    ``make pnr`` on one commit, and the port delays of every row come from
+    the release's ``make synth-kept``.
