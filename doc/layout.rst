@@ -183,9 +183,9 @@ Known issues
    ``make synth-lvf_bpu`` of the release) it is expected to be within the
    size of one run, and it has no size setting of its own.
 5. The full-size FTQ's back-end redirect path is timed only in synthesis.
-6. ``make synth-kept`` misses by 740 ps on paths that the flat block meets,
-   so the port delays are pessimistic for the BPU parts, the IFU and the
-   FTQ, and the 100 ps wire margin is a chosen value.
+6. ``make synth-kept`` misses by 250 ps (740 ps on the release) on paths
+   that the flat block meets, so the port delays are pessimistic for the BPU
+   parts, the IFU and the FTQ, and the 100 ps wire margin is a chosen value.
 7. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
 8. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
