@@ -43,7 +43,10 @@ Results
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
 loads by fan-out. ``lvf_top`` and ``lvf_top_kept`` were run on the RTL of
-this commit, and the unit tops on the RTL of their last change.
+this commit. The unit tops were run on release 1.0's RTL, except ``lvf_ftq``
+with its registered fetch request and ``lvf_fetch_mem`` with its registered
+fill data. The later boundary changes of the BPU, IFU and micro-op cache were
+not synthesized unit by unit.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
@@ -58,7 +61,7 @@ Top                Cells     Flops    Slack (ps)  Worst path
 ``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
 ``lvf_regs``       9,217     1,783    575         ``counter_index_q`` to a
                                                   counter
-``lvf_fetch_mem``  124,546   20,619   88          ``f2_tlb_q`` to the MSHR state
+``lvf_fetch_mem``  131,794   22,139   181         F2's tag to the MSHR state
 ``lvf_ifu``        122,877   20,022   48          micro-op cache ``u3_block`` to
                                                   ``f5_target``
 ``lvf_ibuf``       70,429    11,802   456         ``rd_bank`` to ``dlv_pc``
