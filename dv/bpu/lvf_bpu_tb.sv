@@ -109,9 +109,9 @@ module lvf_bpu_tb;
   int unsigned cover_bank_full[2];
   int unsigned cover_reset_offer;
 
+  `include "lvf_bpu_programs.svh"
   `include "lvf_bpu_harness.svh"
   `include "lvf_bpu_checks.svh"
-  `include "lvf_bpu_programs.svh"
   `include "lvf_bpu_tests.svh"
 
 endmodule
