@@ -43,6 +43,27 @@ Ports of the whole block keep the uniform budgets of
 ``syn/layout/constraints.sdc`` (600/50 ps in, 600/-30 ps out). Delays count
 from the clock at one of the unit's flip-flops, as the peers share the tree,
 and skew is held to 60 ps. There are no timing exceptions.
+
+A path that enters a unit and leaves it again without a register (a
+feed-through, such as the micro-op cache's ``u3_hit`` input through one gate
+to its ``events`` output) would carry the margin at both ends. Both ports of
+such a path therefore carry half of each margin (50 ps and 10 ps), so the
+path carries one margin as a path between registers does. Because a port's
+delay is the worst of its bits and paths, the two ends can still add up to
+more than the block gives the feed-through. Where their sum leaves the path
+less than its delay in ``make synth-kept`` plus 100 ps of the 2,940 ps that
+the setup uncertainty leaves, both ends are cut by half the excess each. The
+cut stops where the sum reaches the block's own budget for that path plus
+100 ps. A feed-through with one end at the block's edge keeps its delays, as
+the uniform budget has no margin. Every other port keeps its full margin.
+The feed-throughs are listed, with their delay and slack in the block, in
+the log of ``make layout-sdc`` and near the top of each unit's constraints.
+
+To check a change of the generator, generate the constraints of the same
+``make synth-kept`` run with the old and the new generator and compare them
+with ``syn/layout/compare_port_delays.py OLD NEW --units "UNITS"``. It lists
+the feed-throughs of each unit and fails when a delay is looser on a port that
+is not on a feed-through, or looser by more than half a margin.
 ``syn/layout/macro_snap.tcl`` puts each RAM macro's pin edge on an M5 track,
 or the router's vias come too near the supply straps. The 8-entry FTQ keeps
 all 5,369 ports of ``lvf_ftq`` and takes its port delays, and its core

@@ -149,6 +149,120 @@ proc port_net_ends {net visited_name} {
   return $ends
 }
 
+# Leaf pins inside an instance on the net behind one of its pins
+proc port_inner_pins {hpin prefix} {
+  set inner [get_nets -quiet [get_full_name $hpin]]
+  if {$inner eq ""} {
+    return {}
+  }
+  array unset visited
+  set outer [get_nets -quiet -of_objects $hpin]
+  if {$outer ne ""} {
+    set visited([get_full_name $outer]) 1
+  }
+  set pins {}
+  foreach end [port_net_ends $inner visited] {
+    lassign $end kind object
+    if {$kind eq "pin" && [string first $prefix [get_full_name $object]] == 0} {
+      lappend pins $object
+    }
+  }
+  return $pins
+}
+
+# Worst path from some input loads to some output drivers
+#   {delay slack}, or empty when no path stays inside the instance
+proc port_feedthrough_path {loads drivers prefix} {
+  set ends [find_timing_paths -through $loads -through $drivers -path_delay max \
+    -group_path_count 1 -endpoint_path_count 1]
+  if {$ends eq ""} {
+    return {}
+  }
+  set end [lindex $ends 0]
+  set slack [port_timed [get_property $end slack]]
+  foreach load $loads {
+    set load_names([get_full_name $load]) 1
+  }
+  foreach driver $drivers {
+    set driver_names([get_full_name $driver]) 1
+  }
+
+  # Keep only the part between the input and the output
+  set entry ""
+  set leave ""
+  foreach point [get_property $end points] {
+    set name [get_full_name [get_property $point pin]]
+    if {$entry eq "" && [info exists load_names($name)]} {
+      set entry [get_property $point arrival]
+    }
+    if {$entry ne ""} {
+      if {[string first $prefix $name] != 0} {
+        return {}
+      }
+      if {[info exists driver_names($name)]} {
+        set leave [get_property $point arrival]
+        break
+      }
+    }
+  }
+  if {$entry eq "" || $leave eq "" || $slack eq ""} {
+    return {}
+  }
+  return [list [expr {$leave - $entry}] $slack]
+}
+
+# Input and output ports joined by logic without a register
+#   {input output delay slack}, by port name
+proc port_feedthroughs {instance} {
+  set prefix "[get_full_name $instance]/"
+  array unset load_names
+  array unset load_pins
+  array unset driver_pins
+  foreach hpin [get_pins -quiet $prefix*] {
+    set bit [string range [get_full_name $hpin] [string length $prefix] end]
+    if {$bit eq "clk"} {
+      continue
+    }
+    regsub {\[[0-9]+\]$} $bit "" name
+    set direction [get_property $hpin direction]
+    foreach pin [port_inner_pins $hpin $prefix] {
+      set pin_direction [get_property $pin direction]
+      if {$direction eq "input" && $pin_direction eq "input"} {
+        lappend load_pins($name) $pin
+        set load_names($pin) $name
+      } elseif {$direction eq "output" && $pin_direction eq "output"} {
+        lappend driver_pins($name) $pin
+      }
+    }
+  }
+  if {[array size load_pins] == 0 || [array size driver_pins] == 0} {
+    return {}
+  }
+
+  # Pair the ports by the input loads in each output's cone, then time each pair
+  # Pins are looked up by their handle, as a name lookup of every pin in the
+  # cones takes minutes on the larger units.
+  set reached [dict create]
+  foreach out_name [lsort [array names driver_pins]] {
+    foreach pin [get_fanin -to $driver_pins($out_name) -flat -trace_arcs timing] {
+      if {[info exists load_names($pin)]} {
+        dict set reached [list $load_names($pin) $out_name] 1
+      }
+    }
+  }
+  set pairs {}
+  foreach key [lsort [dict keys $reached]] {
+    lassign $key in_name out_name
+    set path [port_feedthrough_path $load_pins($in_name) $driver_pins($out_name) $prefix]
+    if {$path ne ""} {
+      lappend pairs [concat $key $path]
+    } else {
+      puts "port_delays: through $in_name to $out_name, no timed path inside the unit"
+    }
+  }
+  return $pairs
+}
+
 # Format a delay in picoseconds
 proc port_ps {value} {
   return [format "%.0f" $value]
@@ -281,6 +395,115 @@ proc port_merge {rows} {
 proc port_write_unit {module instance file} {
   puts "port_delays: $module: timing the ports of [get_full_name $instance]"
   set ports [port_merge [port_unit_delays $instance]]
+  puts "port_delays: $module: looking for paths through the unit"
+  set through [dict create]
+  foreach pair [port_feedthroughs $instance] {
+    lassign $pair in_name out_name delay slack
+    dict set through [list $in_name $out_name] [list $delay $slack]
+  }
+
+  # Find the ports whose paths through the unit come from paths at both ends
+  set halved [dict create]
+  foreach port $ports {
+    set source_of([lindex $port 0]) [lindex $port 4]
+  }
+  dict for {key timing} $through {
+    lassign $key in_name out_name
+    if {$source_of($in_name) eq "path" && $source_of($out_name) eq "path"} {
+      dict set halved $in_name 1
+      dict set halved $out_name 1
+    }
+  }
+
+  # Delays of each port, margins added
+  set counts [dict create path 0 block 0 none 0]
+  set delays [dict create]
+  foreach port $ports {
+    lassign $port name direction late early source
+    set notes {}
+    set setup_margin $::setup_margin
+    set hold_margin $::hold_margin
+    if {[dict exists $halved $name]} {
+      set setup_margin [expr {$setup_margin / 2.0}]
+      set hold_margin [expr {$hold_margin / 2.0}]
+    }
+    if {$direction eq "input"} {
+      lassign [list $::block_in_max $::block_in_min] uniform_late uniform_early
+    } else {
+      lassign [list $::block_out_max $::block_out_min] uniform_late uniform_early
+    }
+    set kind $source
+    if {$source eq "" || ($late eq "" && $early eq "")} {
+      set kind none
+      lassign [list $uniform_late $uniform_early] late early
+      lappend notes "$name has no timed path in the block, so it keeps the uniform budget"
+    } elseif {$source eq "block"} {
+      lassign [list $uniform_late $uniform_early] late early
+    } else {
+      if {$late eq ""} {
+        set late $uniform_late
+        lappend notes "$name has no setup path in the block, so its maximum is the uniform budget"
+      } else {
+        set late [expr {$late + $setup_margin}]
+      }
+      if {$early eq ""} {
+        set early $uniform_early
+        lappend notes "$name has no hold path in the block, so its minimum is the uniform budget"
+      } else {
+        set early [expr {$early - $hold_margin}]
+      }
+    }
+    dict incr counts $kind
+    dict set delays $name [list $direction $late $early $notes]
+  }
+
+  # Fit each path through the unit into the period
+  # The two ends come from the worst bit and path of each port, which need not
+  # be on this path, so their sum can exceed what the block gives the path.
+  # Take the excess off both ends, down to leaving the path its delay in the
+  # block and one margin, but never below the block's own budget for this path
+  # plus one margin.
+  set period_left [expr {$::period - $::setup_uncertainty}]
+  set order {}
+  dict for {key timing} $through {
+    lappend order [list $key {*}$timing]
+  }
+  set lines {}
+  foreach entry [lsort -real -index 2 $order] {
+    lassign $entry key delay slack
+    lassign $key in_name out_name
+    set in_late [lindex [dict get $delays $in_name] 1]
+    set out_late [lindex [dict get $delays $out_name] 1]
+    set line "# through $in_name to $out_name, [port_ps $delay] ps, slack [port_ps $slack] ps"
+    set log "through $in_name to $out_name, [port_ps $delay] ps in the block,\
+      slack [port_ps $slack] ps"
+    if {$source_of($in_name) ne "path" || $source_of($out_name) ne "path"} {
+      append line ", one end at the block's edge, delays kept"
+      append log ", one end at the block's edge"
+    } else {
+      set fit [expr {$period_left - $delay - $::setup_margin}]
+      set floor [expr {$period_left - $delay - $slack + $::setup_margin}]
+      set sum [expr {$in_late + $out_late}]
+      if {$sum > $fit} {
+        set excess [expr {$sum - max($fit, $floor)}]
+        if {$excess > 0} {
+          dict set delays $in_name [lreplace [dict get $delays $in_name] 1 1 \
+            [expr {$in_late - $excess / 2.0}]]
+          dict set delays $out_name [lreplace [dict get $delays $out_name] 1 1 \
+            [expr {$out_late - $excess / 2.0}]]
+          append line ", ends cut by [port_ps $excess] ps"
+          append log ", ends cut by [port_ps $excess] ps"
+        }
+      }
+      if {$slack < $::setup_margin} {
+        append log ", less than one margin"
+      }
+    }
+    lappend lines $line
+    puts "port_delays: $module: $log"
+  }
+
+  # Write the file
   set channel [open $file w]
   puts $channel "# Generated by make $::target from the whole block's synthesis, do not edit"
   puts $channel ""
@@ -292,7 +515,18 @@ proc port_write_unit {module instance file} {
   puts $channel [string trim [read $in]]
   close $in
 
-  set counts [dict create path 0 block 0 none 0]
+  if {$lines ne ""} {
+    puts $channel ""
+    puts $channel "# Paths through the unit without a register"
+    puts $channel "# Both ends of such a path carry half of each margin, so the path carries"
+    puts $channel "# one margin as a path between registers does. Where the ends still leave"
+    puts $channel "# the path less than its delay in the block and one margin, both are cut."
+    puts $channel "# Delay and slack are the worst of the whole block's synthesis."
+    foreach line $lines {
+      puts $channel $line
+    }
+  }
+
   foreach direction {input output} {
     puts $channel ""
     if {$direction eq "input"} {
@@ -300,58 +534,23 @@ proc port_write_unit {module instance file} {
     } else {
       puts $channel "# Output delays"
     }
-    foreach port $ports {
-      lassign $port name d late early source
+    dict for {name delay} $delays {
+      lassign $delay d late early notes
       if {$d ne $direction} {
         continue
       }
+      foreach note $notes {
+        puts $channel "# $note"
+      }
       set object "\[get_ports {$name}\]"
-      if {$source eq "" || ($late eq "" && $early eq "")} {
-        dict incr counts none
-        if {$d eq "input"} {
-          set late $::block_in_max
-          set early $::block_in_min
-        } else {
-          set late $::block_out_max
-          set early $::block_out_min
-        }
-        puts $channel "# $name has no timed path in the block, so it keeps the uniform budget"
-      } elseif {$source eq "block"} {
-        dict incr counts block
-        if {$d eq "input"} {
-          set late $::block_in_max
-          set early $::block_in_min
-        } else {
-          set late $::block_out_max
-          set early $::block_out_min
-        }
-      } else {
-        dict incr counts path
-        if {$late eq ""} {
-          set late [expr {$d eq "input" ? $::block_in_max : $::block_out_max}]
-          puts $channel "# $name has no setup path in the block, so its maximum is the uniform budget"
-        } else {
-          set late [expr {$late + $::setup_margin}]
-        }
-        if {$early eq ""} {
-          set early [expr {$d eq "input" ? $::block_in_min : $::block_out_min}]
-          puts $channel "# $name has no hold path in the block, so its minimum is the uniform budget"
-        } else {
-          set early [expr {$early - $::hold_margin}]
-        }
-      }
-      if {$d eq "input"} {
-        puts $channel "set_input_delay -max [port_ps $late] -clock clk -reference_pin \$reference $object"
-        puts $channel "set_input_delay -min [port_ps $early] -clock clk -reference_pin \$reference $object"
-      } else {
-        puts $channel "set_output_delay -max [port_ps $late] -clock clk -reference_pin \$reference $object"
-        puts $channel "set_output_delay -min [port_ps $early] -clock clk -reference_pin \$reference $object"
-      }
+      puts $channel "set_${d}_delay -max [port_ps $late] -clock clk -reference_pin \$reference $object"
+      puts $channel "set_${d}_delay -min [port_ps $early] -clock clk -reference_pin \$reference $object"
     }
   }
   close $channel
   puts "port_delays: $module: [llength $ports] ports, [dict get $counts path] from paths,\
-    [dict get $counts block] at the block's edge, [dict get $counts none] without a path"
+    [dict get $counts block] at the block's edge, [dict get $counts none] without a path,\
+    [dict size $halved] with half margins"
   return [dict get $counts path]
 }
 
