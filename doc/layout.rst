@@ -192,12 +192,18 @@ Known issues
    be laid out without the micro-op cache, which ``lvf_uop_cache`` covers as
    a unit of its own. This needs a layout top of the IFU's own logic with
    the cache's ports at its edge, which is an RTL change.
-3. The micro-op cache misses setup by 120 ps (WC) and 66 ps (BC) at one
-   endpoint, the path from the ``u3_hit`` input through one AND gate to the
-   hit event output. Its generated budgets (2,193 ps in, 760 ps out) and the
-   60 ps of uncertainty leave no time in the 3,000 ps period, because a path
-   through a unit gets the 100 ps wire margin at both ends. The event cannot
-   be registered, because the testbench times the micro-op hit latency by it.
+3. The micro-op cache missed setup by 120 ps (WC) and 66 ps (BC) in the
+   table above, on the path from the ``u3_hit`` input through one AND gate
+   to ``events[1]``, because that run gave a feed-through the margin at both
+   ends. With the constraints of ``make layout-sdc`` from this branch's
+   ``make synth-kept``, sta on the netlist of ``make synth-lvf_uop_cache``
+   gives this path 98 ps of setup slack before layout (2,227 ps in, 572 ps
+   out), where the previous generator gave -270 ps on the same netlists. The
+   unit has not been laid out again. The same sta run has a worst setup slack
+   of -433 ps, from ``lookup_vaddr[8]`` to ``u_lookup.u1_written``, with
+   either generator, as synthesis of the unit alone uses the uniform budgets.
+   The event cannot be registered, because the testbench times the micro-op
+   hit latency by it.
 4. ``lvf_bpu_core`` has not been laid out, as its RTL landed after these
    runs. At about 180,000 cells (``lvf_bpu`` less its three parts in
    ``make synth-lvf_bpu`` of the release) it is expected to be within the
