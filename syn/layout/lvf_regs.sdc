@@ -28,6 +28,22 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
   }
 }
 
+# Paths through the unit without a register
+# Both ends of such a path carry half of each margin, so the path carries
+# one margin as a path between registers does. Where the ends still leave
+# the path less than its delay in the block and one margin, both are cut.
+# Delay and slack are the worst of the whole block's synthesis.
+# through rst_n to apb_prdata, 691 ps, slack 397 ps, one end at the block's edge, delays kept
+# through rst_n to apb_pready, 230 ps, slack 858 ps, one end at the block's edge, delays kept
+# through rst_n to apb_pslverr, 198 ps, slack 890 ps, one end at the block's edge, delays kept
+# through apb_penable to apb_prdata, 632 ps, slack 1104 ps, one end at the block's edge, delays kept
+# through apb_psel to apb_prdata, 631 ps, slack 1106 ps, one end at the block's edge, delays kept
+# through apb_pwrite to apb_prdata, 613 ps, slack 1122 ps, one end at the block's edge, delays kept
+# through apb_pwrite to apb_pslverr, 94 ps, slack 1640 ps, one end at the block's edge, delays kept
+# through apb_penable to apb_pslverr, 92 ps, slack 1644 ps, one end at the block's edge, delays kept
+# through apb_psel to apb_pslverr, 92 ps, slack 1645 ps, one end at the block's edge, delays kept
+# through init_done to apb_prdata, 146 ps, slack 1962 ps, one end at the block's edge, delays kept
+
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
@@ -43,13 +59,13 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pw
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_pwdata}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pstrb}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {apb_pstrb}]
-set_input_delay -max 313 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_input_delay -min 102 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_input_delay -max 2131 -clock clk -reference_pin $reference [get_ports {top_events}]
-set_input_delay -min 53 -clock clk -reference_pin $reference [get_ports {top_events}]
-set_input_delay -max 1907 -clock clk -reference_pin $reference [get_ports {mem_events}]
-set_input_delay -min 65 -clock clk -reference_pin $reference [get_ports {mem_events}]
-set_input_delay -max 2230 -clock clk -reference_pin $reference [get_ports {uop_events}]
+set_input_delay -max 332 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_input_delay -min 105 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_input_delay -max 2274 -clock clk -reference_pin $reference [get_ports {top_events}]
+set_input_delay -min 47 -clock clk -reference_pin $reference [get_ports {top_events}]
+set_input_delay -max 2047 -clock clk -reference_pin $reference [get_ports {mem_events}]
+set_input_delay -min 64 -clock clk -reference_pin $reference [get_ports {mem_events}]
+set_input_delay -max 2451 -clock clk -reference_pin $reference [get_ports {uop_events}]
 set_input_delay -min 64 -clock clk -reference_pin $reference [get_ports {uop_events}]
 
 # Output delays
@@ -59,5 +75,5 @@ set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_p
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {apb_pready}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pslverr}]
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {apb_pslverr}]
-set_output_delay -max 1914 -clock clk -reference_pin $reference [get_ports {cfg}]
-set_output_delay -min 14 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_output_delay -max 1791 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_output_delay -min 1 -clock clk -reference_pin $reference [get_ports {cfg}]
