@@ -43,6 +43,27 @@ Ports of the whole block keep the uniform budgets of
 ``syn/layout/constraints.sdc`` (600/50 ps in, 600/-30 ps out). Delays count
 from the clock at one of the unit's flip-flops, as the peers share the tree,
 and skew is held to 60 ps. There are no timing exceptions.
+
+A path that enters a unit and leaves it again without a register (a
+feed-through, such as the micro-op cache's ``u3_hit`` input through one gate
+to its ``events`` output) would carry the margin at both ends. Both ports of
+such a path therefore carry half of each margin (50 ps and 10 ps), so the
+path carries one margin as a path between registers does. Because a port's
+delay is the worst of its bits and paths, the two ends can still add up to
+more than the block gives the feed-through. Where their sum leaves the path
+less than its delay in ``make synth-kept`` plus 100 ps of the 2,940 ps that
+the setup uncertainty leaves, both ends are cut by half the excess each. The
+cut stops where the sum reaches the block's own budget for that path plus
+100 ps. A feed-through with one end at the block's edge keeps its delays, as
+the uniform budget has no margin. Every other port keeps its full margin.
+The feed-throughs are listed, with their delay and slack in the block, in
+the log of ``make layout-sdc`` and near the top of each unit's constraints.
+
+To check a change of the generator, generate the constraints of the same
+``make synth-kept`` run with the old and the new generator and compare them
+with ``syn/layout/compare_port_delays.py OLD NEW --units "UNITS"``. It lists
+the feed-throughs of each unit and fails when a delay is looser on a port that
+is not on a feed-through, or looser by more than half a margin.
 ``syn/layout/macro_snap.tcl`` puts each RAM macro's pin edge on an M5 track,
 or the router's vias come too near the supply straps. The 8-entry FTQ keeps
 all 5,369 ports of ``lvf_ftq`` and takes its port delays, and its core
@@ -172,12 +193,18 @@ Known issues
    be laid out without the micro-op cache, which ``lvf_uop_cache`` covers as
    a unit of its own. This needs a layout top of the IFU's own logic with
    the cache's ports at its edge, which is an RTL change.
-3. The micro-op cache misses setup by 120 ps (WC) and 66 ps (BC) at one
-   endpoint, the path from the ``u3_hit`` input through one AND gate to the
-   hit event output. Its generated budgets (2,193 ps in, 760 ps out) and the
-   60 ps of uncertainty leave no time in the 3,000 ps period, because a path
-   through a unit gets the 100 ps wire margin at both ends. The event cannot
-   be registered, because the testbench times the micro-op hit latency by it.
+3. The micro-op cache missed setup by 120 ps (WC) and 66 ps (BC) in the
+   table above, on the path from the ``u3_hit`` input through one AND gate
+   to ``events[1]``, because that run gave a feed-through the margin at both
+   ends. With the constraints of ``make layout-sdc`` from this branch's
+   ``make synth-kept``, sta on the netlist of ``make synth-lvf_uop_cache``
+   gives this path 98 ps of setup slack before layout (2,227 ps in, 572 ps
+   out), where the previous generator gave -270 ps on the same netlists. The
+   unit has not been laid out again. The same sta run has a worst setup slack
+   of -433 ps, from ``lookup_vaddr[8]`` to ``u_lookup.u1_written``, with
+   either generator, as synthesis of the unit alone uses the uniform budgets.
+   The event cannot be registered, because the testbench times the micro-op
+   hit latency by it.
 4. ``lvf_bpu_core`` has not been laid out, as its RTL landed after these
    runs. At about 180,000 cells (``lvf_bpu`` less its three parts in
    ``make synth-lvf_bpu`` of the release) it is expected to be within the
