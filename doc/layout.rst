@@ -196,8 +196,8 @@ Known issues
 3. The micro-op cache missed setup by 120 ps (WC) and 66 ps (BC) in the
    table above, on the path from the ``u3_hit`` input through one AND gate
    to ``events[1]``, because that run gave a feed-through the margin at both
-   ends. With the constraints of ``make layout-sdc`` from this branch's
-   ``make synth-kept``, sta on the netlist of ``make synth-lvf_uop_cache``
+   ends. With the constraints that the new generator makes from a
+   ``make synth-kept`` of the RTL before the registered writeback, sta on the netlist of ``make synth-lvf_uop_cache``
    gives this path 98 ps of setup slack before layout (2,227 ps in, 572 ps
    out), where the previous generator gave -270 ps on the same netlists. The
    unit has not been laid out again. The same sta run has a worst setup slack
