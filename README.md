@@ -76,7 +76,7 @@ named beside it, on the RTL of this commit.
 | Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 55 ps of slack | `make synth` |
 | Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, six pass every check, three miss setup, the IFU does not route and `lvf_bpu_core` is not laid out, on RTL of several commits (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
 | Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass on release 1.0's RTL, not run on this commit | `make pnr-gates-test`, `make pnr-gates-reset` |
-| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.7% (registers) to 100% per unit, 99.7% (4,165 of 4,177) for the block; branches 94.9% (commit) to 100%, 98.7% (1,394 of 1,412) for the block | `make coverage` |
+| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (FTQ) to 100% per unit, 99.7% (4,244 of 4,258) for the block; branches 94.9% (commit) to 100%, 98.6% (1,423 of 1,443) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
