@@ -229,3 +229,10 @@ Known issues
 10. The rows come from runs on RTL of several commits, not from one
     ``make pnr`` on one commit, and the port delays of every row come from
     the release's ``make synth-kept``.
+11. The committed port delays of ``lvf_bpu``, ``lvf_ftq``, ``lvf_commit``,
+    ``lvf_regs``, ``lvf_fetch_mem``, ``lvf_ifu``, ``lvf_ibuf`` and
+    ``lvf_uop_cache`` were generated with the feed-through rule from a
+    ``make synth-kept`` of the RTL before the registered writeback, and
+    those of TAGE-SC, the FTB and ITTAGE from the release's. ``lvf_bpu_core``
+    has none yet, and takes the uniform budgets until ``make layout-sdc`` is
+    run again.
