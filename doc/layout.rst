@@ -230,9 +230,11 @@ Known issues
     ``make pnr`` on one commit, and the port delays of every row come from
     the release's ``make synth-kept``.
 11. The committed port delays of ``lvf_bpu``, ``lvf_ftq``, ``lvf_commit``,
-    ``lvf_regs``, ``lvf_fetch_mem``, ``lvf_ifu``, ``lvf_ibuf`` and
-    ``lvf_uop_cache`` were generated with the feed-through rule from a
-    ``make synth-kept`` of the RTL before the registered writeback, and
-    those of TAGE-SC, the FTB and ITTAGE from the release's. ``lvf_bpu_core``
-    has none yet, and takes the uniform budgets until ``make layout-sdc`` is
-    run again.
+    ``lvf_regs`` and ``lvf_fetch_mem`` come from this commit's
+    ``make synth-kept`` with the feed-through rule (``lvf_bpu``'s file came
+    out unchanged). Those of ``lvf_ifu``, ``lvf_ibuf`` and ``lvf_uop_cache``
+    come from a ``make synth-kept`` of the RTL before the registered
+    writeback, and those of TAGE-SC, the FTB and ITTAGE from the release's,
+    because ``make layout-sdc`` now takes over 30 minutes on a loaded
+    machine and was stopped. ``lvf_bpu_core`` has none yet and takes the
+    uniform budgets.

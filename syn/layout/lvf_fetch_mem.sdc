@@ -33,39 +33,39 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through ifu.kill_ptr to ifu.req_ready, 359 ps, slack -166 ps
-# through ifu.kill_all to ifu.req_ready, 235 ps, slack 20 ps, ends cut by 0 ps
-# through ifu.kill_valid to ifu.req_ready, 157 ps, slack 44 ps, ends cut by 1 ps
-# through ifu.kill_ptr to ifu.resp_valid, 302 ps, slack 130 ps
-# through ifu.kill_all to ifu.resp_valid, 224 ps, slack 283 ps
-# through ifu.kill_valid to ifu.resp_valid, 132 ps, slack 308 ps
-# through ifu.resp_ready to ifu.req_ready, 443 ps, slack 350 ps
-# through rst_n to pf_req_ready, 408 ps, slack 589 ps, one end at the block's edge, delays kept
-# through rst_n to ptw_req_valid, 411 ps, slack 677 ps, one end at the block's edge, delays kept
-# through rst_n to axi_arvalid, 411 ps, slack 678 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.req_ready, 472 ps, slack 731 ps, one end at the block's edge, delays kept
-# through rst_n to axi_rready, 349 ps, slack 739 ps, one end at the block's edge, delays kept
-# through ifu.resp_ready to events, 185 ps, slack 919 ps
-# through rst_n to ifu.resp_valid, 430 ps, slack 1025 ps, one end at the block's edge, delays kept
-# through rst_n to events, 448 ps, slack 1185 ps, one end at the block's edge, delays kept
-# through cfg to pf_req_ready, 348 ps, slack 1807 ps
-# through ptw_req_ready to events, 30 ps, slack 2246 ps, one end at the block's edge, delays kept
-# through ifu.uop_miss_ptr to events, 365 ps, slack 2316 ps
-# through cfg to events, 203 ps, slack 2321 ps
-# through ifu.uop_miss_valid to events, 308 ps, slack 2360 ps
+# through ifu.kill_ptr to ifu.req_ready, 417 ps, slack 36 ps, ends cut by 35 ps
+# through ifu.resp_ready to ifu.req_ready, 499 ps, slack 221 ps, ends cut by 8 ps
+# through ifu.kill_valid to ifu.req_ready, 163 ps, slack 265 ps
+# through ifu.kill_ptr to ifu.resp_valid, 320 ps, slack 441 ps
+# through ifu.kill_valid to ifu.resp_valid, 162 ps, slack 579 ps
+# through ifu.kill_all to ifu.req_ready, 181 ps, slack 627 ps
+# through rst_n to axi_rready, 342 ps, slack 675 ps, one end at the block's edge, delays kept
+# through rst_n to pf_req_ready, 403 ps, slack 675 ps, one end at the block's edge, delays kept
+# through rst_n to axi_arvalid, 407 ps, slack 687 ps, one end at the block's edge, delays kept
+# through rst_n to ptw_req_valid, 404 ps, slack 690 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.req_ready, 503 ps, slack 694 ps, one end at the block's edge, delays kept
+# through ifu.resp_ready to events, 136 ps, slack 913 ps
+# through ifu.kill_all to ifu.resp_valid, 153 ps, slack 916 ps
+# through rst_n to ifu.resp_valid, 416 ps, slack 1046 ps, one end at the block's edge, delays kept
+# through rst_n to events, 444 ps, slack 1148 ps, one end at the block's edge, delays kept
+# through cfg to pf_req_ready, 336 ps, slack 1894 ps
+# through ptw_req_ready to events, 31 ps, slack 2204 ps, one end at the block's edge, delays kept
+# through ifu.uop_miss_ptr to events, 331 ps, slack 2352 ps
+# through ifu.uop_miss_valid to events, 213 ps, slack 2461 ps
+# through cfg to events, 127 ps, slack 2564 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -max 192 -clock clk -reference_pin $reference [get_ports {cfg}]
-set_input_delay -min 74 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -max 202 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -min 75 -clock clk -reference_pin $reference [get_ports {cfg}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {be_redirect}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {be_redirect}]
-set_input_delay -max 1540 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
-set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_input_delay -max 1693 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_input_delay -min 92 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
 set_input_delay -max 298 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_input_delay -min 120 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_input_delay -max 218 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_input_delay -min 124 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
+set_input_delay -max 220 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
 set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_req_ready}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {ptw_req_ready}]
@@ -97,40 +97,40 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_rr
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {axi_rresp}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_rlast}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {axi_rlast}]
-set_input_delay -max 2444 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_input_delay -min 152 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_input_delay -max 2508 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_input_delay -min 110 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_input_delay -max 2522 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
-set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
-set_input_delay -max 296 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
-set_input_delay -min 132 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
-set_input_delay -max 1711 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
-set_input_delay -min 97 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
-set_input_delay -max 2303 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
-set_input_delay -min 227 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
-set_input_delay -max 2249 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
-set_input_delay -min 304 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
-set_input_delay -max 2311 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
-set_input_delay -min 151 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
-set_input_delay -max 2417 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
-set_input_delay -min 157 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
-set_input_delay -max 285 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
-set_input_delay -min 100 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
-set_input_delay -max 2411 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
-set_input_delay -min 215 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
-set_input_delay -max 149 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_valid}]
+set_input_delay -max 2329 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_input_delay -min 168 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_input_delay -max 2201 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
+set_input_delay -min 149 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
+set_input_delay -max 2051 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
+set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
+set_input_delay -max 309 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
+set_input_delay -min 140 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
+set_input_delay -max 1769 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
+set_input_delay -min 98 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
+set_input_delay -max 2018 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
+set_input_delay -min 274 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
+set_input_delay -max 1685 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
+set_input_delay -min 237 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
+set_input_delay -max 2011 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
+set_input_delay -min 146 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
+set_input_delay -max 2269 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
+set_input_delay -min 165 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
+set_input_delay -max 278 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
+set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
+set_input_delay -max 2258 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
+set_input_delay -min 221 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
+set_input_delay -max 148 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_valid}]
 set_input_delay -min 76 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_valid}]
-set_input_delay -max 146 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_ptr}]
+set_input_delay -max 149 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_ptr}]
 set_input_delay -min 68 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_ptr}]
 
 # Output delays
-set_output_delay -max 911 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_output_delay -min 60 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_output_delay -max 702 -clock clk -reference_pin $reference [get_ports {events}]
+set_output_delay -max 920 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_output_delay -min 58 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_output_delay -max 696 -clock clk -reference_pin $reference [get_ports {events}]
 set_output_delay -min -2 -clock clk -reference_pin $reference [get_ports {events}]
-set_output_delay -max 549 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
-set_output_delay -min 73 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_output_delay -max 575 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_output_delay -min 70 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_req_valid}]
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {ptw_req_valid}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_req_id}]
@@ -161,19 +161,19 @@ set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_a
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {axi_arprot}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_rready}]
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {axi_rready}]
-set_output_delay -max 536 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_output_delay -min 17 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_output_delay -max 297 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
-set_output_delay -min 81 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
-set_output_delay -max 731 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
-set_output_delay -min 11 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
-set_output_delay -max 218 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
-set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
-set_output_delay -max 169 -clock clk -reference_pin $reference [get_ports {ifu.resp_data}]
+set_output_delay -max 572 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_output_delay -min 126 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_output_delay -max 286 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
+set_output_delay -min 103 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
+set_output_delay -max 626 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
+set_output_delay -min 52 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
+set_output_delay -max 220 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
+set_output_delay -min 6 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
+set_output_delay -max 171 -clock clk -reference_pin $reference [get_ports {ifu.resp_data}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {ifu.resp_data}]
-set_output_delay -max 174 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
-set_output_delay -min 16 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
-set_output_delay -max 175 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
-set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
-set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {ifu.resp_global}]
-set_output_delay -min -3 -clock clk -reference_pin $reference [get_ports {ifu.resp_global}]
+set_output_delay -max 170 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
+set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
+set_output_delay -max 170 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
+set_output_delay -min 0 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
+set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {ifu.resp_global}]
+set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {ifu.resp_global}]

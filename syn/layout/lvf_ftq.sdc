@@ -33,32 +33,32 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through rst_n to ifu.flush, 806 ps, slack -301 ps, one end at the block's edge, delays kept
-# through ifu.wb_valid to ifu.flush, 372 ps, slack -168 ps
-# through ifu.wb_redirect to ifu.flush, 303 ps, slack -153 ps
-# through rst_n to ifu.chk_final, 238 ps, slack -150 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.chk_written, 193 ps, slack -150 ps, one end at the block's edge, delays kept
-# through rst_n to bpu.kill, 679 ps, slack 283 ps, one end at the block's edge, delays kept
-# through be_redirect to ifu.flush, 763 ps, slack 384 ps, one end at the block's edge, delays kept
-# through ifu.wb_valid to bpu.kill, 245 ps, slack 416 ps
-# through ifu.wb_redirect to bpu.kill, 177 ps, slack 431 ps
-# through rst_n to commit.head_valid, 375 ps, slack 491 ps, one end at the block's edge, delays kept
-# through ifu.chk_ptr to ifu.chk_final, 537 ps, slack 531 ps
-# through ifu.chk_ptr to ifu.chk_written, 492 ps, slack 531 ps
-# through ifu.wb_ptr to ifu.flush, 993 ps, slack 577 ps
-# through rst_n to bpu.enq_ready, 203 ps, slack 648 ps, one end at the block's edge, delays kept
-# through bpu.s2_override to ifu.flush, 187 ps, slack 672 ps
-# through bpu.s3_ptr to ifu.flush, 774 ps, slack 764 ps
-# through rst_n to pf_req_valid, 188 ps, slack 798 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.req_valid, 347 ps, slack 879 ps, one end at the block's edge, delays kept
-# through bpu.s2_valid to ifu.flush, 239 ps, slack 902 ps
-# through bpu.s3_override to ifu.flush, 215 ps, slack 902 ps
-# through be_redirect to bpu.kill, 636 ps, slack 968 ps, one end at the block's edge, delays kept
-# through bpu.s2_ptr to ifu.flush, 621 ps, slack 1055 ps
-# through ifu.wb_ptr to bpu.kill, 866 ps, slack 1162 ps
-# through bpu.s3_valid to ifu.flush, 289 ps, slack 1365 ps
-# through ifu.chk_ptr to ifu.chk_pred, 665 ps, slack 1978 ps
-# through ifu.chk_ptr to ifu.chk_ras_top, 493 ps, slack 2132 ps
+# through rst_n to ifu.flush, 671 ps, slack 87 ps, one end at the block's edge, delays kept
+# through ifu.wb_valid to ifu.flush, 373 ps, slack 317 ps, ends cut by 210 ps
+# through ifu.wb_redirect to ifu.flush, 331 ps, slack 360 ps, ends cut by 62 ps
+# through rst_n to commit.head_valid, 388 ps, slack 462 ps, one end at the block's edge, delays kept
+# through rst_n to bpu.kill, 482 ps, slack 539 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.chk_final, 439 ps, slack 556 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.chk_written, 400 ps, slack 556 ps, one end at the block's edge, delays kept
+# through ifu.wb_valid to bpu.kill, 275 ps, slack 591 ps
+# through ifu.wb_redirect to bpu.kill, 234 ps, slack 634 ps
+# through be_redirect to ifu.flush, 403 ps, slack 640 ps, one end at the block's edge, delays kept
+# through rst_n to bpu.enq_ready, 269 ps, slack 649 ps, one end at the block's edge, delays kept
+# through rst_n to pf_req_valid, 346 ps, slack 734 ps, one end at the block's edge, delays kept
+# through bpu.s3_ptr to ifu.flush, 819 ps, slack 831 ps
+# through rst_n to ifu.req_valid, 350 ps, slack 841 ps, one end at the block's edge, delays kept
+# through bpu.s2_override to ifu.flush, 146 ps, slack 962 ps
+# through bpu.s3_override to ifu.flush, 326 ps, slack 976 ps
+# through be_redirect to bpu.kill, 623 ps, slack 984 ps, one end at the block's edge, delays kept
+# through ifu.wb_ptr to ifu.flush, 891 ps, slack 1029 ps
+# through ifu.chk_ptr to ifu.chk_final, 642 ps, slack 1289 ps
+# through ifu.chk_ptr to ifu.chk_written, 603 ps, slack 1289 ps
+# through ifu.wb_ptr to bpu.kill, 793 ps, slack 1303 ps
+# through bpu.s2_valid to ifu.flush, 166 ps, slack 1311 ps
+# through bpu.s2_ptr to ifu.flush, 572 ps, slack 1391 ps
+# through bpu.s3_valid to ifu.flush, 365 ps, slack 1410 ps
+# through ifu.chk_ptr to ifu.chk_pred, 819 ps, slack 1733 ps
+# through ifu.chk_ptr to ifu.chk_ras_top, 588 ps, slack 1979 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
@@ -73,113 +73,113 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {cm_off
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {cm_offset}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {pcr_idx}]
 set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {pcr_idx}]
-set_input_delay -max 1759 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
-set_input_delay -min 93 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
-set_input_delay -max 2117 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
-set_input_delay -min 202 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
-set_input_delay -max 1864 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
-set_input_delay -min 117 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
-set_input_delay -max 2002 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
-set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
-set_input_delay -max 700 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
-set_input_delay -min 111 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
-set_input_delay -max 982 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
-set_input_delay -min 132 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
-set_input_delay -max 185 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
-set_input_delay -min 84 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
-set_input_delay -max 1715 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
-set_input_delay -min 100 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
-set_input_delay -max 709 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
-set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
-set_input_delay -max 156 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
-set_input_delay -min 83 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
-set_input_delay -max 689 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
-set_input_delay -min 165 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
-set_input_delay -max 294 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
-set_input_delay -min 85 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
-set_input_delay -max 1051 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
-set_input_delay -min 84 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
-set_input_delay -max 309 -clock clk -reference_pin $reference [get_ports {bpu.s3_ftb_entry}]
+set_input_delay -max 1750 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_input_delay -min 95 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_input_delay -max 1902 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
+set_input_delay -min 144 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
+set_input_delay -max 1857 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
+set_input_delay -min 167 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
+set_input_delay -max 2101 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
+set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
+set_input_delay -max 686 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
+set_input_delay -min 118 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
+set_input_delay -max 1033 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
+set_input_delay -min 118 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
+set_input_delay -max 178 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
+set_input_delay -min 81 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
+set_input_delay -max 1461 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
+set_input_delay -min 148 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
+set_input_delay -max 563 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
+set_input_delay -min 78 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
+set_input_delay -max 161 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
+set_input_delay -min 85 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
+set_input_delay -max 653 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
+set_input_delay -min 119 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
+set_input_delay -max 287 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
+set_input_delay -min 81 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
+set_input_delay -max 1047 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
+set_input_delay -min 89 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
+set_input_delay -max 333 -clock clk -reference_pin $reference [get_ports {bpu.s3_ftb_entry}]
 set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {bpu.s3_ftb_entry}]
-set_input_delay -max 576 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
+set_input_delay -max 512 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
 set_input_delay -min 87 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
-set_input_delay -max 2754 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_input_delay -min 178 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_input_delay -max 322 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
-set_input_delay -min 108 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
-set_input_delay -max 1602 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
-set_input_delay -min 135 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
-set_input_delay -max 309 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
-set_input_delay -min 95 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
-set_input_delay -max 1691 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
-set_input_delay -min 150 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
-set_input_delay -max 1388 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
-set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
-set_input_delay -max 1656 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
-set_input_delay -min 167 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
-set_input_delay -max 1248 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
-set_input_delay -min 155 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
-set_input_delay -max 1356 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
-set_input_delay -min 379 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
-set_input_delay -max 1378 -clock clk -reference_pin $reference [get_ports {ifu.wb_taken}]
-set_input_delay -min 336 -clock clk -reference_pin $reference [get_ports {ifu.wb_taken}]
-set_input_delay -max 1645 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
-set_input_delay -min 98 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
-set_input_delay -max 1194 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
-set_input_delay -min 146 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
-set_input_delay -max 1765 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
-set_input_delay -min 111 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
+set_input_delay -max 2489 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_input_delay -min 156 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_input_delay -max 375 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
+set_input_delay -min 137 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
+set_input_delay -max 1347 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
+set_input_delay -min 97 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
+set_input_delay -max 221 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
+set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
+set_input_delay -max 368 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
+set_input_delay -min 137 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
+set_input_delay -max 193 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
+set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
+set_input_delay -max 1419 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
+set_input_delay -min 105 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
+set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
+set_input_delay -min 62 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
+set_input_delay -max 470 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
+set_input_delay -min 210 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
+set_input_delay -max 188 -clock clk -reference_pin $reference [get_ports {ifu.wb_taken}]
+set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_taken}]
+set_input_delay -max 199 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
+set_input_delay -min 61 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
+set_input_delay -max 188 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
+set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
+set_input_delay -max 1804 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
+set_input_delay -min 132 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
 
 # Output delays
-set_output_delay -max 772 -clock clk -reference_pin $reference [get_ports {pcr_start_pc}]
+set_output_delay -max 771 -clock clk -reference_pin $reference [get_ports {pcr_start_pc}]
 set_output_delay -min -50 -clock clk -reference_pin $reference [get_ports {pcr_start_pc}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {pcr_taken_valid}]
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {pcr_taken_valid}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {pcr_taken_offset}]
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {pcr_taken_offset}]
-set_output_delay -max 772 -clock clk -reference_pin $reference [get_ports {pcr_next_pc}]
+set_output_delay -max 771 -clock clk -reference_pin $reference [get_ports {pcr_next_pc}]
 set_output_delay -min -50 -clock clk -reference_pin $reference [get_ports {pcr_next_pc}]
-set_output_delay -max 803 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
-set_output_delay -min 130 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
-set_output_delay -max 680 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_output_delay -min 113 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_output_delay -max 1691 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
-set_output_delay -min 1 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
-set_output_delay -max 860 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
-set_output_delay -min 25 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
-set_output_delay -max 184 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
-set_output_delay -min 5 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
-set_output_delay -max 776 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
-set_output_delay -min 34 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
-set_output_delay -max 1863 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
-set_output_delay -min -9 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
-set_output_delay -max 540 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_output_delay -min 98 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_output_delay -max 947 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
+set_output_delay -max 714 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_output_delay -min 90 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_output_delay -max 623 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
+set_output_delay -min 97 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
+set_output_delay -max 1567 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_output_delay -min 2 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_output_delay -max 805 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
+set_output_delay -min 17 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
+set_output_delay -max 186 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
+set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
+set_output_delay -max 722 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
+set_output_delay -min 30 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
+set_output_delay -max 1964 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
+set_output_delay -min -8 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
+set_output_delay -max 603 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_output_delay -min 95 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_output_delay -max 972 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
 set_output_delay -min 40 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_output_delay -max 1056 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
-set_output_delay -min 29 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
-set_output_delay -max 1234 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
-set_output_delay -min 6 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
-set_output_delay -max 158 -clock clk -reference_pin $reference [get_ports {ifu.chk_written}]
+set_output_delay -max 1119 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
+set_output_delay -min 36 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
+set_output_delay -max 1090 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
+set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
+set_output_delay -max 149 -clock clk -reference_pin $reference [get_ports {ifu.chk_written}]
 set_output_delay -min 11 -clock clk -reference_pin $reference [get_ports {ifu.chk_written}]
-set_output_delay -max 1650 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
-set_output_delay -min 11 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
-set_output_delay -max 122 -clock clk -reference_pin $reference [get_ports {ifu.chk_pred}]
+set_output_delay -max 749 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
+set_output_delay -min 8 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
+set_output_delay -max 120 -clock clk -reference_pin $reference [get_ports {ifu.chk_pred}]
 set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {ifu.chk_pred}]
 set_output_delay -max 115 -clock clk -reference_pin $reference [get_ports {ifu.chk_ras_top}]
 set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {ifu.chk_ras_top}]
-set_output_delay -max 923 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
-set_output_delay -min 1 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
+set_output_delay -max 949 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
+set_output_delay -min 0 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
 # commit.head_ptr has no timed path in the block, so it keeps the uniform budget
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {commit.head_ptr}]
 set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {commit.head_ptr}]
-set_output_delay -max 918 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
-set_output_delay -min 24 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
-set_output_delay -max 164 -clock clk -reference_pin $reference [get_ports {commit.head_pred}]
+set_output_delay -max 903 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
+set_output_delay -min 25 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
+set_output_delay -max 168 -clock clk -reference_pin $reference [get_ports {commit.head_pred}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_pred}]
-set_output_delay -max 164 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
-set_output_delay -min -5 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
+set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
+set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
 set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_entry}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_entry}]
 set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {commit.head_meta}]
@@ -188,15 +188,15 @@ set_output_delay -max 164 -clock clk -reference_pin $reference [get_ports {commi
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_snapshot}]
 set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {commit.head_pd}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_pd}]
-set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_false_hit}]
+set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {commit.head_false_hit}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_false_hit}]
-set_output_delay -max 167 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
+set_output_delay -max 171 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
-set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
-set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
-set_output_delay -max 167 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_taken}]
-set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_taken}]
+set_output_delay -max 160 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
+set_output_delay -min -5 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
+set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_taken}]
+set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_taken}]
 set_output_delay -max 162 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_offset}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_offset}]
-set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_target}]
+set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_target}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_target}]
