@@ -1,25 +1,39 @@
 #!/usr/bin/env bash
 # Equivalence job file, sourced by the equivalence scripts
-#
+
+# Write the job's Liberty list on one line
+write_job_libraries() {
+  local separator="" lib
+  printf "liberty_files: ["
+  for lib in "$@"; do
+    printf "%s'%s'" "$separator" "$lib"
+    separator=", "
+  done
+  echo "]"
+}
+
+# Write the reports and limits that every job ends with
+write_job_tail() {
+  local limit=$1
+  echo "report_json: report.json"
+  echo "log_file: eqcheck.log"
+  echo "budget_wall_s: $limit"
+  echo "threads: ${SYN_THREADS:-2}"
+}
+
 # write_equiv_job FILE TOP REFERENCE NETLIST LIMIT_S LIB...
 # REFERENCE and NETLIST are paths below the job's folder, whose .boxes file
 # comes with the reference.
 write_equiv_job() {
   local file=$1 top=$2 reference=$3 netlist=$4 limit=$5
   shift 5
-  local separator="" lib
   {
     echo "input_paths:"
     echo "  - ['$reference', '$reference.boxes']"
     echo "  - ['$netlist', '$reference.boxes']"
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
-    printf "liberty_files: ["
-    for lib in "$@"; do
-      printf "%s'%s'" "$separator" "$lib"
-      separator=", "
-    done
-    echo "]"
+    write_job_libraries "$@"
     echo "mode: reset"
     echo "reset: {${SYN_RESET:-rst_n}: 0}"
     echo "reset_cycles: 1"
@@ -27,10 +41,7 @@ write_equiv_job() {
     echo "coarse_cells: true"
     echo "clock: ['clk']"
     echo "hints: ['in/stages']"
-    echo "report_json: report.json"
-    echo "log_file: eqcheck.log"
-    echo "budget_wall_s: $limit"
-    echo "threads: ${SYN_THREADS:-2}"
+    write_job_tail "$limit"
   } >"$file"
 }
 
@@ -42,22 +53,13 @@ write_equiv_job() {
 write_paired_job() {
   local file=$1 top=$2 golden=$3 netlist=$4 limit=$5
   shift 5
-  local separator="" lib
   {
     echo "input_paths: ['$golden', '$netlist']"
     echo "verilog_design1_top: '$top'"
     echo "verilog_design2_top: '$top'"
-    printf "liberty_files: ["
-    for lib in "$@"; do
-      printf "%s'%s'" "$separator" "$lib"
-      separator=", "
-    done
-    echo "]"
+    write_job_libraries "$@"
     echo "registers: paired"
     echo "clock: ['clk']"
-    echo "report_json: report.json"
-    echo "log_file: eqcheck.log"
-    echo "budget_wall_s: $limit"
-    echo "threads: ${SYN_THREADS:-2}"
+    write_job_tail "$limit"
   } >"$file"
 }
