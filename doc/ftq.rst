@@ -73,7 +73,8 @@ writes ``enq_pred`` and ``enq_snapshot`` at ``bpu_ptr`` and clears its state
 ``enq_ready`` depends on flops only.
 
 An ``s2_valid`` or ``s3_valid`` result for a live entry writes its prediction
-and predictor entry (s3's when both write), and s3 also the meta and the final
+and predictor entry (s3's when both are valid in one cycle, and s2's predictor
+entry and hit state are then dropped), and s3 also the meta and the final
 flag. The hit state follows ``pred.ftb_hit`` of the writer unless the IFU
 marked a false hit.
 
@@ -222,8 +223,9 @@ back-end redirect ``i``, writeback ``j``   accepted without its redirect when ``
 override ``k``, writeback ``j``            ``j`` younger than ``k``: dropped. Otherwise accepted, and
                                            its redirect beats the override.
 redirect, s2 or s3 results                 Overrides and results for younger entries are dropped. One
-                                           for the redirected entry writes only predictor entry and
-                                           meta, and older ones are written.
+                                           for the redirected entry writes only predictor entry, hit
+                                           state and meta, and older ones are written, an override
+                                           without its prediction or final flag.
 s3 override, s2 result                     The s2 result is dropped
 redirect or override, enqueue              The enqueue is dropped
 redirect or override, request              Pointers take the redirect value. A request for a younger

@@ -15,8 +15,9 @@ The block has one clock, ``clk`` (target 333 MHz), and one synchronous
 active-low reset, ``rst_n``. Every input is sampled and every output changes
 on the rising edge of ``clk``.
 
-While ``rst_n`` is low, no port starts or accepts a transfer: ``dlv_valid``,
-``axi_arvalid``, ``axi_rready``, ``ptw_req_valid`` and ``apb_pready`` are low.
+From the first rising edge of ``clk`` with ``rst_n`` low until it rises, no
+port starts or accepts a transfer: ``dlv_valid``, ``axi_arvalid``,
+``axi_rready``, ``ptw_req_valid`` and ``apb_pready`` are low.
 You must hold ``boot_pc`` stable while ``rst_n`` is low. Fetch starts there
 when initialization ends.
 
@@ -27,7 +28,10 @@ idle.
 
 The back end, page walker and L2 are expected to reset with the block. A read
 data beat or walker response that arrives after reset for a request made
-before it is accepted and dropped.
+before it is accepted and dropped while no request of its ID is outstanding.
+Nothing at the ports tells it from an answer to a new request of that ID, so
+a walker or L2 that does not reset with the block must finish or drop a
+request cut by the reset before the block sends a new one with that ID.
 
 Conventions
 -----------
@@ -127,7 +131,8 @@ Ops are delivered along the predicted path in program order, starting after a
 redirect with the op at the target. The ops of one FTQ entry are delivered in
 order, possibly over several bundles, with no op of another entry between
 them. The next entry starts at the predicted next PC that the
-PC read ports show for the entry before it. Its first op is at its start PC,
+PC read ports show for the entry before it, also when a jalr ended that
+entry's ops early (``pcr_taken_valid``). Its first op is at its start PC,
 or two bytes later when the previous entry's last instruction ran into it.
 
 A reserved or illegal compressed encoding is delivered with ``dlv_rvc`` set
@@ -212,7 +217,8 @@ Port                      Width    Meaning
 
 The context fields are loaded on every redirect, so the back end must drive
 the full current context with each one. PMP follows the privileged
-architecture, so a supervisor or user fetch that matches no entry is denied.
+architecture with a 64-byte granule (G = 4), so a supervisor or user fetch
+that matches no entry is denied.
 The first fetch after reset runs in machine mode, bare, with every PMP entry
 off.
 
@@ -261,7 +267,12 @@ Port                  Dir  Width  Meaning
 ``pcr_start_pc``      out  64     Start PC of the entry, in cycle n+1.
 
 ``pcr_taken_valid``   out  1      The block ends with a predicted-taken
-                                  control-flow instruction.
+                                  control-flow instruction. A jalr other
+                                  than a return that is not predicted
+                                  taken ends the block's ops first, and
+                                  the taken offset and next PC then keep
+                                  the prediction, which can lie in or
+                                  after it.
 
 ``pcr_taken_offset``  out  4      Its offset. A branch is predicted taken
                                   exactly when its offset equals this
@@ -334,7 +345,9 @@ the op cause 12, and a walker access fault gives cause 1.
 Walks are made only in supervisor and user mode with ``satp`` mode Sv39 or
 Sv48. A walk is outstanding from the cycle after its request is accepted and
 must not be answered earlier. A response with no outstanding walk of its ID
-is dropped.
+is dropped. A walk answered with a fault is not kept in the ITLB, so the same
+page is walked again for each fetch or prefetch that needs it, also while
+delivery is stalled.
 
 AXI4 read
 ~~~~~~~~~

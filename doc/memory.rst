@@ -330,12 +330,13 @@ cycle for 128 cycles, and ``init_done`` is high from the 129th cycle with
 Limitations
 -----------
 
-* A read data beat that arrives after reset for a read made before it is
-  dropped only until an MSHR uses its ID again, and a later one is taken as
-  data of the new read. If your L2 does not reset with the block, it must
-  finish a read cut by reset before the block reads again on that ID. The
-  MSHR proof assumes that the L2 sends no such beat (see the formal proofs'
-  document, MSHRs).
+* A read data beat or walker response that arrives after reset for a request
+  made before it is dropped only until an MSHR or walk slot uses its ID again,
+  and a later one is taken as the answer to the new request. If your L2 or
+  page walker does not reset with the block, it must finish or drop a request
+  cut by reset before the block sends a new one on that ID. The MSHR proof
+  assumes that the L2 sends no such beat (see the formal proofs' document,
+  MSHRs), and no proof covers the walk slots.
 * The prefetcher does not consult the micro-op cache, so the lines of a block
   that hits there are still prefetched when it is more than 8 entries ahead
   of the demand fetch.

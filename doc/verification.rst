@@ -77,11 +77,11 @@ random delay, and commits up to eight ops a cycle. It redirects on a wrong
 direction or target, at the oldest trapping op, and after ``fence.i``,
 ``sfence.vma``, ``satp`` and PMP writes, ``mret`` and ``sret``. The L2 model
 (``lvf_tb_axi``) interleaves IDs, and the walker model (``lvf_tb_walker``)
-can answer stale. The testbench checks that no port is active in reset,
-requests hold until accepted, APB accesses have no wait state,
-``STATUS.INIT_DONE`` reads 0 in the first cycle after reset and
-initialization ends within 2,048 cycles. A run with no commit for 20,000
-cycles fails.
+can answer stale. The testbench checks that no port is active from the first
+clock edge of a reset until it ends, requests hold until accepted, APB
+accesses have no wait state, ``STATUS.INIT_DONE`` reads 0 in the first cycle
+after reset and initialization ends within 2,048 cycles. A run with no commit
+for 20,000 cycles fails.
 
 ================================================ ==========================================
 Plusargs                                         Effect

@@ -183,8 +183,10 @@ Checks and features not built yet:
 - The instruction buffer proof is bounded at 7 cycles from reset, so the
   read pointer's wrap after a full buffer is checked only in simulation
   (`doc/formal.rst`, What is not proved).
-- The MSHR proof assumes that no read beat from before a reset arrives after
-  an MSHR reuses its ID, which the block would take as data of the new read
+- A read beat or walker response from before a reset that arrives after an
+  MSHR or walk slot reuses its ID is taken as the answer to the new request,
+  so an L2 or page walker that does not reset with the block must finish or
+  drop such requests first. The MSHR proof assumes that no such beat arrives
   (`doc/memory.rst`, Limitations).
 - The instruction cache, ITLB, micro-op, prefetch and IFU redirect counters
   are tested against bounds only, because their events are not seen at the
