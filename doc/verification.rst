@@ -148,13 +148,28 @@ Measurements
 Throughput (``top_perf_cache_*``, ``top_perf_uop_*``) counts correct-path
 ops from iteration 4 to 13 of the benchmark loop over its cycles, with
 ``commit_full``, and the micro-op tests also need 95% of the blocks from the
-micro-op cache. Redirect latency (``top_latency_cache``,
-``top_latency_uop``) counts from ``rd_valid`` to the target's op for every
-redirect after 3,000 committed instructions of a hot loop. A micro-op hit is
-a ``uop_events.hit`` two or more cycles before that op.
+micro-op cache. Redirect latency (``top_latency_*``) counts from
+``rd_valid`` to the first op at the target for every redirect after 3,000
+committed instructions of a hot loop. An op at the target in the
+``rd_valid`` cycle itself is not counted, because the back end drops it.
+``top_latency_cache`` and ``_cache_cases`` run with ``CTRL.UOP_CACHE`` clear
+and hold every redirect to 8 cycles.
+
+``top_latency_uop`` runs with ``CTRL`` at its reset value and splits the
+redirects in two. A micro-op hit is a ``uop_events.hit`` two or more cycles
+before the first op, and it must come within 5 cycles. Every other redirect
+is a micro-op miss served by the instruction cache, and it must come within
+8 cycles. A miss counts only when no L2 read of a line of the target's
+34-byte window was requested or in flight from the redirect to its first op.
+The test reports how many misses were left out for such a read, and it fails
+with fewer than 200 misses counted. Its program (``latency_misses``) adds an
+indirect jump to one of the 16 starts of one 32-byte window to the cases
+program, so that one micro-op set receives more blocks than its 8 ways hold.
+
 ``top_latency_cache_cases`` and ``top_latency_uop`` also fail a target case
 (plain, fused, branch or jump first op, op k of line 0 or 1, s3 override in
-cycle 4) that is never reached or over its limit.
+cycle 4) that is never reached or over its limit. In ``top_latency_uop`` the
+cases cover the micro-op hits.
 
 Direction (``top_direction``, ``_patterns``, ``_delays``) must stay under 2%
 of conditional branches after 20,000 committed instructions, and

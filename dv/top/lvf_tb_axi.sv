@@ -75,6 +75,14 @@ module lvf_tb_axi
     return data;
   endfunction
 
+  // Whether a read of a line from first to last is requested or in flight
+  function automatic bit reading(longint first, longint last);
+    if (axi_arvalid && longint'(axi_araddr) >= first && longint'(axi_araddr) <= last) return 1;
+    foreach (reads[i])
+      if (reads[i].busy && longint'(reads[i].addr) >= first && longint'(reads[i].addr) <= last) return 1;
+    return 0;
+  endfunction
+
   always @(posedge clk) begin
     now++;
     if (!rst_n) begin

@@ -165,12 +165,19 @@ module lvf_tb_backend
   longint      latency_count = 0;
   longint      latency_sum = 0;
   longint      latency_max = 0;
-  // With +latency_uop_hits=1 only redirects whose target block the micro-op cache served count
+  // With +latency_uop_hits=1 the counts above take only targets that the
+  // micro-op cache served, and the misses below the others
   bit          latency_uop_hits = 0;
   longint      latency_first_hit;
   longint      latency_gap;
   longint      last_redirect_cycle = 0;
-  longint      latency_not_hit = 0;
+  bit          latency_l2_read;
+  longint      latency_miss_count = 0;
+  longint      latency_miss_sum = 0;
+  longint      latency_miss_max = 0;
+  longint      latency_miss_worst_pc = 0;
+  longint      latency_miss_histogram[9] = '{default: 0};
+  longint      latency_miss_l2 = 0;
 
   // Second redirects a few cycles after a first one, and the targets that
   // hit at their last measured redirect
@@ -673,6 +680,7 @@ module lvf_tb_backend
       latency_start = now + 1;
       latency_target = target;
       latency_first_hit = -1;
+      latency_l2_read = 0;
       latency_gap = now - last_redirect_cycle;
     end
     last_redirect_cycle = now;
@@ -686,6 +694,24 @@ module lvf_tb_backend
     end
     tb.latency.redirected();
   endtask
+
+  // Count a redirect whose target missed the micro-op cache, unless its
+  // window was read from the L2 on the way
+  function automatic void add_miss(longint latency);
+    if (latency_l2_read) begin
+      latency_miss_l2++;
+      return;
+    end
+    latency_miss_count++;
+    latency_miss_sum += latency;
+    latency_miss_histogram[latency > 8 ? 8 : latency]++;
+    if (latency > latency_miss_max) begin
+      latency_miss_max = latency;
+      latency_miss_worst_pc = latency_target;
+    end
+    if (verbosity > 0)
+      $display("backend: %0d micro-op miss, %0d cycles to %h", now, latency, latency_target);
+  endfunction
 
   // Commit from the head, in order, up to the width chosen for this cycle
   task automatic commit_ops(int budget, bit flush_after_ok);
@@ -822,13 +848,20 @@ module lvf_tb_backend
       // reaches the port in the next cycle.
       if (latency_pending && uop_hit && latency_first_hit < 0 && now > latency_start)
         latency_first_hit = now - latency_start;
-      if (latency_pending && dlv_valid[0] && dlv_pc[0] == 64'(latency_target)) begin
+
+      // Note an L2 read of the target's 34-byte window, requested or in flight
+      if (latency_pending && tb.l2.reading(latency_target & ~64'd63, (latency_target + 33) & ~64'd63))
+        latency_l2_read = 1;
+
+      // Skip ops in the redirect's own cycle, which the back end drops even
+      // when a wrong path has come back to the target
+      if (latency_pending && now > latency_start && dlv_valid[0] && dlv_pc[0] == 64'(latency_target)) begin
         automatic longint latency = now - latency_start;
         automatic bit served = latency_first_hit >= 0 && latency_first_hit <= latency - 2;
         latency_pending = 0;
         target_hot[latency_target] = served;
         if (latency_uop_hits && !served) begin
-          latency_not_hit++;
+          add_miss(latency);
         end else begin
           latency_count++;
           latency_sum += latency;

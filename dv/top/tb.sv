@@ -234,6 +234,8 @@ module tb;
   int unsigned warmup_items = 0;
   real         bench_min = 0.0;
   int unsigned latency_limit = 0;
+  int unsigned latency_miss_limit = 0;
+  int unsigned latency_miss_min = 0;
   real         mispredict_limit = 0.0;
   real         mispredict_min = 0.0;
   string       direction_labels = "";
@@ -434,6 +436,34 @@ module tb;
     if (held_mispredicts != 0) tb_error("measure: a return held by the stack was mispredicted");
   endtask
 
+  // Redirects whose target missed the micro-op cache and hit the instruction cache
+  task automatic report_latency_misses();
+    string line = "";
+    if (latency_miss_limit == 0 || latency_miss_min == 0) begin
+      tb_error("measure: micro-op misses need +latency_miss_limit and +latency_miss_min");
+      return;
+    end
+    if (backend.latency_miss_count == 0) begin
+      $display("measure: micro-op miss, cache hit: no redirect, %0d left out after an L2 read",
+               backend.latency_miss_l2);
+    end else begin
+      $display("measure: micro-op miss, cache hit: at most %0d cycles (first at %h), mean %.2f, over %0d redirects, target at most %0d",
+               backend.latency_miss_max, backend.latency_miss_worst_pc,
+               real'(backend.latency_miss_sum) / real'(backend.latency_miss_count), backend.latency_miss_count,
+               latency_miss_limit);
+      for (int cycles = 0; cycles <= 8; cycles++)
+        if (backend.latency_miss_histogram[cycles] != 0)
+          line = {line, $sformatf(" %0d%s: %0d", cycles, cycles == 8 ? "+" : "", backend.latency_miss_histogram[cycles])};
+      $display("measure:   redirects by cycles%s", line);
+      $display("measure: micro-op miss, %0d redirects left out after an L2 read of the target's window",
+               backend.latency_miss_l2);
+    end
+    if (backend.latency_miss_count < latency_miss_min)
+      tb_error($sformatf("measure: %0d micro-op misses with a cache hit measured, expected at least %0d",
+                         backend.latency_miss_count, latency_miss_min));
+    if (backend.latency_miss_max > latency_miss_limit) tb_error("measure: micro-op miss, cache hit above target");
+  endtask
+
   // Report a measured figure against its target
   task automatic report_figures();
     if (measure == "bench" || measure == "bench_uop") begin
@@ -462,12 +492,11 @@ module tb;
         $display("measure: back-end redirect to first op: at most %0d cycles, mean %.2f, over %0d redirects, target at most %0d",
                  backend.latency_max, real'(backend.latency_sum) / real'(backend.latency_count),
                  backend.latency_count, latency_limit);
-        if (backend.latency_uop_hits)
-          $display("measure: only micro-op hits counted, %0d redirects to targets that missed left out",
-                   backend.latency_not_hit);
+        if (backend.latency_uop_hits) $display("measure: the figure above counts micro-op hits alone");
         if (backend.latency_max > latency_limit) tb_error("measure: above target");
         latency.report(latency_limit);
       end
+      if (backend.latency_uop_hits) report_latency_misses();
     end
     if (measure == "evict") evict.report();
     if (measure == "direction") begin
@@ -638,6 +667,8 @@ module tb;
     void'($value$plusargs("measure=%s", measure));
     void'($value$plusargs("bench_min=%f", bench_min));
     void'($value$plusargs("latency_limit=%d", latency_limit));
+    void'($value$plusargs("latency_miss_limit=%d", latency_miss_limit));
+    void'($value$plusargs("latency_miss_min=%d", latency_miss_min));
     void'($value$plusargs("mispredict_limit=%f", mispredict_limit));
     void'($value$plusargs("mispredict_min=%f", mispredict_min));
     void'($value$plusargs("direction_labels=%s", direction_labels));

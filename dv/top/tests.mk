@@ -104,7 +104,7 @@ $(call lvf_top_test,top_perf_uop_aligned,bench_aligned,1,+commit_full=1 +measure
 $(call lvf_top_test,top_perf_uop_cross8k,bench_cross8k,1,+commit_full=1 +measure=bench_uop +bench_min=7.2)
 $(call lvf_top_test,top_latency_cache,latency,1,+ctrl=3FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000)
 $(call lvf_top_test,top_latency_cache_cases,latency_cases,1,+ctrl=3FE +commit_full=1 +measure=latency +latency_limit=8 +latency_after_items=3000 +latency_cases=1)
-$(call lvf_top_test,top_latency_uop,latency_cases,1 2,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1 +latency_cases=1)
+$(call lvf_top_test,top_latency_uop,latency_misses,1 2,+commit_full=1 +measure=latency +latency_limit=5 +latency_after_items=3000 +latency_uop_hits=1 +latency_cases=1 +latency_miss_limit=8 +latency_miss_min=200)
 $(call lvf_top_test,top_direction,direction,1,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 $(call lvf_top_test,top_direction_patterns,patterns,1,+measure=direction +direction_labels=pattern:correlated:nested +mispredict_limit=2.0 +warmup_items=20000 +max_cycles=600000)
 $(call lvf_top_test,top_direction_delays,direction,1 2,+measure=direction +mispredict_limit=2.0 +warmup_items=20000 +resolve_min=1 +resolve_max=40 +replay_permille=10 +max_cycles=900000)

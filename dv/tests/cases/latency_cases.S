@@ -98,6 +98,19 @@ override_entry:
   .align 5
 override_back:
 
+#ifdef LATENCY_MISSES
+  // Jump to one of the 16 starts of miss_window on 4 random bits. The 16
+  // blocks share a micro-op cache set, whose 8 ways cannot hold them, so
+  // most redirects to them miss it while the line stays cached.
+  srli t1, s1, 20
+  andi t1, t1, 15
+  slli t1, t1, 1
+  la t2, miss_window
+  add t1, t1, t2
+  jr t1
+miss_back:
+#endif
+
   addi s0, s0, -1
   beqz s0, finish
   j iteration
@@ -138,3 +151,12 @@ fused_6:
   .align 5
 branch_first:
   bgez s0, branch_back
+
+#ifdef LATENCY_MISSES
+  .align 5
+miss_window:
+  .rept 16
+  c.addi a2, 1
+  .endr
+  j miss_back
+#endif

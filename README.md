@@ -64,8 +64,9 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Back-end redirect to first op, micro-op hit | at most 5 cycles | at most 5 in every case: first op plain (2,471), a fused pair (107), an s3 override in the release cycle (56), and targets at every op offset and in an entry's second line; 2,832 and 2,839 redirects, mean 5.00 | `make test-top_latency_uop` |
-| Back-end redirect to first op, cache hit | at most 8 cycles | at most 6, mean 5.52; at most 6 in every case of the micro-op test program (mean 5.87) | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
+| Back-end redirect to first op, micro-op hit, `CTRL` at reset (micro-op cache on) | at most 5 cycles | at most 5 in every case: first op plain (2,567 and 2,571), a fused pair (111), an s3 override in the release cycle (77), and targets at every op offset and in an entry's second line; 2,951 and 2,955 redirects, mean 5.00 | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit after a micro-op miss, `CTRL` at reset (micro-op cache on) | at most 8 cycles | 6 in each of 258 and 257 redirects, none left out for an L2 read | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit, `CTRL.UOP_CACHE` clear | at most 8 cycles | 6 in each of 225 redirects, and in each of 2,916 over every case of the cases program | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
 | Direction mispredictions after warm-up, periodic loop exits (periods 1 to 16) and correlated branches | under 2% | 0.23%; 0.49% and 0.59% with resolution delayed 1 to 40 cycles and replays; 10.60% with the local history off (`CTRL.LOCAL` clear) | `make test-top_direction`, `test-top_direction_delays`, `test-top_direction_local_off` |
 | Direction mispredictions after warm-up, sixteen interleaved periodic patterns that are not loop exits (periods 2 to 16), correlated branches and a nested loop | under 2% | 0.61% | `make test-top_direction_patterns` |
 | Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,493 and 0 of 5,496 | `make test-top_ras_calls` |
