@@ -67,6 +67,7 @@ module lvf_tb_backend
     int     flags;
     int     ptr;
     int     offset;
+    int     last_offset;
     longint pc;
     bit     resolved;
     bit     mispredict;
@@ -119,6 +120,8 @@ module lvf_tb_backend
   read_t       reads[$];
   bit          in_rob[int];
   bit          entry_checked[int];
+  prediction_t entry_end[int];
+  bit          entry_named[int];
   read_t       read_on_port[4];
   bit          read_on_port_valid[4];
   read_t       read_registered[4];
@@ -146,6 +149,7 @@ module lvf_tb_backend
   longint      dropped_ops = 0;
   longint      redirects = 0;
   longint      replays = 0;
+  longint      end_checked_ops = 0;
   longint      first_delivery_cycle = -1;
   int          last_committed_ptr = -1;
 
@@ -337,6 +341,7 @@ module lvf_tb_backend
     entry.flags = flags;
     entry.ptr = ptr;
     entry.offset = int'(dlv_ftq_offset[lane]);
+    entry.last_offset = entry.offset + (dlv_fusion[lane] == 2'd0 ? 0 : dlv_rvc[lane] ? 1 : 2);
     entry.pc = longint'(dlv_pc[lane]);
     entry.resolved = 0;
     entry.mispredict = 0;
@@ -354,8 +359,11 @@ module lvf_tb_backend
     // Read the start PC of each new entry, and resolve control flow later
     if (!have_last_ptr || ptr != last_ptr) begin
       entry_checked[ptr] = 0;
+      entry_end.delete(ptr);
+      entry_named.delete(ptr);
       if (flags & OP_CORRECT) reads.push_back('{handle, READ_START, ptr, now + 1});
     end
+    if (entry_end.exists(ptr)) check_entry_end(entry);
     last_ptr = ptr;
     have_last_ptr = 1;
     if ((flags & OP_CORRECT) && (flags & OP_CONTROL))
@@ -385,6 +393,33 @@ module lvf_tb_backend
     full_last_delivery = now;
   endtask
 
+  // Check that every instruction of an op, a fused pair's second included,
+  // starts before its entry's predicted end: at or before the taken offset,
+  // or before the next PC of an entry predicted not taken
+  function automatic void check_entry_end(rob_entry_t entry);
+    prediction_t prediction = entry_end[entry.ptr];
+    longint last_pc = entry.pc + 2 * longint'(entry.last_offset - entry.offset);
+    end_checked_ops++;
+    if (prediction.taken_valid && entry.last_offset > prediction.taken_offset)
+      tb_error($sformatf("backend: op %h at ptr %0d offset %0d has an instruction at offset %0d, past the taken offset %0d of its entry",
+                         entry.pc, entry.ptr, entry.offset, entry.last_offset, prediction.taken_offset));
+    if (!prediction.taken_valid && 2 * longint'(entry.last_offset) >= prediction.next_pc - prediction.start_pc)
+      tb_error($sformatf("backend: op %h at ptr %0d offset %0d has an instruction at %h, not before the next PC %h of its entry, predicted not taken",
+                         entry.pc, entry.ptr, entry.offset, last_pc, prediction.next_pc));
+  endfunction
+
+  // Keep the final prediction of an entry that no redirect has named, and
+  // check the ops delivered from it so far
+  function automatic void take_entry_end(prediction_t prediction);
+    longint span = prediction.next_pc - prediction.start_pc;
+    if (entry_named.exists(prediction.ptr)) return;
+    if (!prediction.taken_valid && (span < 2 || span > 32))
+      tb_error($sformatf("backend: entry at ptr %0d starts at %h, is predicted not taken and has the next PC %h",
+                         prediction.ptr, prediction.start_pc, prediction.next_pc));
+    entry_end[prediction.ptr] = prediction;
+    foreach (rob[i]) if (rob[i].ptr == prediction.ptr) check_entry_end(rob[i]);
+  endfunction
+
   // Answer the reads whose data is on the ports now
   task automatic take_reads();
     for (int port = 0; port < 4; port++) begin
@@ -395,6 +430,7 @@ module lvf_tb_backend
                                    int'(pcr_taken_offset[port]), longint'(pcr_next_pc[port])});
       if (read_registered[port].kind == READ_START) begin
         void'(lvf_check_start(read_registered[port].handle, longint'(pcr_start_pc[port])));
+        take_entry_end(prediction_reads[$]);
         tb.latency.start_read(read_registered[port].handle, pcr_taken_valid[port]);
         entry_checked[read_registered[port].ptr] = 1;
       end else begin
@@ -633,6 +669,7 @@ module lvf_tb_backend
     endcase
     lvf_redirect(entry.handle, reason, target, fence_i, sfence, addr_valid, sfence_addr, asid_valid, asid,
                  context_item);
+    entry_named[entry.ptr] = 1;
     rd_valid <= 1;
     rd_kind <= reason != REASON_MISPREDICT;
     rd_ftq_ptr <= 7'(entry.ptr);
@@ -788,6 +825,8 @@ module lvf_tb_backend
       reads.delete();
       in_rob.delete();
       entry_checked.delete();
+      entry_end.delete();
+      entry_named.delete();
       foreach (read_on_port_valid[i]) begin
         read_on_port_valid[i] = 0;
         read_registered_valid[i] = 0;

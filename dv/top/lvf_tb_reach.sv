@@ -159,6 +159,19 @@ module lvf_tb_reach
   int          split_by_offset[int];
   int          split_traps = 0;
   read_t       reads[4];
+  prediction_t loop_prediction[int];
+  bit          loop_counted[int];
+  longint      sym_loop_call = -1;
+  longint      sym_loop_back = -1;
+  longint      sym_first_skipped = -1;
+  longint      sym_second_skipped = -1;
+  bit          loop_first_fell = 0;
+  bit          loop_second_fell = 0;
+  bit          loop_both_taken_seen = 0;
+  int          loop_both_taken = 0;
+  int          loop_both_fell_after = 0;
+  int          loop_cut_at_pair = 0;
+  int          reach_min = 1;
   int          fence_redirects = 0;
   int          fence_with_reads = 0;
   int          fence_with_stale_reads = 0;
@@ -168,6 +181,7 @@ module lvf_tb_reach
     void'($value$plusargs("reach=%s", kind));
     void'($value$plusargs("verbose=%d", verbosity));
     void'($value$plusargs("axi_data_at_request=%d", data_at_request));
+    void'($value$plusargs("reach_min=%d", reach_min));
     case (kind)
       "", "full_second", "full_ifu", "full_stall", "loop_full", "ras_full", "ras_paths", "ras_return", "ras_fused": ;
       "stale_fall_through": begin
@@ -211,6 +225,13 @@ module lvf_tb_reach
       "noncanonical": ;
       "split_fault": sym_split = program_symbol("reach", "split_inst");
       "fence_inflight": ;
+      "pair_block_end": begin
+        sym_block = program_symbol("reach", "loop_block");
+        sym_loop_call = program_symbol("reach", "loop_call");
+        sym_loop_back = program_symbol("reach", "loop_back");
+        sym_first_skipped = program_symbol("reach", "loop_first_skipped");
+        sym_second_skipped = program_symbol("reach", "loop_second_skipped");
+      end
       default: tb_error($sformatf("reach: unknown scenario %s", kind));
     endcase
   endtask
@@ -227,6 +248,19 @@ module lvf_tb_reach
     return pc[63:38] != {26{pc[38]}} && pc[63:50] != {14{pc[49]}};
   endfunction
 
+  // Count an entry from the loop's start that holds the call and is predicted
+  // not taken with its end at the call pair, once both are known
+  function automatic void count_cut_at_pair(int ptr);
+    int k = op_key(ptr, int'((sym_loop_call - sym_block) / 2));
+    if (loop_counted.exists(ptr) || !loop_prediction.exists(ptr) || !op_pc.exists(k)) return;
+    if (op_pc[k] != sym_loop_call || loop_prediction[ptr].start_pc != sym_block) return;
+    if (loop_prediction[ptr].taken_valid || loop_prediction[ptr].next_pc <= sym_loop_call ||
+        loop_prediction[ptr].next_pc > sym_loop_back)
+      return;
+    loop_counted[ptr] = 1;
+    loop_cut_at_pair++;
+  endfunction
+
   // Take the predictions the back end read this cycle
   task automatic take_predictions();
     while (prediction_reads.size() != 0) begin
@@ -236,6 +270,10 @@ module lvf_tb_reach
           cuts[i].stale_seen = 1;
       if (redirect_pending && read.start_pc == sym_block && read.ptr == pending_entry)
         pending_not_taken = !read.taken_valid;
+      if (kind == "pair_block_end" && !loop_prediction.exists(read.ptr)) begin
+        loop_prediction[read.ptr] = read;
+        count_cut_at_pair(read.ptr);
+      end
     end
   endtask
 
@@ -253,10 +291,17 @@ module lvf_tb_reach
     // Note the start of the entry delivered just before this one
     if (ptr != last_ptr) op_previous_start[k] = ptr == ((last_ptr + 1) & 127) ? last_start : -1;
     else op_previous_start.delete(k);
+
+    // Forget the loop prediction kept for an earlier use of the pointer
+    if (ptr != last_ptr) begin
+      loop_prediction.delete(ptr);
+      loop_counted.delete(ptr);
+    end
     last_ptr = ptr;
     last_start = dlv_exc_valid[lane] ? -1 : pc - 2 * offset;
 
     case (kind)
+      "pair_block_end": if (pc == sym_loop_call) count_cut_at_pair(ptr);
       "spill_override": begin
         if (redirect_pending && pending_entry < 0 && pc == sym_block && offset == 0) pending_entry = ptr;
         if (redirect_pending && pending_entry >= 0 && ptr == ((pending_entry + 1) & 127) && pc == sym_after &&
@@ -331,6 +376,22 @@ module lvf_tb_reach
           skips_after_redirect++;
           if (pending_after_taken && pending_not_taken) skips_after_override++;
           redirect_pending = 0;
+        end
+      end
+      "pair_block_end": begin
+        // Follow each pass's branches, and judge the pass when its call commits
+        if (pc == sym_block) begin
+          loop_first_fell = 0;
+          loop_second_fell = 0;
+        end
+        if (pc == sym_first_skipped) loop_first_fell = 1;
+        if (pc == sym_second_skipped) loop_second_fell = 1;
+        if (pc == sym_loop_call) begin
+          if (!loop_first_fell && !loop_second_fell) begin
+            loop_both_taken++;
+            loop_both_taken_seen = 1;
+          end
+          if (loop_first_fell && loop_second_fell && loop_both_taken_seen) loop_both_fell_after++;
         end
       end
       "asid_walk": begin
@@ -510,6 +571,8 @@ module lvf_tb_reach
       context_asid = 0;
       redirect_pending = 0;
       prediction_reads.delete();
+      loop_prediction.delete();
+      loop_counted.delete();
     end else begin
       take_predictions();
       for (int lane = 0; lane < 8; lane++) if (cm_valid[lane]) take_commit(lane);
@@ -598,6 +661,14 @@ module lvf_tb_reach
                  text);
         if (split_traps == 0 || !split_by_offset.exists(0) || !split_by_offset.exists(15))
           tb_error("reach: the split fault was not reached at offsets 0 and 15");
+      end
+      "pair_block_end": begin
+        $display("reached: committed passes with both branches taken: %0d, with both not taken after one of those: %0d",
+                 loop_both_taken, loop_both_fell_after);
+        $display("reached: entries from %h with the call, predicted not taken with their end at the call pair: %0d (at least %0d)",
+                 sym_block, loop_cut_at_pair, reach_min);
+        if (loop_cut_at_pair < reach_min)
+          tb_error("reach: too few entries from the loop start predicted not taken with their end at the call pair");
       end
       "fence_inflight": begin
         $display("reached: fence.i redirects: %0d, with reads in flight: %0d, with a stale fill in flight: %0d",

@@ -596,6 +596,7 @@ module tb;
     $display("tb: %0d cycles, %0d ops delivered, %0d dropped at redirects, %0d committed, %0d redirects (%0d replays)",
              cycle, backend.delivered_ops, backend.dropped_ops, backend.committed_ops, backend.redirects,
              backend.replays);
+    $display("tb: %0d ops checked against the predicted end of their entry", backend.end_checked_ops);
     $display("tb: L2 %0d reads, %0d errors injected; walker %0d walks, %0d faults injected", l2.requests,
              l2.errors_injected, walker.requests, walker.faults_injected);
     counters.finish();

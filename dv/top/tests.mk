@@ -153,6 +153,11 @@ $(call lvf_top_test,top_stale_target,stale_target,1 2,+stall_pct=10 +resolve_max
 # which must end after the pair with the pair fused
 $(call lvf_top_test,top_pair_end,pair_end,1 2,+reach=pair_end +stall_pct=10 +resolve_max=20)
 
+# A loop whose two random branches, once both taken, push its far call pair
+# out of the block's FTB entry, so that passes with both branches not taken
+# end the block at the pair
+$(call lvf_top_test,top_pair_block_end,pair_loop,1 2,+reach=pair_block_end +reach_min=10)
+
 # Parity errors flipped into the instruction cache arrays, and a run without flips
 $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=3FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=3FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)

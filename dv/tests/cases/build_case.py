@@ -23,6 +23,7 @@ GENERATED = {
     "random_3": ("gen_random.py", ["--seed", "3", "--blocks", "300"], []),
     "random_far": ("gen_random.py", ["--seed", "11", "--far"], []),
     "pf_cold": ("gen_cold.py", ["--seed", "1"], ["-Wl,--section-start=.cold=0x80040000"]),
+    "pair_loop": ("gen_pair_loop.py", ["--seed", "1", "--passes", "800"], []),
     "hold_chain": ("gen_hold.py", ["--seed", "1", "--offset", "44"], ["-Wl,--section-start=.cold=0x80040000"]),
 }
 
