@@ -79,3 +79,16 @@ $(eval $(call lvf_uop_fill_test,top_uop_fence_fill_late,uop_fence_fill_late,1 2,
 # resolution, and with the NLP and micro-BTB off so that every taken block
 # is an FTB override in s2
 $(call lvf_top_test,top_uop_collide,latency_cases,1 2,+ctrl=3F3 +redirect_again_permille=300 +resolve_min=0 +resolve_max=2 +commit_stall_pct=30 +uop_hits_min=1000 $(LVF_UOP_ARGS))
+
+# Two one-op blocks 4 KiB apart in one set, filled again after every PMP
+# change while they run in turn. The NLP and micro-BTB are off, so every
+# taken block waits for its s2 override and the blocks complete every other
+# cycle, which lets a refill of the second block meet the stray invalidation
+# of the first block's line 1. The monitor reaches into the micro-op cache,
+# so it is compiled for this test alone, and left out with +uop_absent.
+LVF_UOP_KEY_LIST := $(if $(findstring uop_absent,$(LVF_UOP_ARGS)),,dv/top/tb_uop_key.f)
+define lvf_uop_key_test
+$$(call lvf_sim_test,$1,$(TOP_LISTS) $(LVF_UOP_KEY_LIST),tb,$(TOP_MODEL),$3,+elf=$(abspath $(TOP_CASES)/$2.elf) +trace=$(abspath $(TOP_CASES)/$2.trace) $4)
+$(foreach s,$3,$(BUILD)/tests/$1/seed$s/result): $(TOP_CASES)/$2.trace
+endef
+$(eval $(call lvf_uop_key_test,top_uop_fill_key,uop_fill_key,1 2,+ctrl=3F3 +uop_key_reach=30 $(LVF_UOP_ARGS)))

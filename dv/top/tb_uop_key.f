@@ -1,0 +1,1 @@
+dv/top/lvf_tb_uop_key.sv
