@@ -75,8 +75,12 @@ The back end (``lvf_tb_backend``) reads each entry's final prediction from
 the cycle after its first op transfers, resolves control-flow ops after a
 random delay, and commits up to eight ops a cycle. It redirects on a wrong
 direction or target, at the oldest trapping op, and after ``fence.i``,
-``sfence.vma``, ``satp`` and PMP writes, ``mret`` and ``sret``. The L2 model
-(``lvf_tb_axi``) interleaves IDs, and the walker model (``lvf_tb_walker``)
+``sfence.vma``, ``satp`` and PMP writes, ``mret`` and ``sret``. In every test
+it also checks each op of a correct-path entry against the prediction it read
+before any redirect named the entry. Every instruction of the op, a fused
+pair's second included, must start at or before the taken offset, or before
+the next PC when the entry is predicted not taken, and that next PC must lie
+2 to 32 bytes after the start PC. The L2 model (``lvf_tb_axi``) interleaves IDs, and the walker model (``lvf_tb_walker``)
 can answer stale. The testbench checks that no port is active in reset,
 requests hold until accepted, APB accesses have no wait state,
 ``STATUS.INIT_DONE`` reads 0 in the first cycle after reset and
@@ -94,7 +98,7 @@ Plusargs                                         Effect
                                                  answers after reset
 ``ctrl``, ``ctrl_toggle_*``, ``resets``          ``CTRL`` writes, resets in mid-traffic
 ``measure``, ``*_limit``, ``*_min``, ``*_max``   measurements and their bounds
-``reach``, ``pf_reach``, ``uop_fill_reach``      the scenario a test must reach
+``reach``, ``reach_min``, ``*_reach``            the scenario a test must reach
 ``parity_*``, ``pf_*``, ``perf_*``, ``uop_*``    the monitors below
 ================================================ ==========================================
 
@@ -123,6 +127,9 @@ Monitor                                           Fails when
 ``lvf_tb_fetch_hold`` (``top_fetch_hold``)        a redirect target fetch is not taken in its
                                                   cycle, or too few targets are taken, cross
                                                   a line or are answered late
+``lvf_tb_uop_key`` (``top_uop_fill_key``)         fewer PMP changes than its floor followed by
+                                                  three line writes of the blocks' set in both
+                                                  banks
 ``lvf_tb_ifu_redirect``                            no IFU redirect decided, one without a BPU
 (``top_ifu_redirect_timing``, ``_cache_path``)    restart, or no target op at the port
 ================================================= ==========================================
@@ -214,6 +221,14 @@ Tests                                                     Reach
 ``top_uop_evict``, ``_parity_*``                          eviction, a parity drop and refill
 ``top_pair_end``                                          stale block ends inside fused pairs, no pair
                                                           split
+``top_pair_block_end``                                    a loop with two random branches whose FTB
+                                                          entry drops its far call pair, at least 10
+                                                          entries predicted not taken to the pair,
+                                                          which must end before the next PC
+``top_uop_fill_key``                                      two one-op blocks in set 25 with a shared
+                                                          fill key, refilled after 30 or more PMP
+                                                          changes, which ``a_uop_fill_key_unique``
+                                                          checks
 ``top_fetch_hold``                                        redirect target fetches taken in their cycle
 the other ``top_*`` tests                                 see Measurements and Local history
 ========================================================= ==============================================
