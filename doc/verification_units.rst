@@ -20,21 +20,34 @@ before any process runs, and, but for the memory side,
 FTQ testbench
 -------------
 
-``dv/ftq`` holds ``lvf_ftq`` with 64 entries (8 with ``ftq_tb_8.f``).
+``dv/ftq`` holds ``lvf_ftq`` with 64 entries (8 with ``ftq_tb_8.f``, 4 with
+``ftq_tb_4.f``).
 Agents drive random overrides, redirects, early writebacks and
 backpressure. The model follows the specified priority order.
 A ledger fails an allocation sent to commit twice, after a kill, or never.
 
 For an entry whose result met a redirect, the hit state, and after an
-older-entry override the final flag, stay open until it is rewritten. IFU
-redirects never name a fused jump's first offset, and no writeback passes a
-redirect or override.
+older-entry override the final flag, stay open until it is rewritten. In
+random traffic, IFU redirects never name a fused jump's first offset, and no
+writeback passes a redirect or override.
 
 The BPU agent overrides only the block of its s2 or s3 stage, before its
 writeback. ``ftq_older_override`` also overrides the block two before
 ``ifu_ptr`` or, one time in three, two before ``ifu_wb_ptr``, while those
 pointers hold. After that block's writeback, the back end drops the younger
 blocks' ops.
+
+``ftq_override_writeback`` and ``ftq_head_unwritten`` script the inputs of
+each cycle, and the model still checks every output. The IFU and prefetcher
+are always ready, and the commit unit consumes every head shown. The BPU side
+keeps to the FTQ's rules rather than the BPU pipeline's, so a result or an
+override can name any live entry, and an s3 result can come after the
+entry's writeback. ``ftq_override_writeback`` also checks the flush, kill,
+restart and ``bpu_ptr`` of the override cycle against the FTQ document,
+Priority in one cycle, and ``ftq_head_unwritten`` checks the head fields of
+the entry that no result wrote against the FTQ document, Commit. After its
+scripted rounds, ``ftq_head_unwritten`` runs random traffic that drops three
+s3 results in ten.
 
 Memory-side testbench
 ---------------------
@@ -59,45 +72,51 @@ visible at the ports.
 Tests
 -----
 
-======================  =======  =====================================
-Test                    Seeds    Reaches
-======================  =======  =====================================
-``ftq_random``          1-3      every redirect kind, 63 entries live
-``ftq_overrides``       1-2      s3 overrides meet s2 results
-``ftq_older_override``  1-2      50 s2 and 50 s3 older-block overrides,
-                                 20 of a written-back block
-``ftq_full_queue``      1-2      reserve takes, redirects with 64 live
-``ftq_priority``        1-2      three redirect sources in one cycle
-``ftq_early_send``      1        100 early-sent s1 writes
-``ftq_commit_once``     1        an entry without ops
-``ftq_fused``           1        20 mapped fused mispredicts
-``ftq_pcr``             1        100 reads in the redirect cycle
-``ftq_flush_empty``     1        20 entries without ops
-``ftq_noncanonical``    1        20 ``target_fault`` flushes
-``ftq_reset``           1-2      8 enqueues right after reset
-``ftq_random_init``     1-2      from random state
-``ftq8_random``         1-2      as at 64 entries
-``ftq8_*`` others       1        full queue, priority, reset
-``mem_smoke``           1        sequential machine-mode windows
-``mem_hit_offsets``     1-2      384 two-cycle hits
-``mem_miss_merge``      1-2      exact reads, four outstanding
-``mem_random``          1-4      errors, unrequested responses, kills
-``mem_random_init``     1-2      from random state
-``mem_kill``            1-2      kills of valid responses
-``mem_backpressure``    1-2      100 held responses
-``mem_fence_i``         1-2      ``fence.i`` with fills in flight
-``mem_sfence``          1-2      responses in the ``sfence.vma`` cycle
-``mem_faults``          1-2      every page kind and privilege
-``mem_pmp``             1-2      TOR, NA4, NAPOT, locks
-``mem_noncanonical``    1        40 canonical-edge exceptions
-``mem_reset``           1-2      first-cycle requests, stale beats
-``mem_itlb_modes``      1-2      Sv39 and Sv48 switches
-``mem_fill_wait``       1-2      a 400-cycle wait
-``mem_prefetch``        1-2      60 blocks, demand races
-``mem_prefetch_walk``   1-2      12 prefetch walks
-``ras_random``          1-6      the full stall, committed-ring tops
-``ras_deep``            1-4      chains 45 deep
-======================  =======  =====================================
+==========================  =======  =====================================
+Test                        Seeds    Reaches
+==========================  =======  =====================================
+``ftq_random``              1-3      every redirect kind, 63 entries live
+``ftq_overrides``           1-2      s3 overrides meet s2 results
+``ftq_older_override``      1-2      50 s2 and 50 s3 older-block overrides,
+                                     20 of a written-back block
+``ftq_full_queue``          1-2      reserve takes, redirects with 64 live
+``ftq_priority``            1-2      three redirect sources in one cycle
+``ftq_early_send``          1        100 early-sent s1 writes
+``ftq_commit_once``         1        an entry without ops
+``ftq_fused``               1        20 mapped fused mispredicts
+``ftq_pcr``                 1        100 reads in the redirect cycle
+``ftq_flush_empty``         1        20 entries without ops
+``ftq_noncanonical``        1        20 ``target_fault`` flushes
+``ftq_reset``               1-2      8 enqueues right after reset
+``ftq_random_init``         1-2      from random state
+``ftq8_random``             1-2      as at 64 entries
+``ftq8_*`` others           1        full queue, priority, reset
+``ftq_override_writeback``  1        at 4 entries, 32 s2 and s3 overrides
+                                     of entry k with a writeback of
+                                     k + 1, k or k - 1 in their cycle
+``ftq_head_unwritten``      1-2      at 4 entries, 6 heads that no result
+                                     wrote over old RAM contents, 20 in
+                                     random traffic
+``mem_smoke``               1        sequential machine-mode windows
+``mem_hit_offsets``         1-2      384 two-cycle hits
+``mem_miss_merge``          1-2      exact reads, four outstanding
+``mem_random``              1-4      errors, unrequested responses, kills
+``mem_random_init``         1-2      from random state
+``mem_kill``                1-2      kills of valid responses
+``mem_backpressure``        1-2      100 held responses
+``mem_fence_i``             1-2      ``fence.i`` with fills in flight
+``mem_sfence``              1-2      responses in the ``sfence.vma`` cycle
+``mem_faults``              1-2      every page kind and privilege
+``mem_pmp``                 1-2      TOR, NA4, NAPOT, locks
+``mem_noncanonical``        1        40 canonical-edge exceptions
+``mem_reset``               1-2      first-cycle requests, stale beats
+``mem_itlb_modes``          1-2      Sv39 and Sv48 switches
+``mem_fill_wait``           1-2      a 400-cycle wait
+``mem_prefetch``            1-2      60 blocks, demand races
+``mem_prefetch_walk``       1-2      12 prefetch walks
+``ras_random``              1-6      the full stall, committed-ring tops
+``ras_deep``                1-4      chains 45 deep
+==========================  =======  =====================================
 
 Faults planted in the reference models
 --------------------------------------

@@ -11,6 +11,7 @@
   stage_t          s3_stage;
   logic            s2_driven;
   logic            s3_driven;
+  logic            s3_dropped [SLOTS];
   logic            older_driven;
   logic            older_written;
   logic            s1_held;
@@ -44,6 +45,9 @@
   logic        last_cycle_redirect;
   longint unsigned reset_release;
 
+  // Inputs of the next cycle in a scripted test
+  ftq_in_t     script;
+
   function automatic void agents_reset();
     s2_stage       = '{pred: block_pred_t'(0), default: '0};
     s3_stage       = '{pred: block_pred_t'(0), default: '0};
@@ -52,6 +56,7 @@
     older_driven   = 1'b0;
     older_written  = 1'b0;
     s1_held        = 1'b0;
+    foreach (s3_dropped[index]) s3_dropped[index] = 1'b0;
     bpu_next_pc    = random_pc();
     bpu_resume     = 0;
     fetches.delete();
@@ -66,6 +71,20 @@
     ftq_in_t in;
     in = in_clear();
     in.rst_n = rst_n;
+
+    // Take the test's inputs in a scripted cycle. The IFU and prefetcher are
+    // always ready, and the commit unit consumes every head shown.
+    if (scripted) begin
+      in = script;
+      in.rst_n        = rst_n;
+      in.req_ready    = 1'b1;
+      in.pf_ready     = 1'b1;
+      in.head_consume = commit.head_valid === 1'b1;
+      if (!rst_n) in = in_clear();
+      in_now = in;
+      apply_inputs(in);
+      return;
+    end
 
     // BPU s1, s2 and s3
     if (!bpu_stop && cycle >= bpu_resume && (s1_held || rng.chance(enq_percent))) begin
@@ -96,6 +115,14 @@
       s2_stage.pred   = in.s2_pred;
     end
     s3_driven = s3_stage.valid && model.is_live(s3_stage.ptr);
+
+    // Drop an s3 result now and then, so that a block whose s2 result met the
+    // older block's s3 result is never written. The IFU writes such a block
+    // back without waiting for its final flag.
+    if (s3_driven && s3_drop_percent != 0 && rng.chance(s3_drop_percent)) begin
+      s3_driven = 1'b0;
+      s3_dropped[model.slot(s3_stage.ptr)] = 1'b1;
+    end
     if (s3_driven) begin
       in.s3_valid    = 1'b1;
       in.s3_ptr      = s3_stage.ptr;
@@ -157,7 +184,8 @@
       head  = fetches[0];
       index = model.slot(head.ptr);
       if (model.chk_written(head.ptr) && cycle >= head.sent + head.latency
-          && (head.fast || model.final_flag[index]) && rng.chance(wb_percent) && !older_written) begin
+          && (head.fast || model.final_flag[index] || s3_dropped[index]) && rng.chance(wb_percent)
+          && !older_written) begin
         block_pred_t pred;
         int unsigned last;
         pred = model.pred[index];
@@ -299,6 +327,9 @@
     stage_t next_s2;
     stage_t next_s3;
 
+    // Leave the agents idle while a test scripts the inputs
+    if (scripted) return;
+
     // Count the older overrides that took effect
     if (older_driven && ev.s3_override) cover_older_s3_override++;
     if (older_driven && ev.s2_override) cover_older_s2_override++;
@@ -318,6 +349,7 @@
     end else begin
       if (s2_driven) next_s3 = s2_stage;
       if (ev.enq) begin
+        s3_dropped[model.slot(old_bpu)] = 1'b0;
         next_s2     = '{valid: 1'b1, ptr: old_bpu, pred: in_now.enq_pred};
         bpu_next_pc = in_now.enq_pred.next_pc;
         s1_held     = 1'b0;

@@ -39,6 +39,9 @@
     end
     if (model.ftb_written[index] && commit.head_ftb_entry !== model.ftb_entry[index])
       fail($sformatf("head %s ftb_entry differs from the last s2 or s3 entry", ptr_text(model.commit_ptr)));
+    else if (!model.ftb_written[index] && commit.head_ftb_entry !== ftb_entry_t'('0))
+      fail($sformatf("head %s ftb_entry not 0 for an entry that no s2 or s3 result wrote",
+                     ptr_text(model.commit_ptr)));
     if (commit.head_meta !== (model.meta_written[index] ? model.meta[index] : bpu_meta_t'('0)))
       fail($sformatf("head %s meta differs (s3 wrote %b)", ptr_text(model.commit_ptr), model.meta_written[index]));
     if (commit.head_snapshot !== model.snapshot[index])
@@ -173,6 +176,7 @@
       for (int port = 0; port < 4; port++) if (in_now.pcr_idx[port] == in_now.be.ptr.idx) cover_pcr_redirect_cycle++;
     end
     if (ev.consume && !model.head_has_ops()) cover_empty_commit++;
+    if (ev.consume && !model.ftb_written[model.slot(model.commit_ptr)]) cover_unwritten_consumed++;
     if (ev.be && ex.flush.target_fault) cover_target_fault++;
     if (ev.enq && model.early_sent) cover_early_write++;
     if (ev.s3_override && ev.s2_live) cover_s3_over_s2++;

@@ -72,6 +72,7 @@ module lvf_ftq_tb;
   int unsigned enq_percent = 85;
   int unsigned s2_override_percent = 8;
   int unsigned s3_override_percent = 6;
+  int unsigned s3_drop_percent = 0;
   int unsigned older_override_percent = 0;
   int unsigned req_ready_percent = 80;
   int unsigned pf_ready_percent = 60;
@@ -90,6 +91,7 @@ module lvf_ftq_tb;
   bit          bpu_stop = 1'b0;
   bit          force_be_youngest = 1'b0;
   bit          force_ifu_redirect = 1'b0;
+  bit          scripted = 1'b0;
 
   // Cover counters
   int unsigned cover_redirect_full63;
@@ -114,6 +116,9 @@ module lvf_ftq_tb;
   int unsigned cover_be_redirect;
   int unsigned cover_first_cycle_enq;
   int unsigned cover_redirect_back_to_back;
+  int unsigned cover_override_writeback;
+  int unsigned cover_head_unwritten;
+  int unsigned cover_unwritten_consumed;
 
   // Random payloads
 

@@ -272,6 +272,314 @@
     require("enqueue in the first cycle after reset", cover_first_cycle_enq, 8);
   endtask
 
+  // Scripted stimulus
+
+  // Step one cycle with the scripted inputs, then clear them
+  task automatic script_step();
+    run_cycles(1);
+    script = in_clear();
+  endtask
+
+  // Wait until the scripted inputs of this cycle are applied, so that outputs can be sampled
+  task automatic script_settle();
+    @(negedge clk);
+    #2;
+  endtask
+
+  // Reset the queue with scripted inputs after it, and leave the first cycle idle
+  task automatic script_reset();
+    scripted = 1'b1;
+    rst_n    = 1'b0;
+    run_cycles(3);
+    rst_n  = 1'b1;
+    script = in_clear();
+    script_step();
+  endtask
+
+  function automatic ftq_ptr_t script_enqueue();
+    if (!model.enq_ready()) fail($sformatf("script: enqueue at %s with %0d live", ptr_text(model.bpu_ptr),
+                                           model.live_count()));
+    script.enq_valid    = 1'b1;
+    script.enq_pred     = make_pred(random_pc());
+    script.enq_snapshot = bpu_snapshot_t'(random_bits());
+    return model.bpu_ptr;
+  endfunction
+
+  function automatic void script_s2(ftq_ptr_t ptr, bit override_block);
+    script.s2_valid     = 1'b1;
+    script.s2_ptr       = ptr;
+    script.s2_override  = override_block;
+    if (override_block) begin
+      script.s2_pred = override_pred(model.pred[model.slot(ptr)]);
+    end else begin
+      script.s2_pred         = model.pred[model.slot(ptr)];
+      script.s2_pred.ftb_hit = 1'b1;
+    end
+    script.s2_ftb_entry = ftb_entry_t'(random_bits());
+  endfunction
+
+  function automatic void script_s3(ftq_ptr_t ptr, bit override_block);
+    script.s3_valid     = 1'b1;
+    script.s3_ptr       = ptr;
+    script.s3_override  = override_block;
+    if (override_block) begin
+      script.s3_pred = override_pred(model.pred[model.slot(ptr)]);
+    end else begin
+      script.s3_pred         = model.pred[model.slot(ptr)];
+      script.s3_pred.ftb_hit = 1'b1;
+    end
+    script.s3_ftb_entry = ftb_entry_t'(random_bits());
+    script.s3_meta      = bpu_meta_t'(random_bits());
+  endfunction
+
+  // Write back a block up to its predicted end, with an IFU redirect at one of its ops when asked
+  function automatic void script_writeback(ftq_ptr_t ptr, bit redirect);
+    block_pred_t pred;
+    pd_block_t   pd;
+    logic [15:0] op_valid;
+    int unsigned last;
+    int          choices[$];
+    pred = model.pred[model.slot(ptr)];
+    last = pred.taken ? pred.taken_offset : ((pred.fall_through > 16 ? 16 : pred.fall_through) - 1);
+    if (pred.fall_through == 0 && !pred.taken) last = 0;
+
+    // Draw predecode results until a redirect has an op to name
+    for (int attempt = 0; attempt < 100; attempt++) begin
+      pd = make_pd();
+      choices.delete();
+      for (int k = 0; k < BLOCK_PARCELS; k++) begin
+        op_valid[k] = pd.op_start[k] && k <= last && !(k >= 2 && pd.fused_jump[k-2]);
+        if (op_valid[k] && !pd.fused_jump[k]) choices.push_back(k);
+      end
+      if (!redirect || choices.size() > 0) break;
+    end
+    if (redirect && choices.size() == 0) fail($sformatf("script: no op of %s to redirect at", ptr_text(ptr)));
+
+    script.wb_valid     = 1'b1;
+    script.wb_ptr       = ptr;
+    script.wb_pd        = pd;
+    script.wb_op_valid  = op_valid;
+    script.wb_false_hit = 1'b0;
+    script.wb_target    = random_pc();
+    script.wb_taken     = rng.chance(60);
+    script.wb_reason    = 3'(rng.below(6));
+    if (redirect && choices.size() > 0) begin
+      script.wb_redirect = 1'b1;
+      script.wb_offset   = offset_t'(choices[rng.below(choices.size())]);
+    end
+  endfunction
+
+  // Commit the valid ops of the head entry once it is written back
+  function automatic void script_commit();
+    int index;
+    int lane;
+    if (!model.younger(model.wb_ptr, model.commit_ptr)) return;
+    index = model.slot(model.commit_ptr);
+    lane  = 0;
+    for (int offset = 0; offset < BLOCK_PARCELS && lane < COMMIT_LANES; offset++) begin
+      if (model.cstate[index][offset] == CS_VALID) begin
+        script.cm_valid[lane]  = 1'b1;
+        script.cm_ptr[lane]    = model.commit_ptr;
+        script.cm_offset[lane] = offset_t'(offset);
+        lane++;
+      end
+    end
+  endfunction
+
+  // Enqueue blocks on consecutive cycles, each with its s2 result one cycle and
+  // its s3 result two cycles later, as the BPU's pipeline gives them
+  task automatic script_blocks(int unsigned count);
+    ftq_ptr_t ptrs[$];
+    for (int step = 0; step < count + 2; step++) begin
+      if (step < count) ptrs.push_back(script_enqueue());
+      if (step >= 1 && step <= count) script_s2(ptrs[step-1], 1'b0);
+      if (step >= 2) script_s3(ptrs[step-2], 1'b0);
+      script_step();
+    end
+  endtask
+
+  // Write back, commit and consume every live entry. When watching, check the
+  // head fields of the entry at watch_ptr against an entry no result wrote.
+  task automatic script_finish(bit watching, ftq_ptr_t watch_ptr, ftb_entry_t old_entry, output bit watched);
+    int unsigned waited;
+    watched = 1'b0;
+    waited  = 0;
+    while (model.live_count() > 0) begin
+      if (model.younger(model.ifu_ptr, model.wb_ptr) && model.is_live(model.wb_ptr))
+        script_writeback(model.wb_ptr, 1'b0);
+      script_commit();
+      script_settle();
+      if (watching && !watched && commit.head_valid === 1'b1 && commit.head_ptr === watch_ptr) begin
+        watched = 1'b1;
+        if (commit.head_ftb_entry !== ftb_entry_t'('0) || commit.head_meta !== bpu_meta_t'('0)
+            || commit.head_ftb_hit !== 1'b0)
+          fail($sformatf("head %s, written by no result: ftb_hit %b, ftb_entry %s, meta %s, expected 0, 0, 0",
+                         ptr_text(watch_ptr), commit.head_ftb_hit,
+                         commit.head_ftb_entry === old_entry ? "the slot's old contents"
+                                                              : (commit.head_ftb_entry === '0 ? "0" : "nonzero"),
+                         commit.head_meta === '0 ? "0" : "nonzero"));
+      end
+      script_step();
+      if (++waited > 200) begin
+        fail($sformatf("script: %0d entries still live after %0d cycles", model.live_count(), waited));
+        show_state();
+        break;
+      end
+    end
+  endtask
+
+  // An s2 or s3 override of entry k meets a writeback of k + 1, k or k - 1.
+  // Entries b, k = b + 1 and y = b + 2 are enqueued after base entries have
+  // passed, so k moves over the slots. k's own results wait for the override.
+  task automatic override_writeback_case(int unsigned base, bit use_s3, int wb_step, bit wb_redirect);
+    ftq_ptr_t    older;
+    ftq_ptr_t    block;
+    ftq_ptr_t    younger;
+    ftq_ptr_t    wb_ptr;
+    ftq_ptr_t    next_ptr;
+    logic        redirect;
+    logic        kill_seen;
+    fetch_flush_t flush_seen;
+    string       label;
+    bit          watched;
+    int unsigned errors_before;
+
+    label = $sformatf("%s override, %s writeback of %s at base %0d", use_s3 ? "s3" : "s2",
+                      wb_redirect ? "redirecting" : "plain",
+                      wb_step > 0 ? "k + 1" : (wb_step == 0 ? "k" : "k - 1"), base);
+    errors_before = errors;
+    script_reset();
+    if (base > 0) begin
+      script_blocks(base);
+      script_finish(1'b0, '0, '0, watched);
+    end
+
+    // Blocks b, k and y, with k's results held back
+    older = script_enqueue();
+    script_step();
+    block = script_enqueue();
+    script_s2(older, 1'b0);
+    script_step();
+    younger = script_enqueue();
+    if (use_s3) script_s2(block, 1'b0);
+    script_s3(older, 1'b0);
+    script_step();
+    script_s2(younger, 1'b0);
+    if (wb_step >= 0) script_writeback(older, 1'b0);
+    script_step();
+    if (wb_step > 0) script_writeback(block, 1'b0);
+    script_step();
+    wb_ptr = wb_step > 0 ? younger : (wb_step == 0 ? block : older);
+    if (model.wb_ptr != wb_ptr || model.ifu_ptr != model.inc(younger))
+      fail($sformatf("%s: set-up did not reach the override cycle (ifu_wb_ptr %s, ifu_ptr %s)", label,
+                     ptr_text(model.wb_ptr), ptr_text(model.ifu_ptr)));
+
+    // The override and the writeback in one cycle
+    if (use_s3) script_s3(block, 1'b1);
+    else script_s2(block, 1'b1);
+    script_writeback(wb_ptr, wb_redirect);
+    redirect = wb_redirect && wb_step <= 0;
+    script_settle();
+    kill_seen  = bpu.kill;
+    flush_seen = ifu.flush;
+    script_step();
+
+    // A younger writeback is dropped and the override flushes. An older or
+    // equal one is accepted, and its redirect kills instead.
+    next_ptr = model.inc(redirect ? wb_ptr : block);
+    if (redirect) begin
+      if (kill_seen !== 1'b1 || flush_seen.valid !== 1'b0)
+        fail($sformatf("%s: kill %b flush %b, expected the IFU redirect of %s: kill 1 and no flush", label,
+                       kill_seen, flush_seen.valid, ptr_text(wb_ptr)));
+      if (bpu.restart.valid !== 1'b1 || bpu.restart.backend !== 1'b0 || bpu.restart.ptr !== wb_ptr)
+        fail($sformatf("%s: restart valid %b backend %b ptr %s, expected 1 0 %s", label, bpu.restart.valid,
+                       bpu.restart.backend, ptr_text(bpu.restart.ptr), ptr_text(wb_ptr)));
+    end else begin
+      if (kill_seen !== 1'b0 || flush_seen.valid !== 1'b1 || flush_seen.backend !== 1'b0
+          || flush_seen.refetch !== 1'b0 || flush_seen.ptr !== block)
+        fail($sformatf("%s: kill %b, flush valid %b backend %b refetch %b ptr %s, expected 0, 1 0 0 %s", label,
+                       kill_seen, flush_seen.valid, flush_seen.backend, flush_seen.refetch,
+                       ptr_text(flush_seen.ptr), ptr_text(block)));
+      if (bpu.restart.valid !== 1'b0)
+        fail($sformatf("%s: restart for %s, expected none", label, ptr_text(bpu.restart.ptr)));
+    end
+    if (bpu.enq_ptr !== next_ptr)
+      fail($sformatf("%s: bpu_ptr %s after the cycle, expected %s", label, ptr_text(bpu.enq_ptr),
+                     ptr_text(next_ptr)));
+
+    // After a failure the queue and the model disagree, so start the next case
+    if (errors != errors_before) begin
+      $display("%s: %s failed, next case", test_name, label);
+      return;
+    end
+
+    // The BPU goes on from the override, or restarts after the redirect
+    if (redirect) script_step();
+    else if (!use_s3) script_s3(block, 1'b0);
+    script_blocks(1);
+    script_finish(1'b0, '0, '0, watched);
+    cover_override_writeback++;
+    $display("%s: %s passed", test_name, label);
+  endtask
+
+  task automatic test_override_writeback();
+    for (int base = 0; base < 4; base++) begin
+      for (int stage = 0; stage < 2; stage++) begin
+        override_writeback_case(base, stage == 0, 1, 1'b1);
+        override_writeback_case(base, stage == 0, 1, 1'b0);
+        override_writeback_case(base, stage == 0, 0, 1'b1);
+        override_writeback_case(base, stage == 0, -1, 1'b1);
+      end
+    end
+    require("override meets a writeback", cover_override_writeback, 32);
+  endtask
+
+  // Entry 2 of a fresh queue gets its s2 result in the cycle of entry 1's s3
+  // result and no s3 result, so no result writes its predictor entry. A first
+  // pass after another reset fills slot 2 so that its RAM holds old contents.
+  task automatic test_head_unwritten(int unsigned rounds, int unsigned random_cycles);
+    ftq_ptr_t   blocks [3];
+    ftb_entry_t old_entry;
+    bit         watched;
+    for (int round = 0; round < rounds; round++) begin
+      script_reset();
+      script_blocks(3);
+      script_finish(1'b0, '0, '0, watched);
+      old_entry = model.ftb_entry[2];
+      if ($isunknown(old_entry) || old_entry == '0) fail("slot 2 holds no known nonzero entry before the case");
+
+      // Cycles 2 to 5 after reset
+      script_reset();
+      blocks[0] = script_enqueue();
+      script_step();
+      script_s2(blocks[0], 1'b0);
+      blocks[1] = script_enqueue();
+      script_step();
+      script_s2(blocks[1], 1'b0);
+      blocks[2] = script_enqueue();
+      script_step();
+      script_s2(blocks[2], 1'b0);
+      script_s3(blocks[1], 1'b0);
+      script_step();
+
+      // Write back and commit entries 0 to 2, checking head entry 2
+      script_finish(1'b1, blocks[2], old_entry, watched);
+      if (watched) cover_head_unwritten++;
+      $display("%s: round %0d done at cycle %0d, %0d errors", test_name, round, cycle, errors);
+    end
+    require("head of an entry no result wrote, over old RAM contents", cover_head_unwritten, rounds);
+
+    // Random traffic in which some blocks get no s3 result
+    scripted = 1'b0;
+    rst_n    = 1'b0;
+    run_cycles(3);
+    rst_n = 1'b1;
+    s3_drop_percent = 30;
+    progress(random_cycles);
+    drain();
+    require("entry no result wrote handed to the commit unit", cover_unwritten_consumed, 20);
+  endtask
+
   initial begin
     read_run_args("ftq_random");
     rng   = new(seed, RNG_OFFSET);
@@ -301,6 +609,8 @@
       "ftq_flush_empty":  test_flush_empty();
       "ftq_noncanonical": test_noncanonical();
       "ftq_reset":        test_reset();
+      "ftq_override_writeback": test_override_writeback();
+      "ftq_head_unwritten": test_head_unwritten(6, 5000);
       default: fail($sformatf("unknown test %s", test_name));
     endcase
     report_verdict();

@@ -2,6 +2,7 @@
 
 LVF_FTQ_TB_LISTS   := rtl/common/common.f rtl/ftq/ftq.f rtl/chk/ftq_chk.f dv/ftq/ftq_tb.f
 LVF_FTQ8_TB_LISTS  := rtl/common/common.f rtl/ftq/ftq.f rtl/chk/ftq_chk.f dv/ftq/ftq_tb_8.f
+LVF_FTQ4_TB_LISTS  := rtl/common/common.f rtl/ftq/ftq.f rtl/chk/ftq_chk.f dv/ftq/ftq_tb_4.f
 
 $(call lvf_sim_test,ftq_random,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2 3,+test=ftq_random)
 $(call lvf_sim_test,ftq_overrides,$(LVF_FTQ_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_overrides)
@@ -20,3 +21,5 @@ $(call lvf_sim_test,ftq8_random,$(LVF_FTQ8_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_r
 $(call lvf_sim_test,ftq8_full_queue,$(LVF_FTQ8_TB_LISTS),lvf_ftq_tb,,1,+test=ftq_full_queue)
 $(call lvf_sim_test,ftq8_priority,$(LVF_FTQ8_TB_LISTS),lvf_ftq_tb,,1,+test=ftq_priority)
 $(call lvf_sim_test,ftq8_reset,$(LVF_FTQ8_TB_LISTS),lvf_ftq_tb,,1,+test=ftq_reset)
+$(call lvf_sim_test,ftq_override_writeback,$(LVF_FTQ4_TB_LISTS),lvf_ftq_tb,,1,+test=ftq_override_writeback)
+$(call lvf_sim_test,ftq_head_unwritten,$(LVF_FTQ4_TB_LISTS),lvf_ftq_tb,,1 2,+test=ftq_head_unwritten)
