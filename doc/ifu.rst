@@ -136,10 +136,12 @@ Fusion and placement
 
 With ``cfg.fusion`` 1, F4 fuses an instruction with the next when both start in
 the block, the pair is of a kind in the interface specification (Delivery),
-neither has an exception and the pair does not cross a page. The fused op takes
-the first offset and carries the second instruction. An ``auipc``/``jalr`` pair
-is marked with ``fused_jump`` at the ``auipc`` offset, and the ``jalr`` keeps
-its kind. Ops are placed from lane 0.
+neither has an exception and the pair does not cross a page. F4 fuses before
+the prediction is final, and the check stage moves a block's end past a pair
+that straddles it (Block end). The fused op takes the first offset and carries
+the second instruction. An ``auipc``/``jalr`` pair is marked with
+``fused_jump`` at the ``auipc`` offset, and the ``jalr`` keeps its kind. Ops
+are placed from lane 0.
 
 Spill and skip
 ~~~~~~~~~~~~~~
@@ -185,15 +187,17 @@ The check walks the instructions that start before the predicted end (at or
 before ``taken_offset`` when taken, before ``min(fall_through, 16)``
 otherwise), and the first stop ends the block and is kept. A fused pair is one
 op, within the end when its first instruction is, and the first op of a block
-that does not skip is always kept.
+that does not skip is always kept. A pair's ``jalr`` that starts at or past
+the predicted end is no stop, so a not-taken block whose end falls inside a
+pair takes the cut end after the pair, and the next entry starts after it.
 
 ========================================================= ============== ======================== ================
 First stop, or end                                        ``wb_reason``  ``wb_taken``, target     ``wb_false_hit``
 ========================================================= ============== ======================== ================
 faulting instruction                                      no redirect                             0
 ``jal`` not at ``taken_offset``                           missed jal     1, jal target            0
-return not at ``taken_offset``                            missed return  1, ``chk_ras_top``       0
-other ``jalr`` not at ``taken_offset``                    no redirect                             0
+return before the end, not at ``taken_offset``            missed return  1, ``chk_ras_top``       0
+other ``jalr`` before the end, not at ``taken_offset``    no redirect                             0
 ``taken_offset`` on a pair's first instruction            false hit      0, after the pair        1
 ``taken_offset`` on a non-cfi                             false hit      0, after it              1
 branch or jal at ``taken_offset``, target not ``next_pc`` bad target     1, its target            0

@@ -173,7 +173,7 @@ module lvf_ifu_check
   assign taken_is_direct = |(taken_hot & is_direct);
   assign target_wrong    = taken_target != pred.next_pc;
 
-  // Find the first instruction that ends the block
+  // Find the first stop. A pair's jalr past the predicted end is no stop, so the end is cut.
   logic [P-1:0] stop_fault;
   logic [P-1:0] stop_jal;
   logic [P-1:0] stop_jalr;
@@ -186,7 +186,7 @@ module lvf_ifu_check
 
   assign stop_fault     = exc;
   assign stop_jal       = is_jal & ~taken_hot;
-  assign stop_jalr      = is_jalr & ~taken_hot;
+  assign stop_jalr      = is_jalr & ~taken_hot & pred_bound;
   assign stop           = in_bound & (stop_fault | stop_jal | stop_jalr | taken_op);
   assign first_stop     = first_one(stop);
   assign candidates     = in_bound & start;
