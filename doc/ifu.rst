@@ -189,7 +189,9 @@ otherwise), and the first stop ends the block and is kept. A fused pair is one
 op, within the end when its first instruction is, and the first op of a block
 that does not skip is always kept. A pair's ``jalr`` that starts at or past
 the predicted end is no stop, so a not-taken block whose end falls inside a
-pair takes the cut end after the pair, and the next entry starts after it.
+pair takes the cut end after the pair, and the next entry starts after it. The
+IFU checker asserts that without an IFU redirect the second instruction of
+every kept pair starts before the predicted end (``a_pair_in_block``).
 
 ========================================================= ============== ======================== ================
 First stop, or end                                        ``wb_reason``  ``wb_taken``, target     ``wb_false_hit``

@@ -45,6 +45,7 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .f5_from_uop       (f5_from_uop),
     .f5_skip           (f5_skip),
     .keep_parcels      (keep_parcels),
+    .f5_chk            (f5_chk),
     .ibuf_empty        (ibuf.empty),
     .early_release     (early_release),
     .early_sent        (early_sent),

@@ -2,6 +2,7 @@
 
 module lvf_ifu_checker
   import lvf_pkg::*;
+  import lvf_ifu_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -64,6 +65,9 @@ module lvf_ifu_checker
     input logic                         early_sent,
     input logic                         early_kept,
     input logic                         dlv_hold,
+
+    // Parcels of the F5 block
+    input parcel_chk_t [BLOCK_PARCELS-1:0] f5_chk,
 
     // s3 result taken into F5
     input logic        s3_valid,
@@ -315,6 +319,23 @@ module lvf_ifu_checker
 
   a_no_split :
   assert property (@(posedge clk) disable iff (!rst_n) pair_split == '0);
+
+  // A kept pair lies inside the end that the writeback leaves in the FTQ. Without a redirect
+  // that end is the prediction's, so the pair's second instruction must start before it.
+  logic [BLOCK_PARCELS-1:0] pair_past_end;
+
+  always_comb begin
+    for (int p = 0; p < BLOCK_PARCELS; p++) begin
+      logic [4:0] second;
+      second = 5'(p) + (f5_chk[p].is_rvc ? 5'd1 : 5'd2);
+      pair_past_end[p] = keep_parcels[p] && f5_chk[p].op_first && f5_chk[p].fused &&
+          (f5_pred.taken ? second > 5'(f5_pred.taken_offset) : second >= f5_pred.fall_through);
+    end
+  end
+
+  a_pair_in_block :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    f5_done && !be_flush && !done_redirect |-> pair_past_end == '0);
 
   // The s3 result of the F5 entry is the prediction that F5 checks next
   a_s3_capture :
