@@ -81,20 +81,17 @@ one row.
 Results
 -------
 
-In ``make mutants``, 58 of the 64 rows are killed, 3 are proved equivalent,
-2 are waived and 1 survives (M075). M060 to M064 were first run before they
+In ``make mutants``, 59 of the 64 rows are killed, 3 are proved equivalent
+and 2 are waived. M060 to M064 were first run before they
 were committed, against the rule above. M025 left the table when the FTQ's
 fetch request moved into registers, and M019 when the IFU's held redirect
 fetch was removed, because their lines are gone.
 
 M075 makes the micro-op cache's skid register load in the cycles without a
 lookup. It survives ``top_uop_paths``, ``top_uop_collide``,
-``top_uop_loops``, ``top_latency_uop`` and ``top_random_1``, and a run of
-the micro-op paths program in its earlier placement. The likely cause,
-not shown, is that the skid register no longer takes an IFU redirect's
-lookup and the FTQ's request now holds its address from the cycle before.
-It is listed as a known issue
-until a test fills the skid register behind a lookup of the cycle before.
+``top_uop_loops`` and ``top_random_1``. ``top_latency_uop`` kills it (seed 2
+hangs until the testbench's watchdog) since its program sends redirects to
+sixteen blocks of one micro-op cache set, so the row names that test.
 
 * M009 (``equiv:lvf_fetch_rq``) inverts a request-queue flag that F2 loads
   again before any read.

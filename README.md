@@ -123,9 +123,9 @@ verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
 for 7 cycles from reset (`make formal`, `doc/formal.rst`). A served request
 of the request queue never owns the demand walk, proved unbounded. Of the 64
-rows of the mutant table, 58 are killed by their tests, three are proved
-equivalent, two are waived with their reasons and one (M075) survives
-(`make mutants`, `doc/mutants.rst`).
+rows of the mutant table, 59 are killed by their tests, three are proved
+equivalent and two are waived with their reasons (`make mutants`,
+`doc/mutants.rst`).
 
 ## Running
 
@@ -213,8 +213,6 @@ Misses and weaknesses:
 - `top_uop_fence_fill_late` seed 1 reaches 177 micro-op hits against its
   bound of 200 since the check stage's writeback is registered, for a cause
   not yet found (`dv/known_issues.txt`).
-- Mutant M075 survives every micro-op test tried (`doc/mutants.rst`,
-  Results).
 - The local history tracks only 32 branches, and its pointers add 12,288
   flops to the FTQ snapshots (`doc/bpu.rst`, Limitations).
 - When both skip forms are cached and the block ahead was not found, the
