@@ -316,12 +316,14 @@ the page's G bit (1 without translation).
 
 The fill is registered at the end of the completion cycle, then chooses one
 line's way per cycle, line 0 first, and writes it in the next cycle. A fill
-that completes while the previous line 1 waits is dropped. The way, counting a
-line written in that cycle as valid, is the valid way with the same fill key,
-else the first invalid way, else the pseudo-LRU victim. Line 1 takes a way of
-the other bank, with the victim from that bank's half of the tree, and its
-write invalidates a valid way with its fill key in line 0's bank. A fill
-touches its way. A back-end redirect that carries ``fence.i`` or ``sfence.vma``
+that completes while the previous line 1 waits is dropped. The way is the
+valid way with the same fill key, else the first invalid way, else the
+pseudo-LRU victim. Line 1 takes a way of the other bank, with the victim from
+that bank's half of the tree, and its write invalidates a valid way with its
+fill key in line 0's bank. A way is chosen from the set as the write of that
+cycle leaves it, with the written way valid and the way it invalidates
+invalid, so no two valid ways of a set hold one fill key. A fill touches its
+way. A back-end redirect that carries ``fence.i`` or ``sfence.vma``
 or changes privilege, mode, ASID or PMP drops every line not yet written,
 including one whose way is chosen in its cycle.
 

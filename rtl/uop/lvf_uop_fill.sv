@@ -102,9 +102,12 @@ module lvf_uop_fill
   );
 
   // Choose the way: the line with the same key, else an invalid way, else the victim. The
-  // line being written in this cycle counts as valid. Line 1 of a block must go to the bank
-  // that line 0 is not in, so a copy of it in the other bank is dropped by the same write.
+  // set is seen as this cycle's write leaves it, with its line valid and its stray invalid,
+  // so that a key is never found in two ways. Line 1 of a block must go to the bank that
+  // line 0 is not in, so a copy of it in the other bank is dropped by the same write.
   logic     [  UOP_WAYS-1:0] same_set_write;
+  logic     [  UOP_WAYS-1:0] same_set_stray;
+  logic     [  UOP_WAYS-1:0] w_stray;
   logic     [  UOP_WAYS-1:0] set_valid;
   uop_key_t [  UOP_WAYS-1:0] set_key;
   logic     [  UOP_WAYS-1:0] allowed;
@@ -117,7 +120,8 @@ module lvf_uop_fill
   always_comb begin
     for (int w = 0; w < UOP_WAYS; w++) begin
       same_set_write[w] = w_valid && w_set_hot == fl_set_hot[0] && w_way == UOP_WAY_W'(w);
-      set_valid[w] = choose_valid[w] || same_set_write[w];
+      same_set_stray[w] = w_valid && w_set_hot == fl_set_hot[0] && w_stray[w];
+      set_valid[w] = (choose_valid[w] && !same_set_stray[w]) || same_set_write[w];
       set_key[w] = same_set_write[w] ? w_key : choose_key[w];
       allowed[w] = !fl_second || w[UOP_WAY_W-1] == !fl_bank0;
       key_match[w] = set_valid[w] && set_key[w] == fill_key;
@@ -176,6 +180,7 @@ module lvf_uop_fill
       w_tag    <= fill_tag;
       w_line   <= fl_second ? fl.line1 : fl.line0;
       w_way    <= fill_way;
+      w_stray  <= stray;
       w_key    <= fill_key;
       w_global <= fl.global_page || ctx.mode == UOP_MODE_OFF;
       w_asid   <= ctx.asid;
