@@ -34,6 +34,13 @@ module lvf_uop_checker
     input asid_t    [UOP_LINES-1:0] asid_lines,
     input uop_key_t [UOP_LINES-1:0] key_lines,
 
+    // Fill choice and the stray invalidation of the write in flight
+    input logic                     fill_choose,
+    input logic     [ UOP_SETS-1:0] fill_set_hot,
+    input uop_way_t                 fill_way,
+    input logic     [ UOP_WAYS-1:0] fill_key_match,
+    input logic     [UOP_LINES-1:0] stray_lines,
+
     // Decisions and events
     input logic        u3_valid,
     input logic        u3_found,
@@ -96,6 +103,25 @@ module lvf_uop_checker
 
   a_uop_fill_key_unique :
   assert property (@(posedge clk) disable iff (!rst_n) &keys_unique);
+
+  // A fill finds its key in one way at most. It never takes by its key a way that the write
+  // in flight invalidates, which would leave the key valid in the written way as well.
+  logic [UOP_WAYS-1:0] stray_in_set;
+
+  always_comb begin
+    stray_in_set = '0;
+    for (int w = 0; w < UOP_WAYS; w++) begin
+      for (int set = 0; set < UOP_SETS; set++) begin
+        stray_in_set[w] |= fill_set_hot[set] && stray_lines[set*UOP_WAYS+w];
+      end
+    end
+  end
+
+  a_uop_fill_key_once :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_choose |-> $onehot0(fill_key_match));
+
+  a_uop_fill_not_stray :
+  assert property (@(posedge clk) disable iff (!rst_n) fill_choose && stray_in_set[fill_way] |-> !fill_key_match[fill_way]);
 
   // Events
   a_uop_events :
