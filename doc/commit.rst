@@ -66,7 +66,8 @@ slot over a cfi of the other kind     Dropped, taken or not. A taken cfi then co
                                       new.
 jump in the list                      Everything after it is dropped.
 three in the list                     The latest is evicted and ``fall_through`` becomes
-                                      its offset.
+                                      its offset, or the offset of its ``auipc`` when it
+                                      is the taken jump of a fused pair past parcel 2.
 jump placed by this build             ``fall_through`` is its offset plus 1 (RVC) or 2.
 otherwise                             ``fall_through`` is unchanged.
 ``always_taken``                      Set on a new branch, cleared on an executed
@@ -114,6 +115,12 @@ The update starts from the entry as predicted, so of two in-flight blocks
 with one start PC that both change the entry, the second overwrites the
 first. Two misses both ask for a fill (see the branch prediction unit's
 document, Repeated misses).
+
+A jump slot that is evicted by a taken cfi before it did not execute, so the
+block has no predecode at its parcel. When it is the jump of a fused pair,
+``fall_through`` is set at the jump, so the next block predicted not taken to
+the pair takes a cut end after it, and that false hit rebuilds the entry. No
+test reaches this case.
 
 Checks
 ------

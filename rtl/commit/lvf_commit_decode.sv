@@ -87,6 +87,7 @@ module lvf_commit_decode (
     cfi.is_rvc  = head.pd.is_rvc[end_offset];
     cfi.is_call = is_call[end_offset];
     cfi.is_ret  = is_ret[end_offset];
+    cfi.fused   = pair_jump[end_offset];
     cfi.valid   = end_valid && (cfi.kind != CFI_NONE);
     cfi.taken   = head.resolved ? head.resolved_taken : 1'b1;
     cfi.target  = head.resolved ? head.resolved_target : head.pred.next_pc;

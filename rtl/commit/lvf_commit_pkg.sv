@@ -33,6 +33,7 @@ package lvf_commit_pkg;
     logic      is_rvc;
     logic      is_call;
     logic      is_ret;
+    logic      fused;
     vaddr_t    target;
   } end_cfi_t;
 

@@ -24,6 +24,7 @@ module lvf_ftb_entry_gen (
   logic      [ITEMS-1:0]            item_valid;
   logic      [ITEMS-1:0]            item_jump;
   logic      [ITEMS-1:0]            item_fresh;
+  offset_t   [ITEMS-1:0]            item_start;
   logic      [ITEMS-1:0][ITEMS-1:0] earlier;
   logic      [ITEMS-1:0]            live;
   logic      [ITEMS-1:0][      1:0] rank;
@@ -34,7 +35,7 @@ module lvf_ftb_entry_gen (
   ftb_slot_t                        slot0;
   ftb_slot_t                        slot1;
   logic                             evicted;
-  offset_t                          evicted_offset;
+  offset_t                          evicted_start;
   logic                             slot1_fresh_jump;
 
   // Match the end cfi against the base slots
@@ -84,6 +85,20 @@ module lvf_ftb_entry_gen (
     item[NEW_ITEM].target       = block.cfi.target;
     item_valid[NEW_ITEM]        = insert;
     item_fresh[NEW_ITEM]        = 1'b1;
+  end
+
+  // Find where each candidate starts, at the auipc for a fused jump. Only the
+  // taken end can be a known pair, as a base slot is evicted only past the
+  // taken end, where the block has no predecode. A pair at parcel 0 keeps the
+  // jump's parcel, because a fall-through of 0 would read as a full block.
+  always_comb begin
+    for (int k = 0; k < 2; k++) begin
+      item_start[k] = block.base.slot[k].offset;
+    end
+    item_start[NEW_ITEM] = block.cfi.offset;
+    if (block.cfi.fused && (block.cfi.offset > offset_t'(2))) begin
+      item_start[NEW_ITEM] = block.cfi.offset - offset_t'(2);
+    end
   end
 
   // Order the candidates by offset, the lower index first on a tie
@@ -136,7 +151,7 @@ module lvf_ftb_entry_gen (
   always_comb begin
     slot0            = '0;
     slot1            = '0;
-    evicted_offset   = '0;
+    evicted_start    = '0;
     slot1_fresh_jump = 1'b0;
     for (int i = 0; i < ITEMS; i++) begin
       if (to_slot0[i]) begin
@@ -147,7 +162,7 @@ module lvf_ftb_entry_gen (
         slot1_fresh_jump = slot1_fresh_jump | (item_fresh[i] && item_jump[i]);
       end
       if (evict[i]) begin
-        evicted_offset = evicted_offset | item[i].offset;
+        evicted_start = evicted_start | item_start[i];
       end
     end
     evicted = |evict;
@@ -161,7 +176,7 @@ module lvf_ftb_entry_gen (
     new_entry.slot[1].valid = |to_slot1;
     new_entry.valid = (|to_slot0) || (|to_slot1);
     if (evicted) begin
-      new_entry.fall_through = {1'b0, evicted_offset};
+      new_entry.fall_through = {1'b0, evicted_start};
     end else if (slot1_fresh_jump) begin
       new_entry.fall_through = end_parcel(slot1.offset, slot1.is_rvc);
     end else begin

@@ -239,6 +239,9 @@ Misses and weaknesses:
 - TAGE-SC can lose a training step to a second packet for the same entry,
   and a stale useful counter can undo an aging clear (`doc/bpu.rst`,
   Limitations).
+- The jump slot of a fused pair that a taken branch before it evicts leaves
+  the entry's `fall_through` at the jump, which costs one cut end and a
+  rebuild of the entry (`doc/commit.rst`, Limitations).
 - An FTB fill is dropped after more than 16 writes of its bank between
   lookup and training, which costs accuracy, never correctness
   (`doc/bpu.rst`, Limitations).
