@@ -240,7 +240,8 @@ Tests                                                     Reach
 ``top_pair_block_end``                                    a loop with two random branches whose FTB
                                                           entry drops its far call pair, at least 10
                                                           entries predicted not taken to the pair,
-                                                          which must end before the next PC
+                                                          which must end before the next PC, and at
+                                                          most 5 cut ends per 1,000 passes
 ``top_uop_fill_key``                                      two one-op blocks in set 25 with a shared
                                                           fill key, refilled after 30 or more PMP
                                                           changes, which ``a_uop_fill_key_unique``

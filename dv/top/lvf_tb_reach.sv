@@ -171,7 +171,10 @@ module lvf_tb_reach
   int          loop_both_taken = 0;
   int          loop_both_fell_after = 0;
   int          loop_cut_at_pair = 0;
+  int          loop_before_pair = 0;
+  int          loop_passes = 0;
   int          reach_min = 1;
+  int          cut_end_permille = -1;
   int          fence_redirects = 0;
   int          fence_with_reads = 0;
   int          fence_with_stale_reads = 0;
@@ -182,6 +185,7 @@ module lvf_tb_reach
     void'($value$plusargs("verbose=%d", verbosity));
     void'($value$plusargs("axi_data_at_request=%d", data_at_request));
     void'($value$plusargs("reach_min=%d", reach_min));
+    void'($value$plusargs("cut_end_permille=%d", cut_end_permille));
     case (kind)
       "", "full_second", "full_ifu", "full_stall", "loop_full", "ras_full", "ras_paths", "ras_return", "ras_fused": ;
       "stale_fall_through": begin
@@ -248,11 +252,19 @@ module lvf_tb_reach
     return pc[63:38] != {26{pc[38]}} && pc[63:50] != {14{pc[49]}};
   endfunction
 
-  // Count an entry from the loop's start that holds the call and is predicted
-  // not taken with its end at the call pair, once both are known
+  // Count an entry from the loop's start that is predicted not taken with its
+  // end at the call pair: before the pair, or past the call's start with the
+  // call in the entry, once both are known
   function automatic void count_cut_at_pair(int ptr);
     int k = op_key(ptr, int'((sym_loop_call - sym_block) / 2));
-    if (loop_counted.exists(ptr) || !loop_prediction.exists(ptr) || !op_pc.exists(k)) return;
+    if (loop_counted.exists(ptr) || !loop_prediction.exists(ptr)) return;
+    if (loop_prediction[ptr].start_pc == sym_block && !loop_prediction[ptr].taken_valid &&
+        loop_prediction[ptr].next_pc == sym_loop_call) begin
+      loop_counted[ptr] = 1;
+      loop_before_pair++;
+      return;
+    end
+    if (!op_pc.exists(k)) return;
     if (op_pc[k] != sym_loop_call || loop_prediction[ptr].start_pc != sym_block) return;
     if (loop_prediction[ptr].taken_valid || loop_prediction[ptr].next_pc <= sym_loop_call ||
         loop_prediction[ptr].next_pc > sym_loop_back)
@@ -387,6 +399,7 @@ module lvf_tb_reach
         if (pc == sym_first_skipped) loop_first_fell = 1;
         if (pc == sym_second_skipped) loop_second_fell = 1;
         if (pc == sym_loop_call) begin
+          loop_passes++;
           if (!loop_first_fell && !loop_second_fell) begin
             loop_both_taken++;
             loop_both_taken_seen = 1;
@@ -663,12 +676,29 @@ module lvf_tb_reach
           tb_error("reach: the split fault was not reached at offsets 0 and 15");
       end
       "pair_block_end": begin
-        $display("reached: committed passes with both branches taken: %0d, with both not taken after one of those: %0d",
-                 loop_both_taken, loop_both_fell_after);
-        $display("reached: entries from %h with the call, predicted not taken with their end at the call pair: %0d (at least %0d)",
-                 sym_block, loop_cut_at_pair, reach_min);
-        if (loop_cut_at_pair < reach_min)
+        longint cut_ends;
+        $display("reached: committed passes %0d, with both branches taken: %0d, with both not taken after one of those: %0d",
+                 loop_passes, loop_both_taken, loop_both_fell_after);
+        $display("reached: entries from %h predicted not taken with their end at the call pair: %0d (at least %0d), %0d before the pair, %0d past its start",
+                 sym_block, loop_before_pair + loop_cut_at_pair, reach_min, loop_before_pair, loop_cut_at_pair);
+        if (loop_before_pair + loop_cut_at_pair < reach_min)
           tb_error("reach: too few entries from the loop start predicted not taken with their end at the call pair");
+
+        // Bound the cut ends, which an end inside the pair costs on every such pass
+        if (cut_end_permille >= 0) begin
+          if (!rst_n) begin
+            tb_error("reach: the run ended in reset, counters not read");
+          end else begin
+            read_counter(REG_IFU_CUT_ENDS, cut_ends);
+            $display("reached: IFU_CUT_ENDS %0d and entries ended past the call's start %0d in %0d passes (at most %0d per 1000 passes)",
+                     cut_ends, loop_cut_at_pair, loop_passes, cut_end_permille);
+            if (loop_passes == 0) tb_error("reach: no pass of the loop committed");
+            if (cut_ends * 1000 > longint'(cut_end_permille) * loop_passes)
+              tb_error("reach: IFU_CUT_ENDS is above its bound per pass of the loop");
+            if (longint'(loop_cut_at_pair) * 1000 > longint'(cut_end_permille) * loop_passes)
+              tb_error("reach: too many entries from the loop start end past the call's start");
+          end
+        end
       end
       "fence_inflight": begin
         $display("reached: fence.i redirects: %0d, with reads in flight: %0d, with a stale fill in flight: %0d",

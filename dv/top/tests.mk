@@ -155,8 +155,8 @@ $(call lvf_top_test,top_pair_end,pair_end,1 2,+reach=pair_end +stall_pct=10 +res
 
 # A loop whose two random branches, once both taken, push its far call pair
 # out of the block's FTB entry, so that passes with both branches not taken
-# end the block at the pair
-$(call lvf_top_test,top_pair_block_end,pair_loop,1 2,+reach=pair_block_end +reach_min=10)
+# end the block before the pair, with few cut ends
+$(call lvf_top_test,top_pair_block_end,pair_loop,1 2,+reach=pair_block_end +reach_min=10 +cut_end_permille=5)
 
 # Parity errors flipped into the instruction cache arrays, and a run without flips
 $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=3FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
