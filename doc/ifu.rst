@@ -460,3 +460,7 @@ Limitations
 * An ``sfence.vma`` that names an address clears every valid line with G
   clear of its ASID, or every line when it names no ASID (Invalidation),
   because lines do not record their page size.
+* A parity drop can clear a line that a fill wrote into the same way while
+  the dropping block was in U2 or U3, because the fill's priority covers only
+  the cycle in which the drop lands. Only the new line is lost, so no wrong
+  op is delivered.

@@ -221,6 +221,9 @@ Misses and weaknesses:
 - A micro-op fill that completes while the previous fill's line 1 waits is
   dropped, because the fill holds one block at a time (`doc/ifu.rst`,
   Limitations).
+- A micro-op parity drop can clear a line that a fill has just written into
+  the same way, which costs a refill, never a wrong op (`doc/ifu.rst`,
+  Limitations).
 - An `sfence.vma` that names an address clears every non-global micro-op
   cache line of its ASID, because lines do not record their page size
   (`doc/ifu.rst`, Limitations).
