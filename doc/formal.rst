@@ -32,7 +32,9 @@ neighbour is also a concurrent assertion in simulation.
      - ``abc pdr``, unbounded
      - 2: an entry waiting at ``ifu_ptr`` is sent in the same cycle while
        ``req_ready`` is high and no redirect takes effect, and
-       ``restart.valid`` follows a redirect in the next cycle
+       ``restart.valid`` is high in the next cycle exactly after a back-end
+       redirect or an IFU redirect of a sent entry that no override of an
+       older entry drops
      - the 5 above and the 21 properties of ``ftq``
    * - ``ibuf``
      - ``lvf_ibuf``, 48 entries, 16 in, 8 out

@@ -34,4 +34,4 @@ prove: chformal -assert2assume t:$check a:src=*lvf_ftq_checker.sv* %i
 prove: chformal -assert2assume t:$check a:src=*lvf_ftq_control_checker.sv* %i
 prove: select -assert-count 2 t:$check r:FLAVOR=assert %i
 prove: select -assert-count 27 t:$check r:FLAVOR=assume %i
-cover: select -assert-count 3 t:$check r:FLAVOR=cover %i
+cover: select -assert-count 4 t:$check r:FLAVOR=cover %i

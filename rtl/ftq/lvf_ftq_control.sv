@@ -222,28 +222,54 @@ module lvf_ftq_control
   // block released early, so one for the redirected entry itself is kept.
   logic wb_sent;
 
-  assign wb_sent = in_slots(wb_ptr, slot_sent, commit_ptr_q);
+  assign wb_sent   = in_slots(wb_ptr, slot_sent, commit_ptr_q);
   assign wb_accept = rst_n && wb_valid && wb_sent && !(be_fire && younger(wb_ptr, be_ptr));
 
   // Drop an IFU redirect in any cycle with a back-end redirect, live or not,
   // so that the redirect rows can be read before the live check settles. It
   // then needs no wait for be_fire either.
-  assign ifu_redirect_fire = rst_n && wb_valid && wb_redirect && wb_sent && !be_valid;
-  assign redirect_fire = be_fire || ifu_redirect_fire;
-  assign redirect_ptr = be_fire ? be_ptr : wb_ptr;
+  logic ifu_redirect_asked;
+
+  assign ifu_redirect_asked = rst_n && wb_valid && wb_redirect && wb_sent && !be_valid;
 
   // Overrides, s3 ahead of s2
   logic s3_live;
   logic s2_live;
   logic s3_wins;
+  logic s2_wins;
 
   assign s3_live = in_slots(s3_ptr, slot_live_q, commit_ptr_q);
   assign s2_live = in_slots(s2_ptr, slot_live_q, commit_ptr_q);
-
   assign s3_wins = s3_valid && s3_override && s3_live;
-  assign s3_override_fire = rst_n && s3_wins && !redirect_fire;
-  assign s2_override_fire = rst_n && s2_valid && s2_override && s2_live && !redirect_fire &&
-      !s3_override_fire;
+  assign s2_wins = s2_valid && s2_override && s2_live;
+
+  // Settle the order of each override against the IFU redirect from the
+  // pointers alone, because the override flags arrive late and only select
+  // among these terms. An override of an entry older than wb_ptr kills the
+  // redirect, and any other IFU redirect beats the override.
+  logic s3_before_wb;
+  logic s2_before_wb;
+  logic s3_kills_wb;
+  logic s3_spares_wb;
+  logic s2_kills_wb;
+  logic s3_beats_wb;
+  logic s2_beats_wb;
+
+  assign s3_before_wb = younger(wb_ptr, s3_ptr);
+  assign s2_before_wb = younger(wb_ptr, s2_ptr);
+  assign s3_kills_wb = s3_valid && s3_live && s3_before_wb;
+  assign s3_spares_wb = s3_valid && s3_live && !s3_before_wb;
+  assign s2_kills_wb = s2_valid && s2_live && s2_before_wb;
+  assign s3_beats_wb = !ifu_redirect_asked || s3_before_wb;
+  assign s2_beats_wb = !ifu_redirect_asked || s2_before_wb;
+
+  assign ifu_redirect_fire = ifu_redirect_asked && !(s3_override && s3_kills_wb) &&
+      !(s2_override && s2_kills_wb && !(s3_override && s3_spares_wb));
+  assign redirect_fire = be_fire || ifu_redirect_fire;
+  assign redirect_ptr = be_fire ? be_ptr : wb_ptr;
+
+  assign s3_override_fire = rst_n && s3_wins && !be_fire && s3_beats_wb;
+  assign s2_override_fire = rst_n && s2_wins && !s3_wins && !be_fire && s2_beats_wb;
   assign override_fire = s3_override_fire || s2_override_fire;
   assign override_ptr = s3_override_fire ? s3_ptr : s2_ptr;
   assign override_from_s3 = s3_wins;
