@@ -140,8 +140,10 @@ Field                                        Content
 ============================================ ========================================================
 ``head_has_ops``                             an offset is committed
 ``head_pred``                                current prediction
-``head_ftb_hit``, ``head_ftb_entry``         FTB entry from s2 or s3, hit or false hit, 0 when
-                                             unwritten
+``head_ftb_hit``, ``head_ftb_entry``         FTB entry and hit (high also on a false hit) of the
+                                             last s2 or s3 result that wrote them, or 0 when none
+                                             did. An s2 result in the cycle of an s3 result writes
+                                             neither.
 ``head_meta``                                s3 meta, or zero
 ``head_snapshot``, ``head_pd``               snapshot, predecode results
 ``head_false_hit``                           hit state is false hit

@@ -107,6 +107,7 @@ module lvf_ftq #(
   logic                                            head_has_ops;
   logic                                            head_fresh;
   logic                                            head_ftb_hit;
+  logic                                            head_ftb_written;
   logic                                            head_false_hit;
   logic                                            head_meta_written;
   logic         [BLOCK_PARCELS-1:0]                head_mispredict;
@@ -394,6 +395,7 @@ module lvf_ftq #(
       .final_pred          (final_at_chk),
       .head_idx            (commit_ptr.idx),
       .head_ftb_hit        (head_ftb_hit),
+      .head_ftb_written    (head_ftb_written),
       .head_false_hit      (head_false_hit),
       .head_meta_written   (head_meta_written),
       .head_mispredict     (head_mispredict),
@@ -496,7 +498,7 @@ module lvf_ftq #(
   assign commit.head_has_ops         = head_has_ops;
   assign commit.head_pred            = target_read[READ_HEAD];
   assign commit.head_ftb_hit         = head_ftb_hit;
-  assign commit.head_ftb_entry       = head_ftb_entry;
+  assign commit.head_ftb_entry       = head_ftb_written ? head_ftb_entry : '0;
   assign commit.head_meta            = head_meta_written ? head_meta : '0;
   assign commit.head_snapshot        = snapshot_read[ROW_HEAD];
   assign commit.head_pd              = pd_read[ROW_HEAD];

@@ -50,6 +50,7 @@ module lvf_ftq_entry_state
     output logic                        final_pred,
     input  logic    [    FTQ_IDX_W-1:0] head_idx,
     output logic                        head_ftb_hit,
+    output logic                        head_ftb_written,
     output logic                        head_false_hit,
     output logic                        head_meta_written,
     output logic    [BLOCK_PARCELS-1:0] head_mispredict,
@@ -197,6 +198,7 @@ module lvf_ftq_entry_state
   assign final_pred = final_q[final_idx[IDX_W-1:0]];
 
   assign head_ftb_hit = ftb_written_q[head] && hit_q[head] != HIT_MISS;
+  assign head_ftb_written = ftb_written_q[head];
   assign head_false_hit = hit_q[head] == HIT_FALSE;
   assign head_meta_written = meta_written_q[head];
   assign head_mispredict = head_pending ? head_mispredict_next : mispredict_q[head];
