@@ -119,8 +119,8 @@ document, Repeated misses).
 A jump slot that is evicted by a taken cfi before it did not execute, so the
 block has no predecode at its parcel. When it is the jump of a fused pair,
 ``fall_through`` is set at the jump, so the next block predicted not taken to
-the pair takes a cut end after it, and that false hit rebuilds the entry. No
-test reaches this case.
+the pair takes a cut end after it, and that false hit rebuilds the entry.
+``top_pair_split_end`` reaches this case.
 
 Checks
 ------

@@ -242,6 +242,11 @@ Tests                                                     Reach
                                                           entries predicted not taken to the pair,
                                                           which must end before the next PC, and at
                                                           most 5 cut ends per 1,000 passes
+``top_pair_split_end``                                    entries predicted not taken to the ``jalr``
+                                                          of a fused pair, from a call evicted by a
+                                                          branch ahead of it taken for the first time
+                                                          and from stale entries after ``fence.i``, at
+                                                          least 24 of each cut after the pair
 ``top_uop_fill_key``                                      two one-op blocks in set 25 with a shared
                                                           fill key, refilled after 30 or more PMP
                                                           changes, which ``a_uop_fill_key_unique``

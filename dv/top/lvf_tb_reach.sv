@@ -102,6 +102,18 @@ module lvf_tb_reach
     int          count;
   } pair_end_t;
 
+  // Blocks whose FTB entry ends them at the jalr of a fused auipc/jalr pair. Copies of the
+  // first block follow it every 64 bytes up to the end.
+  typedef struct {
+    string       name;
+    longint      block;
+    longint      pair;
+    longint      after;
+    longint      last;
+    int          cut;
+    int          uncut;
+  } split_t;
+
   localparam logic [11:0] REG_IFU_FALSE_HITS = 12'h148;
   localparam logic [11:0] REG_IFU_CUT_ENDS = 12'h168;
 
@@ -122,6 +134,7 @@ module lvf_tb_reach
   // Scenario state and counts
   cut_t        cuts[$];
   pair_end_t   pair_ends[$];
+  split_t      splits[$];
   int          op_fusion[int];
   bit          op_fusible[int];
   int          pair_last_ptr = -1;
@@ -229,6 +242,20 @@ module lvf_tb_reach
       "noncanonical": ;
       "split_fault": sym_split = program_symbol("reach", "split_inst");
       "fence_inflight": ;
+      "pair_split": begin
+        string names[2] = '{"split_call", "split_stale"};
+        foreach (names[i]) begin
+          split_t split;
+          split.name = names[i];
+          split.block = program_symbol("reach", {names[i], "_block"});
+          split.pair = program_symbol("reach", {names[i], "_pair"});
+          split.after = program_symbol("reach", {names[i], "_after"});
+          split.last = program_symbol("reach", {names[i], "_end"}) - 64;
+          split.cut = 0;
+          split.uncut = 0;
+          splits.push_back(split);
+        end
+      end
       "pair_block_end": begin
         sym_block = program_symbol("reach", "loop_block");
         sym_loop_call = program_symbol("reach", "loop_call");
@@ -286,6 +313,7 @@ module lvf_tb_reach
         loop_prediction[read.ptr] = read;
         count_cut_at_pair(read.ptr);
       end
+      if (kind == "pair_split" && !loop_prediction.exists(read.ptr)) loop_prediction[read.ptr] = read;
     end
   endtask
 
@@ -388,6 +416,28 @@ module lvf_tb_reach
           skips_after_redirect++;
           if (pending_after_taken && pending_not_taken) skips_after_override++;
           redirect_pending = 0;
+        end
+      end
+      "pair_split": begin
+        // Judge an entry from the block, predicted not taken, when its fused pair commits. The
+        // IFU redirect of a cut end leaves the next PC after the pair before the back end reads
+        // it, so an end at the jalr there means the pair was not cut.
+        foreach (splits[i]) begin
+          prediction_t read;
+          longint copy = pc - (splits[i].pair - splits[i].block);
+          if (copy < splits[i].block || copy > splits[i].last || (copy - splits[i].block) % 64 != 0) continue;
+          if (!op_fusion.exists(k) || op_fusion[k] != 2 || !loop_prediction.exists(ptr)) continue;
+          read = loop_prediction[ptr];
+          if (read.start_pc != copy || read.taken_valid) continue;
+          if (read.next_pc == copy + (splits[i].after - splits[i].block)) begin
+            splits[i].cut++;
+            if (verbosity > 0)
+              $display("reach: %0d %s entry at ptr %0d cut after the pair at %h", now, splits[i].name, ptr, pc);
+          end else if (read.next_pc == pc + 4) begin
+            splits[i].uncut++;
+            tb_error($sformatf("reach: %s entry at ptr %0d is predicted not taken to %h, the jalr of the pair at %h that it delivered",
+                               splits[i].name, ptr, read.next_pc, pc));
+          end
         end
       end
       "pair_block_end": begin
@@ -674,6 +724,25 @@ module lvf_tb_reach
                  text);
         if (split_traps == 0 || !split_by_offset.exists(0) || !split_by_offset.exists(15))
           tb_error("reach: the split fault was not reached at offsets 0 and 15");
+      end
+      "pair_split": begin
+        longint cut_ends;
+        int cut_total = 0;
+        foreach (splits[i]) begin
+          $display("reached: %s, block at %h and %0d copies: entries predicted not taken into the fused pair at offset %0d and cut after it: %0d (at least %0d), not cut: %0d",
+                   splits[i].name, splits[i].block, (splits[i].last - splits[i].block) / 64,
+                   splits[i].pair - splits[i].block, splits[i].cut, reach_min, splits[i].uncut);
+          if (splits[i].cut < reach_min)
+            tb_error($sformatf("reach: too few %s entries cut after their fused pair", splits[i].name));
+          cut_total += splits[i].cut;
+        end
+        if (!rst_n) begin
+          tb_error("reach: the run ended in reset, counters not read");
+        end else begin
+          read_counter(REG_IFU_CUT_ENDS, cut_ends);
+          $display("reached: IFU_CUT_ENDS %0d for %0d entries cut after a fused pair", cut_ends, cut_total);
+          if (cut_ends < cut_total) tb_error("reach: IFU_CUT_ENDS is below the entries cut after a fused pair");
+        end
       end
       "pair_block_end": begin
         longint cut_ends;

@@ -158,6 +158,11 @@ $(call lvf_top_test,top_pair_end,pair_end,1 2,+reach=pair_end +stall_pct=10 +res
 # end the block before the pair, with few cut ends
 $(call lvf_top_test,top_pair_block_end,pair_loop,1 2,+reach=pair_block_end +reach_min=10 +cut_end_permille=5)
 
+# FTB entries that end a block at the jalr of a fused auipc/jalr pair, from a
+# call evicted by a branch taken for the first time ahead of it and from a
+# stale entry after fence.i. Each must be cut after the pair.
+$(call lvf_top_test,top_pair_split_end,pair_split,1 2,+reach=pair_split +reach_min=24 +stall_pct=10 +resolve_max=20)
+
 # Parity errors flipped into the instruction cache arrays, and a run without flips
 $(call lvf_top_test,top_parity_data,parity,1 2,+ctrl=3FE +parity_inject=data +parity_count=14 +stall_pct=20 +commit_stall_pct=10)
 $(call lvf_top_test,top_parity_tag,parity,1 2,+ctrl=3FE +parity_inject=tag +parity_count=14 +axi_arready_pct=50 +axi_latency_max=80)
