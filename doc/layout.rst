@@ -40,9 +40,11 @@ Every unit uses ``syn/layout/config.mk`` (WC and BC corners) and
 at the unit's edge, and an internal output the setup and hold need of its
 loads, with 100 ps added to each maximum and 20 ps taken off each minimum.
 Ports of the whole block keep the uniform budgets of
-``syn/layout/constraints.sdc`` (600/50 ps in, 600/-30 ps out). Delays count
-from the clock at one of the unit's flip-flops, as the peers share the tree,
-and skew is held to 60 ps. There are no timing exceptions.
+``syn/layout/constraints.sdc`` (600/32 ps in, 600/-79 ps out), whose
+minimums hold for the flip-flops of both corners (Synthesis guide,
+Constraints). Delays count from the clock at one of
+the unit's flip-flops, as the peers share the tree, and skew is held to
+60 ps. There are no timing exceptions.
 
 A path that enters a unit and leaves it again without a register (a
 feed-through, such as the micro-op cache's ``u3_hit`` input through one gate
@@ -238,3 +240,11 @@ Known issues
     because ``make layout-sdc`` now takes over 30 minutes on a loaded
     machine and was stopped. ``lvf_bpu_core`` has none yet and takes the
     uniform budgets.
+12. The minimum delays of internal ports come from ``make synth-kept``,
+    which is timed at SS only, and layout applies them at BC as well. At BC
+    the peers' flip-flops and gates are about twice as fast (``DFFHQNx1``
+    switches in 32 ps against 69 ps at SS), so the hold check of an internal
+    input at BC assumes a later arrival than a peer gives, on most paths by
+    more than the 20 ps margin. Hold at the internal inputs is therefore not
+    signed off at BC. The ports of the whole block take minimums that hold
+    at both corners.

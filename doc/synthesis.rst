@@ -33,9 +33,12 @@ Constraints
 
 One clock, ``clk``, has a period of 3,000 ps, with 60 ps of setup and 10 ps
 of hold uncertainty. Every input has a maximum delay of 600 ps and a minimum
-of 50 ps, every output a maximum of 600 ps and a minimum of -30 ps, inputs
-are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 4 fF. There are no
-timing exceptions. Unit tops get the same budgets. Layout reads the port
+of 32 ps, every output a maximum of 600 ps and a minimum of -79 ps, inputs
+are driven by ``BUFx2_ASAP7_75t_R`` and outputs load 4 fF. The minimums come
+from the flip-flops that synthesis may use and hold at the FF corner as well
+as at SS: 32 ps is the fastest clock-to-output delay in the Liberty tables
+(``DFFHQNx1`` at FF), and 79 ps the longest hold time (``DFFLQNx3`` at SS).
+There are no timing exceptions. Unit tops get the same budgets. Layout reads the port
 delays generated from ``make synth-kept`` instead (Layout guide).
 
 Results

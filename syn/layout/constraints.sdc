@@ -27,17 +27,19 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 
 # Input delays
 # The peers launch from their own registers on clk. The latest input leaves
-# a fifth of the period to their clock-to-output delay and the wire, and the
-# earliest arrives after the fastest clock-to-output delay of an ASAP7 flop.
+# a fifth of the period to their clock-to-output delay and the wire. The
+# earliest arrives after the fastest clock-to-output delay of the flip-flops
+# that synthesis may use, 32 ps (DFFHQNx1 at BC), with no credit for the wire.
 set_input_delay -max 600 -clock clk -reference_pin $reference $data_inputs
-set_input_delay -min 50 -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min 32 -clock clk -reference_pin $reference $data_inputs
 
 # Output delays
 # The peers capture in their own registers on clk. The latest output leaves a
 # fifth of the period to the wire and their setup time. The earliest must
-# still cover a peer hold time of 30 ps with no credit for the wire.
+# still cover the longest hold time of those flip-flops, 79 ps (DFFLQNx3 at
+# WC), with no credit for the wire.
 set_output_delay -max 600 -clock clk -reference_pin $reference $data_outputs
-set_output_delay -min -30 -clock clk -reference_pin $reference $data_outputs
+set_output_delay -min -79 -clock clk -reference_pin $reference $data_outputs
 
 # Port drive and load
 set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs

@@ -20,10 +20,13 @@ set setup_margin [port_setting PORT_SETUP_MARGIN]
 set hold_margin [port_setting PORT_HOLD_MARGIN]
 
 # Block budgets, which the ports of the whole block keep
+# They are those of the block's constraints. The minimums are the fastest
+# clock-to-output delay (DFFHQNx1 at BC, 32 ps) and the longest hold time
+# (DFFLQNx3 at WC, 79 ps) of the flip-flops that synthesis may use.
 set block_in_max 600
-set block_in_min 50
+set block_in_min 32
 set block_out_max 600
-set block_out_min -30
+set block_out_min -79
 set setup_uncertainty 60
 set hold_uncertainty 10
 
