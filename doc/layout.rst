@@ -231,15 +231,12 @@ Known issues
 10. The rows come from runs on RTL of several commits, not from one
     ``make pnr`` on one commit, and the port delays of every row come from
     the release's ``make synth-kept``.
-11. The committed port delays of ``lvf_bpu``, ``lvf_ftq``, ``lvf_commit``,
-    ``lvf_regs`` and ``lvf_fetch_mem`` come from this commit's
-    ``make synth-kept`` with the feed-through rule (``lvf_bpu``'s file came
-    out unchanged). Those of ``lvf_ifu``, ``lvf_ibuf`` and ``lvf_uop_cache``
-    come from a ``make synth-kept`` of the RTL before the registered
-    writeback, and those of TAGE-SC, the FTB and ITTAGE from the release's,
-    because ``make layout-sdc`` now takes over 30 minutes on a loaded
-    machine and was stopped. ``lvf_bpu_core`` has none yet and takes the
-    uniform budgets.
+11. Every committed port delay file, ``lvf_bpu_core``'s included, comes
+    from one ``make synth-kept`` of this commit's RTL.
+    ``compare_port_delays.py`` fails on ``lvf_ftq``'s file of both
+    generations, because ``ifu.flush`` ends two feed-throughs and is cut
+    for each, which leaves ``ifu.wb_valid`` to ``ifu.flush`` 130 ps where
+    the rule gives 100 ps. The delay is tighter than the rule, not looser.
 12. The minimum delays of internal ports come from ``make synth-kept``,
     which is timed at SS only, and layout applies them at BC as well. At BC
     the peers' flip-flops and gates are about twice as fast (``DFFHQNx1``

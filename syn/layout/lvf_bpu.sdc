@@ -47,9 +47,9 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {boot_pc}]
-set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {boot_pc}]
+set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {boot_pc}]
 set_input_delay -max 631 -clock clk -reference_pin $reference [get_ports {start}]
 set_input_delay -min 173 -clock clk -reference_pin $reference [get_ports {start}]
 set_input_delay -max 202 -clock clk -reference_pin $reference [get_ports {cfg}]

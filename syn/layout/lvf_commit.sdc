@@ -39,7 +39,7 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -max 1685 -clock clk -reference_pin $reference [get_ports {ftq.head_valid}]
 set_input_delay -min 124 -clock clk -reference_pin $reference [get_ports {ftq.head_valid}]
 set_input_delay -max 288 -clock clk -reference_pin $reference [get_ports {ftq.head_ptr}]
@@ -116,7 +116,7 @@ set_output_delay -max 168 -clock clk -reference_pin $reference [get_ports {bpu.m
 set_output_delay -min -4 -clock clk -reference_pin $reference [get_ports {bpu.mispredict}]
 # bpu.false_hit has no timed path in the block, so it keeps the uniform budget
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {bpu.false_hit}]
-set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {bpu.false_hit}]
+set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {bpu.false_hit}]
 # bpu.pred has no timed path in the block, so it keeps the uniform budget
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {bpu.pred}]
-set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {bpu.pred}]
+set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {bpu.pred}]

@@ -33,36 +33,36 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through rst_n to ifu.enq_ready, 181 ps, slack -168 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.empty, 161 ps, slack 974 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.enq_ready, 273 ps, slack 221 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.empty, 160 ps, slack 900 ps, one end at the block's edge, delays kept
 # through ifu.dlv_hold to dlv_valid, 96 ps, slack 2112 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -max 2157 -clock clk -reference_pin $reference [get_ports {flush}]
-set_input_delay -min 56 -clock clk -reference_pin $reference [get_ports {flush}]
+set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
+set_input_delay -max 2017 -clock clk -reference_pin $reference [get_ports {flush}]
+set_input_delay -min 39 -clock clk -reference_pin $reference [get_ports {flush}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {redirect_target}]
-set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {redirect_target}]
+set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {redirect_target}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
-set_input_delay -min 50 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
-set_input_delay -max 2359 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
-set_input_delay -min 148 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
-set_input_delay -max 2387 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
-set_input_delay -min 127 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
-set_input_delay -max 840 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
-set_input_delay -min 62 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
+set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
+set_input_delay -max 2039 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
+set_input_delay -min 154 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
+set_input_delay -max 2186 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
+set_input_delay -min 115 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
+set_input_delay -max 950 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
+set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
 set_input_delay -max 182 -clock clk -reference_pin $reference [get_ports {ifu.dlv_hold}]
 set_input_delay -min 88 -clock clk -reference_pin $reference [get_ports {ifu.dlv_hold}]
 
 # Output delays
 set_output_delay -max 650 -clock clk -reference_pin $reference [get_ports {dlv_valid}]
-set_output_delay -min -40 -clock clk -reference_pin $reference [get_ports {dlv_valid}]
+set_output_delay -min -89 -clock clk -reference_pin $reference [get_ports {dlv_valid}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_op}]
-set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {dlv_op}]
+set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {dlv_op}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
-set_output_delay -min -30 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
-set_output_delay -max 1776 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
-set_output_delay -min 91 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
-set_output_delay -max 662 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
-set_output_delay -min 79 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
+set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
+set_output_delay -max 1380 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
+set_output_delay -min 100 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
+set_output_delay -max 734 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
+set_output_delay -min 116 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
