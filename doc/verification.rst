@@ -80,7 +80,7 @@ it also checks each op of a correct-path entry against the prediction it read
 before any redirect named the entry. Every instruction of the op, a fused
 pair's second included, must start at or before the taken offset, or before
 the next PC when the entry is predicted not taken, and that next PC must lie
-2 to 32 bytes after the start PC. The L2 model (``lvf_tb_axi``) interleaves
+2 to 34 bytes after the start PC. The L2 model (``lvf_tb_axi``) interleaves
 IDs, and the walker model (``lvf_tb_walker``) can answer stale. The testbench
 checks that no port is active from the first clock edge of a reset until it
 ends, requests hold until accepted, APB accesses have no wait state,

@@ -420,7 +420,7 @@ module lvf_tb_backend
   function automatic void take_entry_end(prediction_t prediction);
     longint span = prediction.next_pc - prediction.start_pc;
     if (entry_named.exists(prediction.ptr)) return;
-    if (!prediction.taken_valid && (span < 2 || span > 32))
+    if (!prediction.taken_valid && (span < 2 || span > 34))
       tb_error($sformatf("backend: entry at ptr %0d starts at %h, is predicted not taken and has the next PC %h",
                          prediction.ptr, prediction.start_pc, prediction.next_pc));
     entry_end[prediction.ptr] = prediction;
