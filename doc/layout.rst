@@ -92,31 +92,35 @@ unit. Each piece leaves its run in ``build/layout/UNIT/equiv``.
 Run time
 --------
 
-The machine has 8 cores and 23 GB, shared with other work, and the runs
-below were made while its load average stood between 30 and 50. A layout
-peaked at 1.1 GB (``lvf_ftq_8``), 2.8 GB (``lvf_fetch_mem``) and 2.7 GB
-(``lvf_ifu`` in detailed routing), and a proof at 1.5 GB, so three units at
-once fit beside the other work.
+The machine has 8 cores and 23 GB, shared with other work. The eight units
+of this commit were laid out two at a time with two threads each, the next
+started as one ended, and all eight took 22 minutes from the first start to
+the last proof. The load average read 7 to 10 during these runs, and 30 to
+50 during the earlier runs of ``lvf_ftq_8`` and the IFU. A run peaked at
+3.8 GB (``lvf_bpu_core``), 3.0 GB (``lvf_fetch_mem``) and 2.7 GB (``lvf_ifu``
+in detailed routing), so three units at once fit beside the other work.
 
-==============================================  =========  =======  ==========  ===============
-Target                                          Threads    Synth.   Layout      Proof
-==============================================  =========  =======  ==========  ===============
-``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s       not run
-``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s     133 s
-``make build/layout/lvf_regs/run.txt``          2, of 3    16 s     509 s       72 s
-``make -j3 pnr-units``, ``lvf_fetch_mem``       2, of 3    234 s    2,108 s     140 s
-``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped     not run
-                                                                    after 990 s
-==============================================  =========  =======  ==========  ===============
+==============================================  =========  =======  ================  =======
+Target                                          Threads    Synth.   Layout            Proof
+==============================================  =========  =======  ================  =======
+``make pnr-lvf_bpu_core``                       2, of 2    44 s     566 s             214 s
+``make pnr-lvf_fetch_mem``                      2, of 2    19 s     423 s             80 s
+``make pnr-lvf_ibuf``                           2, of 2    10 s     218 s             65 s
+``make pnr-lvf_tage_sc``                        2, of 2    11 s     166 s             33 s
+``make pnr-lvf_ftb``                            2, of 2    3 s      88 s              149 s
+``make pnr-lvf_commit``                         2, of 2    2 s      76 s              7 s
+``make pnr-lvf_regs``                           2, of 2    2 s      74 s              8 s
+``make pnr-lvf_ittage``                         2, of 2    1 s      150 s             3 s
+``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s             not run
+``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s           133 s
+``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped at 990 s  not run
+==============================================  =========  =======  ================  =======
 
-"2, of 3" is ``NUM_CORES=2`` with three layouts running at once, (u) the
-uniform budgets and merged registers, and the proof time covers both pieces.
-The ``lvf_regs`` proof was run by the same script after its layout, with
-figures as in the table below. Beside two others, ``lvf_ftq_8`` took 2.7 times as long as alone, so under
-this load three at a time gained little. Scaled from these runs by cell
-count, one unit at a time takes about two and a half hours before the
-gate-level checks, which is more than 75 minutes, and the whole
-``make pnr`` was not run. The other units were not timed here.
+"2, of 2" is ``NUM_CORES=2`` with two layouts running at once and "2, of 3"
+with three, (u) the uniform budgets and merged registers, and the proof time
+covers both pieces. Beside two others, ``lvf_ftq_8`` took 2.7 times as long
+as alone, so under a load of 30 to 50 three at a time gained little. The
+whole ``make pnr`` was not run, and the micro-op cache was not timed here.
 
 TAGE-SC and the micro-op cache place register file macros
 (``fakeregfile_128x64``, ``fakeregfile_32x46``), which have over 200 signal
@@ -130,18 +134,18 @@ after the macro snap and blocks M5 over a 72 nm strip along each pin edge,
 so every pin is led out on M4 to a track beside the macro, and the macros
 get an 8 um halo on the pin side for these wires.
 
-Synthesis of TAGE-SC leaves 13,625 register bits where its reference of the
-RTL has 13,926. It removes the bits of ``u_tage.s1_pc_q`` and
-``u_tage.s1_hist_q`` that the tag hash does not read (87), and merges 214
-bits that load the same value as another, most of them the write masks of
-the training write registers, whose bits of one counter are set together.
-The routed netlist keeps the 13,625 bits of synthesis, so the router adds,
-removes and copies no register. Reset mode asks both ways and can pair none
-of the 301 bits, which is the count of registers without partner that
-release 1.0 reported, and a proof of the synthesized netlist in reset mode
-gave no answer in 1,200 s. The same netlist is proved equal in replace mode.
-The proof therefore lists the registers of both designs and runs in replace
-mode from the start where the netlist has fewer. The micro-op cache is
+Synthesis of TAGE-SC leaves 13,699 register bits where its reference of the
+RTL has 14,083, as it removes bits that nothing reads and merges bits that
+load the same value as another. On the release's RTL the removed bits were
+those of ``u_tage.s1_pc_q`` and ``u_tage.s1_hist_q`` that the tag hash does
+not read, and most merged bits were the write masks of the training write
+registers, whose bits of one counter are set together. The routed netlist
+keeps the register bits of synthesis, so the router adds, removes and copies
+no register. On the release's netlist reset mode could pair none of the
+301 bits without partner, and a proof in reset mode gave no answer in
+1,200 s, where the same netlist is proved equal in replace mode. The proof
+therefore lists the registers of both designs and runs in replace mode from
+the start where the netlist has fewer. The micro-op cache is
 proved in the same way, as synthesis merges or removes 1,010 of its 15,775
 register bits, most of them the per-way copies of the one-hot sets
 (``u3_set_hot``, ``u_fill.fl_set_hot``) and the tag write mask.
@@ -149,39 +153,37 @@ register bits, most of them the per-way copies of the one-hot sets
 Results
 -------
 
-Each row comes from ``make pnr-UNIT``, with slacks in picoseconds. (g) marks the generated port delays on this
-release's RTL, (r) the uniform budgets with these settings before the
-micro-op data read slices, (u) the uniform budgets from the clock root
-without the skew limit and macro snap (``lvf_fetch_mem`` before the micro-op
-lookup verdict), (o) delays generated from the RTL before this release's
-timing fixes, (f) generated port delays on the RTL with the registered
-fill data, and (e) estimated parasitics. Free registers start from any
-value in the proof, which is one way (replace) where synthesis merged
-registers.
+Each row comes from ``make pnr-UNIT``, with slacks in picoseconds. (n)
+marks this commit's RTL with its generated port delays, (g) the generated
+port delays on this release's RTL, (o) delays generated from the RTL before
+this release's timing fixes, and (e) estimated parasitics. Free registers
+start from any value in the proof, which is one way (replace) where
+synthesis merged registers.
 
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 Unit                  Cells    Macros  Setup WC/BC  Hold WC/BC  DRC    Routed   Equivalence
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
-lvf_regs (g)          9,692    0       225 / 473    54 / 25     0      all      equivalent
-lvf_ittage (g)        6,152    6       705 / 838    78 / 10     0      all      equivalent
-lvf_commit (g)        13,584   0       374 / 467    54 / 21     0      all      replace
-lvf_ftb (r)           23,435   24      649 / 1197   40 / 25     0      all      equivalent [1]_
+lvf_bpu_core (n)      200,258  0       500 / 604    27 / 20     0      all      replace
+lvf_fetch_mem (n)     154,228  40      -165 / 99    19 / 15     0      all      replace
+lvf_ibuf (n)          90,613   0       196 / 482    52 / 22     0      all      equivalent
+lvf_tage_sc (n)       66,341   16      527 / 645    50 / 15     0      all      replace
+lvf_ftb (n)           23,545   24      463 / 623    65 / 9      0      all      equivalent [1]_
+lvf_commit (n)        14,009   0       328 / 377    59 / 15     0      all      replace
+lvf_regs (n)          9,798    0       112 / 382    32 / 22     0      all      replace
+lvf_ittage (n)        6,052    6       921 / 1012   57 / 29     0      all      replace
 lvf_ftq_8 (g)         52,655   0       -47 / 26     54 / 18     0      all      equivalent
-lvf_ibuf (u)          92,908   0       1564 / 1650  27 / 16     0      all      equivalent
 lvf_uop_cache (g)     73,268   46      -120 / -66   23 / 9      0      all      replace
-lvf_fetch_mem (f)     153,249  40      -121 / 136   34 / 8      0      all      replace
 lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
-lvf_tage_sc (g)       59,092   16      175 / 415    64 / 22     0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 
-.. [1] With the pulse rule off, because ``s1_entry[100]`` can pulse between
+.. [1] With the pulse rule off, because ``s1_entry[115]`` can pulse between
    edges.
 
 Known issues
 ------------
 
-1. Only ``lvf_regs``, ITTAGE, ``lvf_commit`` and TAGE-SC pass every check
-   with the generated port delays on this release's RTL.
+1. Of the eight units laid out on this commit's RTL, every one but
+   ``lvf_fetch_mem`` passes every check (item 8).
 2. The IFU's router stopped with 84 open nets and 3,218 DRC violations, and
    ``ftq.wb_redirect`` (from ``f5_pred`` into the FTQ with no register
    between) missed setup by 381 ps after global route. The IFU holds the
@@ -207,37 +209,33 @@ Known issues
    either generator, as synthesis of the unit alone uses the uniform budgets.
    The event cannot be registered, because the testbench times the micro-op
    hit latency by it.
-4. ``lvf_bpu_core`` has not been laid out, as its RTL landed after these
-   runs. At about 180,000 cells (``lvf_bpu`` less its three parts in
-   ``make synth-lvf_bpu`` of the release) it is expected to be within the
-   size of one run, and it has no size setting of its own.
-5. The full-size FTQ's back-end redirect path is timed only in synthesis.
-6. ``make synth-kept`` misses by 250 ps (740 ps on the release) on paths
+4. The full-size FTQ's back-end redirect path is timed only in synthesis.
+5. ``make synth-kept`` misses by 250 ps (740 ps on the release) on paths
    that the flat block meets, so the port delays are pessimistic for the BPU
    parts, the IFU and the FTQ, and the 100 ps wire margin is a chosen value.
-7. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
-8. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
+7. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
    on ``ifu.wb_redirect`` to ``ifu.flush``, whose input delay is 1,619 ps.
    The run predates the registered writeback, which removes that path.
-9. ``lvf_fetch_mem`` with the fill data registered per RAM routes every net
-   with no DRC violation and is proved equal to its RTL (the RTL piece one
-   way, as synthesis removed 135 register bits that nothing reads). It
-   misses setup at WC by 121 ps on one path through the unit, from
-   ``ifu.kill_ptr`` to ``ifu.req_ready``, whose generated budgets leave
-   384 ps for 478 ps of logic. On the release RTL it missed by 157 ps from
-   the MSHR fill buffer into the data RAMs, which the registered fill data
-   removes.
-10. The rows come from runs on RTL of several commits, not from one
-    ``make pnr`` on one commit, and the port delays of every row come from
-    the release's ``make synth-kept``.
-11. Every committed port delay file, ``lvf_bpu_core``'s included, comes
+8. ``lvf_fetch_mem`` routes every net with no DRC violation and is proved
+   equal to its RTL (the RTL piece one way, as synthesis removed 135
+   register bits that nothing reads). It misses setup at WC by 165 ps on one
+   path through the unit, from ``ifu.kill_ptr`` to ``ifu.req_ready``, which
+   takes 495 ps in layout where its port delays (2,011 ps in, 572 ps out)
+   leave 357 ps. The path takes 417 ps in ``make synth-kept`` with 36 ps of
+   slack, so the generator cannot cut its ends further.
+9. The rows of ``lvf_ftq_8``, the micro-op cache and the IFU come from runs
+   on earlier RTL, with port delays from earlier runs of ``make synth-kept``
+   and block minimums of 50 ps in and -30 ps out. The whole ``make pnr`` has
+   not been run on one commit.
+10. Every committed port delay file, ``lvf_bpu_core``'s included, comes
     from one ``make synth-kept`` of this commit's RTL.
     ``compare_port_delays.py`` fails on ``lvf_ftq``'s file of both
     generations, because ``ifu.flush`` ends two feed-throughs and is cut
     for each, which leaves ``ifu.wb_valid`` to ``ifu.flush`` 130 ps where
     the rule gives 100 ps. The delay is tighter than the rule, not looser.
-12. The minimum delays of internal ports come from ``make synth-kept``,
+11. The minimum delays of internal ports come from ``make synth-kept``,
     which is timed at SS only, and layout applies them at BC as well. At BC
     the peers' flip-flops and gates are about twice as fast (``DFFHQNx1``
     switches in 32 ps against 69 ps at SS), so the hold check of an internal
