@@ -33,61 +33,52 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through ftq.kill to s0_valid, 270 ps, slack 539 ps
-# through rst_n to update.ready, 168 ps, slack 601 ps, one end at the block's edge, delays kept
-# through ftq.enq_ready to s0_valid, 289 ps, slack 734 ps
-# through ftq.kill to ftq.enq_valid, 74 ps, slack 822 ps
-# through ftq.kill to s1_advance, 127 ps, slack 860 ps
-# through ftq.enq_ready to s1_advance, 160 ps, slack 1008 ps
-# through tage_s3_taken to ftq.s3_meta, 262 ps, slack 1024 ps
-# through tage_s3_taken to ftq.s3_override, 447 ps, slack 1024 ps
-# through ittage_s3_provider to ftq.s3_override, 401 ps, slack 1100 ps
-# through cfg to ftq.s3_meta, 173 ps, slack 1129 ps
-# through cfg to ftq.s3_override, 365 ps, slack 1129 ps
-# through ittage_s3_provider to ftq.s3_meta, 173 ps, slack 1136 ps
-# through tage_s3_taken to ftb_touch_valid, 547 ps, slack 1265 ps
-# through tage_s3_taken to ftq.s2_valid, 500 ps, slack 1265 ps
-# through tage_s3_taken to ftq.s2_override, 608 ps, slack 1284 ps
-# through tage_s3_taken to s0_hist, 1359 ps, slack 1315 ps
-# through ittage_s3_provider to ftb_touch_valid, 481 ps, slack 1336 ps
-# through ittage_s3_provider to ftq.s2_valid, 434 ps, slack 1336 ps
-# through ftb_wbuf_full to train_valid, 149 ps, slack 1339 ps
-# through ittage_s3_provider to ftq.s2_override, 541 ps, slack 1355 ps
-# through cfg to ftb_touch_valid, 444 ps, slack 1365 ps
-# through cfg to ftq.s2_valid, 397 ps, slack 1365 ps
-# through tage_s3_taken to s0_valid, 1068 ps, slack 1378 ps
-# through cfg to ftq.s2_override, 505 ps, slack 1384 ps
-# through ittage_s3_provider to s0_hist, 1293 ps, slack 1385 ps
-# through cfg to s0_hist, 1257 ps, slack 1415 ps
-# through tage_s3_taken to s0_pc, 993 ps, slack 1435 ps
-# through ittage_s3_provider to s0_valid, 1001 ps, slack 1448 ps
-# through cfg to s0_valid, 965 ps, slack 1477 ps
-# through ittage_s3_provider to s0_pc, 927 ps, slack 1505 ps
-# through tage_s3_taken to ftq.s3_pred, 759 ps, slack 1510 ps
-# through cfg to s0_pc, 890 ps, slack 1535 ps
-# through ittage_s3_provider to ftq.s3_pred, 647 ps, slack 1627 ps
-# through cfg to ftq.s3_pred, 637 ps, slack 1629 ps
-# through cfg to ftq.enq_pred, 216 ps, slack 1644 ps
-# through ftb_wbuf_full to update.ready, 141 ps, slack 1698 ps
-# through tage_s3_taken to s1_advance, 925 ps, slack 1699 ps
-# through tage_s3_taken to ftq.enq_valid, 809 ps, slack 1723 ps
-# through start to s0_valid, 264 ps, slack 1743 ps
-# through ittage_s3_provider to s1_advance, 858 ps, slack 1769 ps
-# through ittage_s3_provider to ftq.enq_valid, 743 ps, slack 1793 ps
-# through ftq.restart to s0_hist, 894 ps, slack 1794 ps
-# through cfg to s1_advance, 822 ps, slack 1798 ps
-# through tage_s3_taken to ftq.enq_snapshot, 885 ps, slack 1803 ps
-# through cfg to ftq.enq_valid, 706 ps, slack 1822 ps
-# through ftb_wbuf_full to ftb_train_valid, 192 ps, slack 1856 ps
-# through ittage_s3_provider to ftq.enq_snapshot, 805 ps, slack 1890 ps
-# through cfg to ftq.s2_pred, 333 ps, slack 1910 ps
-# through cfg to ftq.enq_snapshot, 768 ps, slack 1920 ps
-# through ftb_wbuf_full to s0_valid, 426 ps, slack 1936 ps
-# through ftq.restart to s0_pc, 462 ps, slack 1961 ps
-# through ftb_wbuf_full to ittage_train_valid, 232 ps, slack 2050 ps
-# through ftq.restart to s0_valid, 358 ps, slack 2077 ps
-# through ftb_wbuf_full to s1_advance, 296 ps, slack 2210 ps
-# through ftb_wbuf_full to ftq.enq_valid, 176 ps, slack 2249 ps
+# through rst_n to update.ready, 403 ps, slack 221 ps, one end at the block's edge, delays kept
+# through ftq.kill to s0_valid, 314 ps, slack 650 ps
+# through ftq.enq_ready to s0_valid, 318 ps, slack 874 ps
+# through ftq.kill to ftq.enq_valid, 79 ps, slack 880 ps
+# through ftq.kill to s1_advance, 160 ps, slack 941 ps
+# through tage_s3_taken to ftq.s3_override, 449 ps, slack 1001 ps
+# through tage_s3_taken to ftq.s3_meta, 286 ps, slack 1002 ps
+# through ittage_s3_provider to ftq.s3_override, 383 ps, slack 1069 ps
+# through tage_s3_taken to ftq.s2_override, 686 ps, slack 1101 ps
+# through tage_s3_taken to ftq.s2_valid, 582 ps, slack 1137 ps
+# through ftq.enq_ready to s1_advance, 156 ps, slack 1149 ps
+# through ittage_s3_provider to ftq.s2_override, 620 ps, slack 1169 ps
+# through tage_s3_taken to s0_hist, 1503 ps, slack 1170 ps
+# through cfg to ftq.s3_override, 266 ps, slack 1176 ps
+# through cfg to ftq.s3_meta, 93 ps, slack 1202 ps
+# through ittage_s3_provider to ftq.s2_valid, 516 ps, slack 1205 ps
+# through ittage_s3_provider to ftq.s3_meta, 86 ps, slack 1213 ps
+# through ittage_s3_provider to s0_hist, 1437 ps, slack 1238 ps
+# through cfg to ftq.s2_override, 504 ps, slack 1276 ps
+# through cfg to ftq.s2_valid, 399 ps, slack 1312 ps
+# through cfg to s0_hist, 1321 ps, slack 1345 ps
+# through tage_s3_taken to ftb_touch_valid, 630 ps, slack 1365 ps
+# through tage_s3_taken to s0_pc, 1166 ps, slack 1373 ps
+# through ittage_s3_provider to ftb_touch_valid, 563 ps, slack 1433 ps
+# through ftb_wbuf_full to train_valid, 149 ps, slack 1439 ps
+# through ittage_s3_provider to s0_pc, 1100 ps, slack 1441 ps
+# through tage_s3_taken to ftq.s3_pred, 833 ps, slack 1469 ps
+# through ftb_wbuf_full to update.ready, 143 ps, slack 1513 ps
+# through cfg to ftb_touch_valid, 447 ps, slack 1539 ps
+# through cfg to s0_pc, 983 ps, slack 1548 ps
+# through cfg to ftq.enq_pred, 206 ps, slack 1548 ps
+# through cfg to ftq.s3_pred, 649 ps, slack 1648 ps
+# through ittage_s3_provider to ftq.s3_pred, 633 ps, slack 1680 ps
+# through tage_s3_taken to ftq.enq_snapshot, 1006 ps, slack 1707 ps
+# through ftq.restart to s0_hist, 933 ps, slack 1726 ps
+# through ittage_s3_provider to ftq.enq_snapshot, 940 ps, slack 1775 ps
+# through cfg to ftq.s2_pred, 560 ps, slack 1801 ps
+# through ftb_wbuf_full to ftb_train_valid, 167 ps, slack 1827 ps
+# through cfg to ftq.enq_snapshot, 824 ps, slack 1882 ps
+# through ftq.restart to s0_pc, 626 ps, slack 1905 ps
+# through ftb_wbuf_full to s0_valid, 408 ps, slack 2001 ps
+# through start to s0_valid, 274 ps, slack 2006 ps
+# through ftb_wbuf_full to ittage_train_valid, 230 ps, slack 2058 ps
+# through ftq.restart to s0_valid, 396 ps, slack 2083 ps
+# through ftb_wbuf_full to ftq.enq_valid, 168 ps, slack 2226 ps
+# through ftb_wbuf_full to s1_advance, 273 ps, slack 2249 ps
 # through sc_s3_meta to ftq.s3_meta, 58 ps, slack 2751 ps
 # through tage_s3_meta to ftq.s3_meta, 58 ps, slack 2751 ps
 
@@ -96,19 +87,19 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {boot_pc}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {boot_pc}]
-set_input_delay -max 581 -clock clk -reference_pin $reference [get_ports {start}]
-set_input_delay -min 183 -clock clk -reference_pin $reference [get_ports {start}]
-set_input_delay -max 202 -clock clk -reference_pin $reference [get_ports {cfg}]
-set_input_delay -min 75 -clock clk -reference_pin $reference [get_ports {cfg}]
-set_input_delay -max 929 -clock clk -reference_pin $reference [get_ports {ftb_s1_hit}]
-set_input_delay -min 219 -clock clk -reference_pin $reference [get_ports {ftb_s1_hit}]
-set_input_delay -max 1093 -clock clk -reference_pin $reference [get_ports {ftb_s1_way}]
-set_input_delay -min 227 -clock clk -reference_pin $reference [get_ports {ftb_s1_way}]
-set_input_delay -max 1557 -clock clk -reference_pin $reference [get_ports {ftb_s1_entry}]
-set_input_delay -min 113 -clock clk -reference_pin $reference [get_ports {ftb_s1_entry}]
-set_input_delay -max 389 -clock clk -reference_pin $reference [get_ports {ftb_s1_stamp}]
+set_input_delay -max 358 -clock clk -reference_pin $reference [get_ports {start}]
+set_input_delay -min 187 -clock clk -reference_pin $reference [get_ports {start}]
+set_input_delay -max 198 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -min 70 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -max 853 -clock clk -reference_pin $reference [get_ports {ftb_s1_hit}]
+set_input_delay -min 214 -clock clk -reference_pin $reference [get_ports {ftb_s1_hit}]
+set_input_delay -max 1035 -clock clk -reference_pin $reference [get_ports {ftb_s1_way}]
+set_input_delay -min 307 -clock clk -reference_pin $reference [get_ports {ftb_s1_way}]
+set_input_delay -max 1574 -clock clk -reference_pin $reference [get_ports {ftb_s1_entry}]
+set_input_delay -min 131 -clock clk -reference_pin $reference [get_ports {ftb_s1_entry}]
+set_input_delay -max 386 -clock clk -reference_pin $reference [get_ports {ftb_s1_stamp}]
 set_input_delay -min 71 -clock clk -reference_pin $reference [get_ports {ftb_s1_stamp}]
-set_input_delay -max 226 -clock clk -reference_pin $reference [get_ports {ftb_wbuf_full}]
+set_input_delay -max 223 -clock clk -reference_pin $reference [get_ports {ftb_wbuf_full}]
 set_input_delay -min 133 -clock clk -reference_pin $reference [get_ports {ftb_wbuf_full}]
 set_input_delay -max 143 -clock clk -reference_pin $reference [get_ports {tage_s3_taken}]
 set_input_delay -min 74 -clock clk -reference_pin $reference [get_ports {tage_s3_taken}]
@@ -116,36 +107,36 @@ set_input_delay -max 131 -clock clk -reference_pin $reference [get_ports {tage_s
 set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {tage_s3_meta}]
 set_input_delay -max 131 -clock clk -reference_pin $reference [get_ports {sc_s3_meta}]
 set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {sc_s3_meta}]
-set_input_delay -max 140 -clock clk -reference_pin $reference [get_ports {ittage_s3_provider}]
+set_input_delay -max 142 -clock clk -reference_pin $reference [get_ports {ittage_s3_provider}]
 set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {ittage_s3_provider}]
-set_input_delay -max 1565 -clock clk -reference_pin $reference [get_ports {ftq.enq_ready}]
-set_input_delay -min 317 -clock clk -reference_pin $reference [get_ports {ftq.enq_ready}]
-set_input_delay -max 296 -clock clk -reference_pin $reference [get_ports {ftq.enq_ptr}]
-set_input_delay -min 108 -clock clk -reference_pin $reference [get_ports {ftq.enq_ptr}]
-set_input_delay -max 1779 -clock clk -reference_pin $reference [get_ports {ftq.kill}]
-set_input_delay -min 279 -clock clk -reference_pin $reference [get_ports {ftq.kill}]
-set_input_delay -max 201 -clock clk -reference_pin $reference [get_ports {ftq.restart}]
+set_input_delay -max 1437 -clock clk -reference_pin $reference [get_ports {ftq.enq_ready}]
+set_input_delay -min 274 -clock clk -reference_pin $reference [get_ports {ftq.enq_ready}]
+set_input_delay -max 335 -clock clk -reference_pin $reference [get_ports {ftq.enq_ptr}]
+set_input_delay -min 117 -clock clk -reference_pin $reference [get_ports {ftq.enq_ptr}]
+set_input_delay -max 1666 -clock clk -reference_pin $reference [get_ports {ftq.kill}]
+set_input_delay -min 262 -clock clk -reference_pin $reference [get_ports {ftq.kill}]
+set_input_delay -max 187 -clock clk -reference_pin $reference [get_ports {ftq.restart}]
 set_input_delay -min 65 -clock clk -reference_pin $reference [get_ports {ftq.restart}]
-set_input_delay -max 200 -clock clk -reference_pin $reference [get_ports {update.valid}]
-set_input_delay -min 69 -clock clk -reference_pin $reference [get_ports {update.valid}]
-set_input_delay -max 204 -clock clk -reference_pin $reference [get_ports {update.start_pc}]
+set_input_delay -max 195 -clock clk -reference_pin $reference [get_ports {update.valid}]
+set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {update.valid}]
+set_input_delay -max 206 -clock clk -reference_pin $reference [get_ports {update.start_pc}]
 set_input_delay -min 62 -clock clk -reference_pin $reference [get_ports {update.start_pc}]
 set_input_delay -max 190 -clock clk -reference_pin $reference [get_ports {update.snapshot}]
-set_input_delay -min 56 -clock clk -reference_pin $reference [get_ports {update.snapshot}]
+set_input_delay -min 57 -clock clk -reference_pin $reference [get_ports {update.snapshot}]
 set_input_delay -max 190 -clock clk -reference_pin $reference [get_ports {update.meta}]
 set_input_delay -min 57 -clock clk -reference_pin $reference [get_ports {update.meta}]
 set_input_delay -max 197 -clock clk -reference_pin $reference [get_ports {update.old_hit}]
 set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {update.old_hit}]
 set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {update.old_entry}]
 set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {update.old_entry}]
-set_input_delay -max 198 -clock clk -reference_pin $reference [get_ports {update.ftb_write}]
-set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {update.ftb_write}]
-set_input_delay -max 191 -clock clk -reference_pin $reference [get_ports {update.new_entry}]
+set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {update.ftb_write}]
+set_input_delay -min 64 -clock clk -reference_pin $reference [get_ports {update.ftb_write}]
+set_input_delay -max 199 -clock clk -reference_pin $reference [get_ports {update.new_entry}]
 set_input_delay -min 55 -clock clk -reference_pin $reference [get_ports {update.new_entry}]
-set_input_delay -max 188 -clock clk -reference_pin $reference [get_ports {update.br_valid}]
-set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {update.br_valid}]
-set_input_delay -max 184 -clock clk -reference_pin $reference [get_ports {update.br_taken}]
-set_input_delay -min 57 -clock clk -reference_pin $reference [get_ports {update.br_taken}]
+set_input_delay -max 185 -clock clk -reference_pin $reference [get_ports {update.br_valid}]
+set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {update.br_valid}]
+set_input_delay -max 185 -clock clk -reference_pin $reference [get_ports {update.br_taken}]
+set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {update.br_taken}]
 set_input_delay -max 187 -clock clk -reference_pin $reference [get_ports {update.cfi_valid}]
 set_input_delay -min 59 -clock clk -reference_pin $reference [get_ports {update.cfi_valid}]
 set_input_delay -max 187 -clock clk -reference_pin $reference [get_ports {update.cfi_taken}]
@@ -160,74 +151,74 @@ set_input_delay -max 187 -clock clk -reference_pin $reference [get_ports {update
 set_input_delay -min 59 -clock clk -reference_pin $reference [get_ports {update.cfi_is_ret}]
 set_input_delay -max 188 -clock clk -reference_pin $reference [get_ports {update.cfi_is_rvc}]
 set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {update.cfi_is_rvc}]
-set_input_delay -max 195 -clock clk -reference_pin $reference [get_ports {update.cfi_target}]
-set_input_delay -min 64 -clock clk -reference_pin $reference [get_ports {update.cfi_target}]
+set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {update.cfi_target}]
+set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {update.cfi_target}]
 set_input_delay -max 187 -clock clk -reference_pin $reference [get_ports {update.mispredict}]
 set_input_delay -min 59 -clock clk -reference_pin $reference [get_ports {update.mispredict}]
 set_input_delay -max 184 -clock clk -reference_pin $reference [get_ports {update.false_hit}]
 set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {update.false_hit}]
-set_input_delay -max 240 -clock clk -reference_pin $reference [get_ports {update.pred}]
-set_input_delay -min 56 -clock clk -reference_pin $reference [get_ports {update.pred}]
+set_input_delay -max 243 -clock clk -reference_pin $reference [get_ports {update.pred}]
+set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {update.pred}]
 
 # Output delays
-set_output_delay -max 888 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_output_delay -min 34 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_output_delay -max 1640 -clock clk -reference_pin $reference [get_ports {init_valid}]
-set_output_delay -min 22 -clock clk -reference_pin $reference [get_ports {init_valid}]
-set_output_delay -max 784 -clock clk -reference_pin $reference [get_ports {init_row}]
-set_output_delay -min 28 -clock clk -reference_pin $reference [get_ports {init_row}]
-set_output_delay -max 452 -clock clk -reference_pin $reference [get_ports {s0_valid}]
-set_output_delay -min 16 -clock clk -reference_pin $reference [get_ports {s0_valid}]
-set_output_delay -max 469 -clock clk -reference_pin $reference [get_ports {s0_pc}]
+set_output_delay -max 883 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_output_delay -min 41 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_output_delay -max 1509 -clock clk -reference_pin $reference [get_ports {init_valid}]
+set_output_delay -min 9 -clock clk -reference_pin $reference [get_ports {init_valid}]
+set_output_delay -max 768 -clock clk -reference_pin $reference [get_ports {init_row}]
+set_output_delay -min 31 -clock clk -reference_pin $reference [get_ports {init_row}]
+set_output_delay -max 411 -clock clk -reference_pin $reference [get_ports {s0_valid}]
+set_output_delay -min 64 -clock clk -reference_pin $reference [get_ports {s0_valid}]
+set_output_delay -max 401 -clock clk -reference_pin $reference [get_ports {s0_pc}]
 set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {s0_pc}]
-set_output_delay -max 295 -clock clk -reference_pin $reference [get_ports {s0_hist}]
+set_output_delay -max 294 -clock clk -reference_pin $reference [get_ports {s0_hist}]
 set_output_delay -min -2 -clock clk -reference_pin $reference [get_ports {s0_hist}]
-set_output_delay -max 268 -clock clk -reference_pin $reference [get_ports {s1_valid}]
-set_output_delay -min -23 -clock clk -reference_pin $reference [get_ports {s1_valid}]
-set_output_delay -max 1277 -clock clk -reference_pin $reference [get_ports {s1_pc}]
-set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {s1_pc}]
-set_output_delay -max 224 -clock clk -reference_pin $reference [get_ports {s1_bases}]
-set_output_delay -min 20 -clock clk -reference_pin $reference [get_ports {s1_bases}]
-set_output_delay -max 307 -clock clk -reference_pin $reference [get_ports {s1_advance}]
-set_output_delay -min 82 -clock clk -reference_pin $reference [get_ports {s1_advance}]
-set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {s1_base_taken}]
-set_output_delay -min -4 -clock clk -reference_pin $reference [get_ports {s1_base_taken}]
-set_output_delay -max 526 -clock clk -reference_pin $reference [get_ports {s1_folded_hist}]
+set_output_delay -max 267 -clock clk -reference_pin $reference [get_ports {s1_valid}]
+set_output_delay -min -24 -clock clk -reference_pin $reference [get_ports {s1_valid}]
+set_output_delay -max 1223 -clock clk -reference_pin $reference [get_ports {s1_pc}]
+set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {s1_pc}]
+set_output_delay -max 221 -clock clk -reference_pin $reference [get_ports {s1_bases}]
+set_output_delay -min 21 -clock clk -reference_pin $reference [get_ports {s1_bases}]
+set_output_delay -max 298 -clock clk -reference_pin $reference [get_ports {s1_advance}]
+set_output_delay -min 63 -clock clk -reference_pin $reference [get_ports {s1_advance}]
+set_output_delay -max 171 -clock clk -reference_pin $reference [get_ports {s1_base_taken}]
+set_output_delay -min -5 -clock clk -reference_pin $reference [get_ports {s1_base_taken}]
+set_output_delay -max 527 -clock clk -reference_pin $reference [get_ports {s1_folded_hist}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {s1_folded_hist}]
 set_output_delay -max 507 -clock clk -reference_pin $reference [get_ports {s1_path_hist}]
 set_output_delay -min 11 -clock clk -reference_pin $reference [get_ports {s1_path_hist}]
-set_output_delay -max 1085 -clock clk -reference_pin $reference [get_ports {ftb_touch_valid}]
-set_output_delay -min 120 -clock clk -reference_pin $reference [get_ports {ftb_touch_valid}]
-set_output_delay -max 1831 -clock clk -reference_pin $reference [get_ports {ftb_touch_pc}]
-set_output_delay -min 169 -clock clk -reference_pin $reference [get_ports {ftb_touch_pc}]
-set_output_delay -max 1069 -clock clk -reference_pin $reference [get_ports {ftb_touch_way}]
-set_output_delay -min 97 -clock clk -reference_pin $reference [get_ports {ftb_touch_way}]
-set_output_delay -max 780 -clock clk -reference_pin $reference [get_ports {ftb_train_valid}]
-set_output_delay -min 167 -clock clk -reference_pin $reference [get_ports {ftb_train_valid}]
-set_output_delay -max 1027 -clock clk -reference_pin $reference [get_ports {ftb_train_hit}]
-set_output_delay -min 89 -clock clk -reference_pin $reference [get_ports {ftb_train_hit}]
-set_output_delay -max 998 -clock clk -reference_pin $reference [get_ports {ftb_train_way}]
-set_output_delay -min 87 -clock clk -reference_pin $reference [get_ports {ftb_train_way}]
-set_output_delay -max 221 -clock clk -reference_pin $reference [get_ports {ftb_train_entry_valid}]
-set_output_delay -min 21 -clock clk -reference_pin $reference [get_ports {ftb_train_entry_valid}]
-set_output_delay -max 189 -clock clk -reference_pin $reference [get_ports {ftb_train_payload}]
-set_output_delay -min -2 -clock clk -reference_pin $reference [get_ports {ftb_train_payload}]
-set_output_delay -max 1274 -clock clk -reference_pin $reference [get_ports {ftb_train_stamp}]
-set_output_delay -min 210 -clock clk -reference_pin $reference [get_ports {ftb_train_stamp}]
-set_output_delay -max 1325 -clock clk -reference_pin $reference [get_ports {train_valid}]
-set_output_delay -min 83 -clock clk -reference_pin $reference [get_ports {train_valid}]
-set_output_delay -max 1887 -clock clk -reference_pin $reference [get_ports {train_pc}]
-set_output_delay -min 9 -clock clk -reference_pin $reference [get_ports {train_pc}]
-set_output_delay -max 1677 -clock clk -reference_pin $reference [get_ports {tage_train_hist}]
-set_output_delay -min 8 -clock clk -reference_pin $reference [get_ports {tage_train_hist}]
-set_output_delay -max 1373 -clock clk -reference_pin $reference [get_ports {tage_train_br_valid}]
-set_output_delay -min 69 -clock clk -reference_pin $reference [get_ports {tage_train_br_valid}]
-set_output_delay -max 1427 -clock clk -reference_pin $reference [get_ports {tage_train_br_taken}]
-set_output_delay -min 22 -clock clk -reference_pin $reference [get_ports {tage_train_br_taken}]
-set_output_delay -max 2126 -clock clk -reference_pin $reference [get_ports {tage_train_meta}]
-set_output_delay -min 49 -clock clk -reference_pin $reference [get_ports {tage_train_meta}]
-set_output_delay -max 2235 -clock clk -reference_pin $reference [get_ports {sc_train_meta}]
-set_output_delay -min 19 -clock clk -reference_pin $reference [get_ports {sc_train_meta}]
+set_output_delay -max 905 -clock clk -reference_pin $reference [get_ports {ftb_touch_valid}]
+set_output_delay -min 112 -clock clk -reference_pin $reference [get_ports {ftb_touch_valid}]
+set_output_delay -max 1730 -clock clk -reference_pin $reference [get_ports {ftb_touch_pc}]
+set_output_delay -min 172 -clock clk -reference_pin $reference [get_ports {ftb_touch_pc}]
+set_output_delay -max 950 -clock clk -reference_pin $reference [get_ports {ftb_touch_way}]
+set_output_delay -min 101 -clock clk -reference_pin $reference [get_ports {ftb_touch_way}]
+set_output_delay -max 823 -clock clk -reference_pin $reference [get_ports {ftb_train_valid}]
+set_output_delay -min 111 -clock clk -reference_pin $reference [get_ports {ftb_train_valid}]
+set_output_delay -max 925 -clock clk -reference_pin $reference [get_ports {ftb_train_hit}]
+set_output_delay -min 49 -clock clk -reference_pin $reference [get_ports {ftb_train_hit}]
+set_output_delay -max 781 -clock clk -reference_pin $reference [get_ports {ftb_train_way}]
+set_output_delay -min 45 -clock clk -reference_pin $reference [get_ports {ftb_train_way}]
+set_output_delay -max 381 -clock clk -reference_pin $reference [get_ports {ftb_train_entry_valid}]
+set_output_delay -min 1 -clock clk -reference_pin $reference [get_ports {ftb_train_entry_valid}]
+set_output_delay -max 188 -clock clk -reference_pin $reference [get_ports {ftb_train_payload}]
+set_output_delay -min -3 -clock clk -reference_pin $reference [get_ports {ftb_train_payload}]
+set_output_delay -max 1327 -clock clk -reference_pin $reference [get_ports {ftb_train_stamp}]
+set_output_delay -min 159 -clock clk -reference_pin $reference [get_ports {ftb_train_stamp}]
+set_output_delay -max 1231 -clock clk -reference_pin $reference [get_ports {train_valid}]
+set_output_delay -min 56 -clock clk -reference_pin $reference [get_ports {train_valid}]
+set_output_delay -max 1871 -clock clk -reference_pin $reference [get_ports {train_pc}]
+set_output_delay -min 7 -clock clk -reference_pin $reference [get_ports {train_pc}]
+set_output_delay -max 1584 -clock clk -reference_pin $reference [get_ports {tage_train_hist}]
+set_output_delay -min 23 -clock clk -reference_pin $reference [get_ports {tage_train_hist}]
+set_output_delay -max 1239 -clock clk -reference_pin $reference [get_ports {tage_train_br_valid}]
+set_output_delay -min 37 -clock clk -reference_pin $reference [get_ports {tage_train_br_valid}]
+set_output_delay -max 1342 -clock clk -reference_pin $reference [get_ports {tage_train_br_taken}]
+set_output_delay -min 18 -clock clk -reference_pin $reference [get_ports {tage_train_br_taken}]
+set_output_delay -max 1981 -clock clk -reference_pin $reference [get_ports {tage_train_meta}]
+set_output_delay -min 35 -clock clk -reference_pin $reference [get_ports {tage_train_meta}]
+set_output_delay -max 2100 -clock clk -reference_pin $reference [get_ports {sc_train_meta}]
+set_output_delay -min 16 -clock clk -reference_pin $reference [get_ports {sc_train_meta}]
 set_output_delay -max 531 -clock clk -reference_pin $reference [get_ports {ittage_train_valid}]
 set_output_delay -min 23 -clock clk -reference_pin $reference [get_ports {ittage_train_valid}]
 set_output_delay -max 1201 -clock clk -reference_pin $reference [get_ports {ittage_train_hist}]
@@ -236,39 +227,39 @@ set_output_delay -max 1201 -clock clk -reference_pin $reference [get_ports {itta
 set_output_delay -min 51 -clock clk -reference_pin $reference [get_ports {ittage_train_path}]
 set_output_delay -max 813 -clock clk -reference_pin $reference [get_ports {ittage_train_target}]
 set_output_delay -min 10 -clock clk -reference_pin $reference [get_ports {ittage_train_target}]
-set_output_delay -max 605 -clock clk -reference_pin $reference [get_ports {ittage_train_mispredict}]
-set_output_delay -min 31 -clock clk -reference_pin $reference [get_ports {ittage_train_mispredict}]
-set_output_delay -max 505 -clock clk -reference_pin $reference [get_ports {ittage_train_base_right}]
+set_output_delay -max 603 -clock clk -reference_pin $reference [get_ports {ittage_train_mispredict}]
+set_output_delay -min 30 -clock clk -reference_pin $reference [get_ports {ittage_train_mispredict}]
+set_output_delay -max 506 -clock clk -reference_pin $reference [get_ports {ittage_train_base_right}]
 set_output_delay -min 161 -clock clk -reference_pin $reference [get_ports {ittage_train_base_right}]
 set_output_delay -max 812 -clock clk -reference_pin $reference [get_ports {ittage_train_meta}]
 set_output_delay -min 31 -clock clk -reference_pin $reference [get_ports {ittage_train_meta}]
-set_output_delay -max 389 -clock clk -reference_pin $reference [get_ports {ftq.enq_valid}]
+set_output_delay -max 426 -clock clk -reference_pin $reference [get_ports {ftq.enq_valid}]
 set_output_delay -min 25 -clock clk -reference_pin $reference [get_ports {ftq.enq_valid}]
-set_output_delay -max 384 -clock clk -reference_pin $reference [get_ports {ftq.enq_pred}]
-set_output_delay -min 30 -clock clk -reference_pin $reference [get_ports {ftq.enq_pred}]
-set_output_delay -max 217 -clock clk -reference_pin $reference [get_ports {ftq.enq_snapshot}]
-set_output_delay -min 12 -clock clk -reference_pin $reference [get_ports {ftq.enq_snapshot}]
-set_output_delay -max 1065 -clock clk -reference_pin $reference [get_ports {ftq.s2_valid}]
-set_output_delay -min 95 -clock clk -reference_pin $reference [get_ports {ftq.s2_valid}]
-set_output_delay -max 1044 -clock clk -reference_pin $reference [get_ports {ftq.s2_override}]
-set_output_delay -min 112 -clock clk -reference_pin $reference [get_ports {ftq.s2_override}]
-set_output_delay -max 1521 -clock clk -reference_pin $reference [get_ports {ftq.s2_ptr}]
-set_output_delay -min 24 -clock clk -reference_pin $reference [get_ports {ftq.s2_ptr}]
-set_output_delay -max 408 -clock clk -reference_pin $reference [get_ports {ftq.s2_pred}]
-set_output_delay -min 19 -clock clk -reference_pin $reference [get_ports {ftq.s2_pred}]
-set_output_delay -max 227 -clock clk -reference_pin $reference [get_ports {ftq.s2_ftb_entry}]
-set_output_delay -min -17 -clock clk -reference_pin $reference [get_ports {ftq.s2_ftb_entry}]
-set_output_delay -max 1519 -clock clk -reference_pin $reference [get_ports {ftq.s3_valid}]
-set_output_delay -min 55 -clock clk -reference_pin $reference [get_ports {ftq.s3_valid}]
-set_output_delay -max 1429 -clock clk -reference_pin $reference [get_ports {ftq.s3_override}]
-set_output_delay -min 85 -clock clk -reference_pin $reference [get_ports {ftq.s3_override}]
-set_output_delay -max 1972 -clock clk -reference_pin $reference [get_ports {ftq.s3_ptr}]
+set_output_delay -max 331 -clock clk -reference_pin $reference [get_ports {ftq.enq_pred}]
+set_output_delay -min 24 -clock clk -reference_pin $reference [get_ports {ftq.enq_pred}]
+set_output_delay -max 216 -clock clk -reference_pin $reference [get_ports {ftq.enq_snapshot}]
+set_output_delay -min 1 -clock clk -reference_pin $reference [get_ports {ftq.enq_snapshot}]
+set_output_delay -max 1181 -clock clk -reference_pin $reference [get_ports {ftq.s2_valid}]
+set_output_delay -min 100 -clock clk -reference_pin $reference [get_ports {ftq.s2_valid}]
+set_output_delay -max 1112 -clock clk -reference_pin $reference [get_ports {ftq.s2_override}]
+set_output_delay -min 122 -clock clk -reference_pin $reference [get_ports {ftq.s2_override}]
+set_output_delay -max 1632 -clock clk -reference_pin $reference [get_ports {ftq.s2_ptr}]
+set_output_delay -min 21 -clock clk -reference_pin $reference [get_ports {ftq.s2_ptr}]
+set_output_delay -max 370 -clock clk -reference_pin $reference [get_ports {ftq.s2_pred}]
+set_output_delay -min 18 -clock clk -reference_pin $reference [get_ports {ftq.s2_pred}]
+set_output_delay -max 232 -clock clk -reference_pin $reference [get_ports {ftq.s2_ftb_entry}]
+set_output_delay -min -11 -clock clk -reference_pin $reference [get_ports {ftq.s2_ftb_entry}]
+set_output_delay -max 1554 -clock clk -reference_pin $reference [get_ports {ftq.s3_valid}]
+set_output_delay -min 21 -clock clk -reference_pin $reference [get_ports {ftq.s3_valid}]
+set_output_delay -max 1449 -clock clk -reference_pin $reference [get_ports {ftq.s3_override}]
+set_output_delay -min 86 -clock clk -reference_pin $reference [get_ports {ftq.s3_override}]
+set_output_delay -max 2051 -clock clk -reference_pin $reference [get_ports {ftq.s3_ptr}]
 set_output_delay -min -70 -clock clk -reference_pin $reference [get_ports {ftq.s3_ptr}]
-set_output_delay -max 444 -clock clk -reference_pin $reference [get_ports {ftq.s3_pred}]
-set_output_delay -min 17 -clock clk -reference_pin $reference [get_ports {ftq.s3_pred}]
-set_output_delay -max 244 -clock clk -reference_pin $reference [get_ports {ftq.s3_ftb_entry}]
+set_output_delay -max 363 -clock clk -reference_pin $reference [get_ports {ftq.s3_pred}]
+set_output_delay -min 22 -clock clk -reference_pin $reference [get_ports {ftq.s3_pred}]
+set_output_delay -max 245 -clock clk -reference_pin $reference [get_ports {ftq.s3_ftb_entry}]
 set_output_delay -min -18 -clock clk -reference_pin $reference [get_ports {ftq.s3_ftb_entry}]
 set_output_delay -max 100 -clock clk -reference_pin $reference [get_ports {ftq.s3_meta}]
 set_output_delay -min -60 -clock clk -reference_pin $reference [get_ports {ftq.s3_meta}]
-set_output_delay -max 977 -clock clk -reference_pin $reference [get_ports {update.ready}]
-set_output_delay -min 29 -clock clk -reference_pin $reference [get_ports {update.ready}]
+set_output_delay -max 1164 -clock clk -reference_pin $reference [get_ports {update.ready}]
+set_output_delay -min 50 -clock clk -reference_pin $reference [get_ports {update.ready}]

@@ -33,40 +33,40 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through ifu.kill_ptr to ifu.req_ready, 417 ps, slack 36 ps, ends cut by 35 ps
-# through ifu.resp_ready to ifu.req_ready, 499 ps, slack 221 ps, ends cut by 8 ps
-# through ifu.kill_valid to ifu.req_ready, 163 ps, slack 265 ps
-# through ifu.kill_ptr to ifu.resp_valid, 320 ps, slack 441 ps
-# through ifu.kill_valid to ifu.resp_valid, 162 ps, slack 579 ps
-# through ifu.kill_all to ifu.req_ready, 181 ps, slack 627 ps
-# through rst_n to axi_rready, 342 ps, slack 675 ps, one end at the block's edge, delays kept
-# through rst_n to pf_req_ready, 403 ps, slack 675 ps, one end at the block's edge, delays kept
-# through rst_n to axi_arvalid, 407 ps, slack 687 ps, one end at the block's edge, delays kept
-# through rst_n to ptw_req_valid, 404 ps, slack 690 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.req_ready, 503 ps, slack 694 ps, one end at the block's edge, delays kept
-# through ifu.resp_ready to events, 136 ps, slack 913 ps
-# through ifu.kill_all to ifu.resp_valid, 153 ps, slack 916 ps
-# through rst_n to ifu.resp_valid, 416 ps, slack 1046 ps, one end at the block's edge, delays kept
-# through rst_n to events, 444 ps, slack 1148 ps, one end at the block's edge, delays kept
-# through cfg to pf_req_ready, 336 ps, slack 1894 ps
-# through ptw_req_ready to events, 31 ps, slack 2204 ps, one end at the block's edge, delays kept
-# through ifu.uop_miss_ptr to events, 331 ps, slack 2352 ps
-# through ifu.uop_miss_valid to events, 213 ps, slack 2461 ps
-# through cfg to events, 127 ps, slack 2564 ps
+# through ifu.kill_ptr to ifu.req_ready, 409 ps, slack 71 ps, ends cut by 24 ps
+# through ifu.resp_ready to ifu.req_ready, 562 ps, slack 182 ps, ends cut by 58 ps
+# through ifu.kill_ptr to ifu.resp_valid, 325 ps, slack 375 ps
+# through ifu.kill_valid to ifu.req_ready, 191 ps, slack 406 ps
+# through ifu.kill_all to ifu.req_ready, 198 ps, slack 619 ps
+# through ifu.kill_valid to ifu.resp_valid, 129 ps, slack 702 ps
+# through rst_n to pf_req_ready, 401 ps, slack 723 ps, one end at the block's edge, delays kept
+# through rst_n to ptw_req_valid, 404 ps, slack 735 ps, one end at the block's edge, delays kept
+# through rst_n to axi_arvalid, 401 ps, slack 737 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.req_ready, 466 ps, slack 762 ps, one end at the block's edge, delays kept
+# through rst_n to axi_rready, 335 ps, slack 804 ps, one end at the block's edge, delays kept
+# through ifu.kill_all to ifu.resp_valid, 94 ps, slack 900 ps
+# through ifu.resp_ready to events, 132 ps, slack 954 ps
+# through rst_n to ifu.resp_valid, 416 ps, slack 976 ps, one end at the block's edge, delays kept
+# through rst_n to events, 440 ps, slack 1243 ps, one end at the block's edge, delays kept
+# through cfg to pf_req_ready, 351 ps, slack 1880 ps
+# through ptw_req_ready to events, 27 ps, slack 2254 ps, one end at the block's edge, delays kept
+# through cfg to events, 162 ps, slack 2272 ps
+# through ifu.uop_miss_ptr to events, 307 ps, slack 2370 ps
+# through ifu.uop_miss_valid to events, 217 ps, slack 2456 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -max 202 -clock clk -reference_pin $reference [get_ports {cfg}]
-set_input_delay -min 75 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -max 198 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -min 70 -clock clk -reference_pin $reference [get_ports {cfg}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {be_redirect}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {be_redirect}]
-set_input_delay -max 1693 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
-set_input_delay -min 92 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_input_delay -max 1638 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
 set_input_delay -max 298 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_input_delay -min 124 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_input_delay -max 220 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
-set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_input_delay -min 117 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
+set_input_delay -max 213 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_req_ready}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {ptw_req_ready}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_resp_valid}]
@@ -97,40 +97,40 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_rr
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {axi_rresp}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_rlast}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {axi_rlast}]
-set_input_delay -max 2329 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_input_delay -min 168 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_input_delay -max 2201 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_input_delay -min 149 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_input_delay -max 2051 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
+set_input_delay -max 2118 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_input_delay -min 148 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_input_delay -max 2040 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
+set_input_delay -min 161 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
+set_input_delay -max 2086 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
 set_input_delay -min 73 -clock clk -reference_pin $reference [get_ports {ifu.req_vaddr}]
-set_input_delay -max 309 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
-set_input_delay -min 140 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
-set_input_delay -max 1769 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
-set_input_delay -min 98 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
-set_input_delay -max 2018 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
-set_input_delay -min 256 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
-set_input_delay -max 1685 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
-set_input_delay -min 219 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
-set_input_delay -max 2011 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
-set_input_delay -min 135 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
-set_input_delay -max 2269 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
-set_input_delay -min 165 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
+set_input_delay -max 304 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
+set_input_delay -min 138 -clock clk -reference_pin $reference [get_ports {ifu.req_lookup}]
+set_input_delay -max 1706 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
+set_input_delay -min 101 -clock clk -reference_pin $reference [get_ports {ifu.resp_ready}]
+set_input_delay -max 1854 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
+set_input_delay -min 155 -clock clk -reference_pin $reference [get_ports {ifu.kill_valid}]
+set_input_delay -max 1662 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
+set_input_delay -min 254 -clock clk -reference_pin $reference [get_ports {ifu.kill_all}]
+set_input_delay -max 1942 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
+set_input_delay -min 114 -clock clk -reference_pin $reference [get_ports {ifu.kill_ptr}]
+set_input_delay -max 2085 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
+set_input_delay -min 151 -clock clk -reference_pin $reference [get_ports {ifu.uop_valid}]
 set_input_delay -max 278 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
-set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
-set_input_delay -max 2258 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
-set_input_delay -min 204 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
+set_input_delay -min 103 -clock clk -reference_pin $reference [get_ports {ifu.uop_ptr}]
+set_input_delay -max 2077 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
+set_input_delay -min 195 -clock clk -reference_pin $reference [get_ports {ifu.uop_hit}]
 set_input_delay -max 148 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_valid}]
 set_input_delay -min 76 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_valid}]
-set_input_delay -max 149 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_ptr}]
+set_input_delay -max 154 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_ptr}]
 set_input_delay -min 68 -clock clk -reference_pin $reference [get_ports {ifu.uop_miss_ptr}]
 
 # Output delays
-set_output_delay -max 920 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_output_delay -min 58 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_output_delay -max 696 -clock clk -reference_pin $reference [get_ports {events}]
+set_output_delay -max 911 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_output_delay -min 59 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_output_delay -max 695 -clock clk -reference_pin $reference [get_ports {events}]
 set_output_delay -min -2 -clock clk -reference_pin $reference [get_ports {events}]
-set_output_delay -max 575 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
-set_output_delay -min 70 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_output_delay -max 606 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_output_delay -min 53 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_req_valid}]
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {ptw_req_valid}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {ptw_req_id}]
@@ -161,19 +161,19 @@ set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_a
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {axi_arprot}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {axi_rready}]
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {axi_rready}]
-set_output_delay -max 572 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_output_delay -min 126 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_output_delay -max 286 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
-set_output_delay -min 103 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
-set_output_delay -max 626 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
-set_output_delay -min 52 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
-set_output_delay -max 220 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
+set_output_delay -max 590 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_output_delay -min 77 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_output_delay -max 397 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
+set_output_delay -min 53 -clock clk -reference_pin $reference [get_ports {ifu.resp_valid}]
+set_output_delay -max 752 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
+set_output_delay -min 37 -clock clk -reference_pin $reference [get_ports {ifu.resp_ptr}]
+set_output_delay -max 217 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
 set_output_delay -min 6 -clock clk -reference_pin $reference [get_ports {ifu.resp_vaddr}]
 set_output_delay -max 171 -clock clk -reference_pin $reference [get_ports {ifu.resp_data}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {ifu.resp_data}]
-set_output_delay -max 170 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
-set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
-set_output_delay -max 170 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
-set_output_delay -min 0 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
+set_output_delay -max 167 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
+set_output_delay -min -9 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_valid}]
+set_output_delay -max 175 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
+set_output_delay -min -0 -clock clk -reference_pin $reference [get_ports {ifu.resp_exc_cause}]
 set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {ifu.resp_global}]
 set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {ifu.resp_global}]

@@ -33,56 +33,56 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through s1_bases to s1_entry, 61 ps, slack 1427 ps
-# through s1_pc to s1_entry, 901 ps, slack 1627 ps
-# through s1_pc to s1_way, 780 ps, slack 1970 ps
-# through s1_pc to s1_hit, 616 ps, slack 2091 ps
-# through s1_pc to s1_stamp, 124 ps, slack 2596 ps
+# through s1_bases to s1_entry, 55 ps, slack 1411 ps
+# through s1_pc to s1_entry, 768 ps, slack 1613 ps
+# through s1_pc to s1_way, 673 ps, slack 1984 ps
+# through s1_pc to s1_hit, 457 ps, slack 2138 ps
+# through s1_pc to s1_stamp, 118 ps, slack 2600 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -max 363 -clock clk -reference_pin $reference [get_ports {init_valid}]
-set_input_delay -min 199 -clock clk -reference_pin $reference [get_ports {init_valid}]
-set_input_delay -max 308 -clock clk -reference_pin $reference [get_ports {init_row}]
-set_input_delay -min 109 -clock clk -reference_pin $reference [get_ports {init_row}]
-set_input_delay -max 2099 -clock clk -reference_pin $reference [get_ports {rd_valid}]
-set_input_delay -min 226 -clock clk -reference_pin $reference [get_ports {rd_valid}]
-set_input_delay -max 1928 -clock clk -reference_pin $reference [get_ports {rd_pc}]
-set_input_delay -min 95 -clock clk -reference_pin $reference [get_ports {rd_pc}]
-set_input_delay -max 235 -clock clk -reference_pin $reference [get_ports {s1_pc}]
+set_input_delay -max 336 -clock clk -reference_pin $reference [get_ports {init_valid}]
+set_input_delay -min 180 -clock clk -reference_pin $reference [get_ports {init_valid}]
+set_input_delay -max 296 -clock clk -reference_pin $reference [get_ports {init_row}]
+set_input_delay -min 106 -clock clk -reference_pin $reference [get_ports {init_row}]
+set_input_delay -max 2029 -clock clk -reference_pin $reference [get_ports {rd_valid}]
+set_input_delay -min 270 -clock clk -reference_pin $reference [get_ports {rd_valid}]
+set_input_delay -max 2029 -clock clk -reference_pin $reference [get_ports {rd_pc}]
+set_input_delay -min 91 -clock clk -reference_pin $reference [get_ports {rd_pc}]
+set_input_delay -max 301 -clock clk -reference_pin $reference [get_ports {s1_pc}]
 set_input_delay -min 72 -clock clk -reference_pin $reference [get_ports {s1_pc}]
-set_input_delay -max 1446 -clock clk -reference_pin $reference [get_ports {s1_bases}]
-set_input_delay -min 82 -clock clk -reference_pin $reference [get_ports {s1_bases}]
-set_input_delay -max 783 -clock clk -reference_pin $reference [get_ports {touch_valid}]
-set_input_delay -min 148 -clock clk -reference_pin $reference [get_ports {touch_valid}]
-set_input_delay -max 373 -clock clk -reference_pin $reference [get_ports {touch_pc}]
+set_input_delay -max 1469 -clock clk -reference_pin $reference [get_ports {s1_bases}]
+set_input_delay -min 83 -clock clk -reference_pin $reference [get_ports {s1_bases}]
+set_input_delay -max 879 -clock clk -reference_pin $reference [get_ports {touch_valid}]
+set_input_delay -min 229 -clock clk -reference_pin $reference [get_ports {touch_valid}]
+set_input_delay -max 274 -clock clk -reference_pin $reference [get_ports {touch_pc}]
 set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {touch_pc}]
-set_input_delay -max 200 -clock clk -reference_pin $reference [get_ports {touch_way}]
-set_input_delay -min 67 -clock clk -reference_pin $reference [get_ports {touch_way}]
+set_input_delay -max 198 -clock clk -reference_pin $reference [get_ports {touch_way}]
+set_input_delay -min 66 -clock clk -reference_pin $reference [get_ports {touch_way}]
 set_input_delay -max 469 -clock clk -reference_pin $reference [get_ports {train_valid}]
-set_input_delay -min 98 -clock clk -reference_pin $reference [get_ports {train_valid}]
-set_input_delay -max 341 -clock clk -reference_pin $reference [get_ports {train_pc}]
-set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {train_pc}]
+set_input_delay -min 93 -clock clk -reference_pin $reference [get_ports {train_valid}]
+set_input_delay -max 330 -clock clk -reference_pin $reference [get_ports {train_pc}]
+set_input_delay -min 65 -clock clk -reference_pin $reference [get_ports {train_pc}]
 set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {train_hit}]
 set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {train_hit}]
 set_input_delay -max 197 -clock clk -reference_pin $reference [get_ports {train_way}]
 set_input_delay -min 69 -clock clk -reference_pin $reference [get_ports {train_way}]
-set_input_delay -max 297 -clock clk -reference_pin $reference [get_ports {train_entry_valid}]
-set_input_delay -min 119 -clock clk -reference_pin $reference [get_ports {train_entry_valid}]
-set_input_delay -max 803 -clock clk -reference_pin $reference [get_ports {train_payload}]
+set_input_delay -max 208 -clock clk -reference_pin $reference [get_ports {train_entry_valid}]
+set_input_delay -min 69 -clock clk -reference_pin $reference [get_ports {train_entry_valid}]
+set_input_delay -max 795 -clock clk -reference_pin $reference [get_ports {train_payload}]
 set_input_delay -min 67 -clock clk -reference_pin $reference [get_ports {train_payload}]
 set_input_delay -max 200 -clock clk -reference_pin $reference [get_ports {train_stamp}]
 set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {train_stamp}]
 
 # Output delays
-set_output_delay -max 135 -clock clk -reference_pin $reference [get_ports {s1_hit}]
-set_output_delay -min 25 -clock clk -reference_pin $reference [get_ports {s1_hit}]
-set_output_delay -max 112 -clock clk -reference_pin $reference [get_ports {s1_way}]
-set_output_delay -min 5 -clock clk -reference_pin $reference [get_ports {s1_way}]
+set_output_delay -max 132 -clock clk -reference_pin $reference [get_ports {s1_hit}]
+set_output_delay -min 8 -clock clk -reference_pin $reference [get_ports {s1_hit}]
+set_output_delay -max 115 -clock clk -reference_pin $reference [get_ports {s1_way}]
+set_output_delay -min 6 -clock clk -reference_pin $reference [get_ports {s1_way}]
 set_output_delay -max 150 -clock clk -reference_pin $reference [get_ports {s1_entry}]
-set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {s1_entry}]
+set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {s1_entry}]
 set_output_delay -max 119 -clock clk -reference_pin $reference [get_ports {s1_stamp}]
 set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {s1_stamp}]
-set_output_delay -max 1524 -clock clk -reference_pin $reference [get_ports {wbuf_full}]
-set_output_delay -min 60 -clock clk -reference_pin $reference [get_ports {wbuf_full}]
+set_output_delay -max 1431 -clock clk -reference_pin $reference [get_ports {wbuf_full}]
+set_output_delay -min 62 -clock clk -reference_pin $reference [get_ports {wbuf_full}]

@@ -33,32 +33,38 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through rst_n to ifu.flush, 671 ps, slack 87 ps, one end at the block's edge, delays kept
-# through ifu.wb_valid to ifu.flush, 373 ps, slack 317 ps, ends cut by 210 ps
-# through ifu.wb_redirect to ifu.flush, 331 ps, slack 360 ps, ends cut by 62 ps
-# through rst_n to commit.head_valid, 388 ps, slack 462 ps, one end at the block's edge, delays kept
-# through rst_n to bpu.kill, 482 ps, slack 539 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.chk_final, 439 ps, slack 556 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.chk_written, 400 ps, slack 556 ps, one end at the block's edge, delays kept
-# through ifu.wb_valid to bpu.kill, 275 ps, slack 591 ps
-# through ifu.wb_redirect to bpu.kill, 234 ps, slack 634 ps
-# through be_redirect to ifu.flush, 403 ps, slack 640 ps, one end at the block's edge, delays kept
-# through rst_n to bpu.enq_ready, 269 ps, slack 649 ps, one end at the block's edge, delays kept
-# through rst_n to pf_req_valid, 346 ps, slack 734 ps, one end at the block's edge, delays kept
-# through bpu.s3_ptr to ifu.flush, 819 ps, slack 831 ps
-# through rst_n to ifu.req_valid, 350 ps, slack 841 ps, one end at the block's edge, delays kept
-# through bpu.s2_override to ifu.flush, 146 ps, slack 962 ps
-# through bpu.s3_override to ifu.flush, 326 ps, slack 976 ps
-# through be_redirect to bpu.kill, 623 ps, slack 984 ps, one end at the block's edge, delays kept
-# through ifu.wb_ptr to ifu.flush, 891 ps, slack 1029 ps
-# through ifu.chk_ptr to ifu.chk_final, 642 ps, slack 1289 ps
-# through ifu.chk_ptr to ifu.chk_written, 603 ps, slack 1289 ps
-# through ifu.wb_ptr to bpu.kill, 793 ps, slack 1303 ps
-# through bpu.s2_valid to ifu.flush, 166 ps, slack 1311 ps
-# through bpu.s2_ptr to ifu.flush, 572 ps, slack 1391 ps
-# through bpu.s3_valid to ifu.flush, 365 ps, slack 1410 ps
-# through ifu.chk_ptr to ifu.chk_pred, 819 ps, slack 1733 ps
-# through ifu.chk_ptr to ifu.chk_ras_top, 588 ps, slack 1979 ps
+# through rst_n to ifu.flush, 245 ps, slack 171 ps, one end at the block's edge, delays kept
+# through rst_n to bpu.kill, 414 ps, slack 509 ps, one end at the block's edge, delays kept
+# through ifu.wb_valid to bpu.kill, 249 ps, slack 509 ps
+# through ifu.wb_redirect to bpu.kill, 250 ps, slack 514 ps
+# through ifu.wb_valid to ifu.flush, 220 ps, slack 520 ps, ends cut by 125 ps
+# through ifu.wb_redirect to ifu.flush, 218 ps, slack 528 ps, ends cut by 54 ps
+# through be_redirect to ifu.flush, 423 ps, slack 548 ps, one end at the block's edge, delays kept
+# through rst_n to commit.head_valid, 322 ps, slack 604 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.req_valid, 604 ps, slack 610 ps, one end at the block's edge, delays kept
+# through rst_n to bpu.enq_ready, 186 ps, slack 613 ps, one end at the block's edge, delays kept
+# through bpu.s3_ptr to ifu.flush, 823 ps, slack 721 ps
+# through rst_n to ifu.chk_final, 239 ps, slack 755 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.chk_written, 193 ps, slack 755 ps, one end at the block's edge, delays kept
+# through rst_n to pf_req_valid, 337 ps, slack 789 ps, one end at the block's edge, delays kept
+# through be_redirect to bpu.kill, 606 ps, slack 908 ps, one end at the block's edge, delays kept
+# through bpu.s2_override to bpu.kill, 210 ps, slack 935 ps
+# through bpu.s3_override to ifu.flush, 271 ps, slack 943 ps
+# through bpu.s2_override to ifu.flush, 153 ps, slack 955 ps
+# through bpu.s3_ptr to bpu.kill, 832 ps, slack 1025 ps
+# through ifu.wb_ptr to ifu.flush, 821 ps, slack 1115 ps
+# through bpu.s2_valid to bpu.kill, 279 ps, slack 1172 ps
+# through bpu.s2_valid to ifu.flush, 202 ps, slack 1214 ps
+# through ifu.wb_ptr to bpu.kill, 716 ps, slack 1239 ps
+# through bpu.s3_override to bpu.kill, 280 ps, slack 1246 ps
+# through ifu.chk_ptr to ifu.chk_final, 624 ps, slack 1248 ps
+# through ifu.chk_ptr to ifu.chk_written, 578 ps, slack 1248 ps
+# through bpu.s2_ptr to bpu.kill, 670 ps, slack 1334 ps
+# through bpu.s2_ptr to ifu.flush, 635 ps, slack 1351 ps
+# through bpu.s3_valid to ifu.flush, 326 ps, slack 1377 ps
+# through bpu.s3_valid to bpu.kill, 335 ps, slack 1680 ps
+# through ifu.chk_ptr to ifu.chk_pred, 770 ps, slack 1761 ps
+# through ifu.chk_ptr to ifu.chk_ras_top, 582 ps, slack 1958 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
@@ -73,62 +79,62 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {cm_off
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {cm_offset}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {pcr_idx}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {pcr_idx}]
-set_input_delay -max 1750 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
-set_input_delay -min 95 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
-set_input_delay -max 1902 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
-set_input_delay -min 144 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
-set_input_delay -max 1857 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
-set_input_delay -min 167 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
-set_input_delay -max 2101 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
-set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
-set_input_delay -max 686 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
-set_input_delay -min 118 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
-set_input_delay -max 1033 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
-set_input_delay -min 118 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
-set_input_delay -max 178 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
-set_input_delay -min 81 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
-set_input_delay -max 1461 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
-set_input_delay -min 148 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
-set_input_delay -max 563 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
-set_input_delay -min 78 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
-set_input_delay -max 161 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
-set_input_delay -min 85 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
-set_input_delay -max 653 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
-set_input_delay -min 119 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
-set_input_delay -max 287 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
-set_input_delay -min 81 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
-set_input_delay -max 1047 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
-set_input_delay -min 89 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
-set_input_delay -max 333 -clock clk -reference_pin $reference [get_ports {bpu.s3_ftb_entry}]
+set_input_delay -max 1703 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_input_delay -min 94 -clock clk -reference_pin $reference [get_ports {pf_req_ready}]
+set_input_delay -max 1795 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
+set_input_delay -min 158 -clock clk -reference_pin $reference [get_ports {bpu.enq_valid}]
+set_input_delay -max 1964 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
+set_input_delay -min 181 -clock clk -reference_pin $reference [get_ports {bpu.enq_pred}]
+set_input_delay -max 2116 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
+set_input_delay -min 82 -clock clk -reference_pin $reference [get_ports {bpu.enq_snapshot}]
+set_input_delay -max 781 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
+set_input_delay -min 196 -clock clk -reference_pin $reference [get_ports {bpu.s2_valid}]
+set_input_delay -max 1086 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
+set_input_delay -min 141 -clock clk -reference_pin $reference [get_ports {bpu.s2_override}]
+set_input_delay -max 171 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
+set_input_delay -min 82 -clock clk -reference_pin $reference [get_ports {bpu.s2_ptr}]
+set_input_delay -max 1650 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
+set_input_delay -min 144 -clock clk -reference_pin $reference [get_ports {bpu.s2_pred}]
+set_input_delay -max 660 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
+set_input_delay -min 80 -clock clk -reference_pin $reference [get_ports {bpu.s2_ftb_entry}]
+set_input_delay -max 163 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
+set_input_delay -min 88 -clock clk -reference_pin $reference [get_ports {bpu.s3_valid}]
+set_input_delay -max 648 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
+set_input_delay -min 116 -clock clk -reference_pin $reference [get_ports {bpu.s3_override}]
+set_input_delay -max 325 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
+set_input_delay -min 82 -clock clk -reference_pin $reference [get_ports {bpu.s3_ptr}]
+set_input_delay -max 1086 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
+set_input_delay -min 102 -clock clk -reference_pin $reference [get_ports {bpu.s3_pred}]
+set_input_delay -max 321 -clock clk -reference_pin $reference [get_ports {bpu.s3_ftb_entry}]
 set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {bpu.s3_ftb_entry}]
-set_input_delay -max 512 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
-set_input_delay -min 87 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
-set_input_delay -max 2489 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_input_delay -min 156 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
-set_input_delay -max 375 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
+set_input_delay -max 525 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
+set_input_delay -min 104 -clock clk -reference_pin $reference [get_ports {bpu.s3_meta}]
+set_input_delay -max 2419 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_input_delay -min 168 -clock clk -reference_pin $reference [get_ports {ifu.req_ready}]
+set_input_delay -max 402 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
 set_input_delay -min 137 -clock clk -reference_pin $reference [get_ports {ifu.chk_ptr}]
-set_input_delay -max 1347 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
-set_input_delay -min 97 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
-set_input_delay -max 221 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
-set_input_delay -min 96 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
-set_input_delay -max 368 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
+set_input_delay -max 1353 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
+set_input_delay -min 100 -clock clk -reference_pin $reference [get_ports {ifu.wb_valid}]
+set_input_delay -max 220 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
+set_input_delay -min 104 -clock clk -reference_pin $reference [get_ports {ifu.wb_ptr}]
+set_input_delay -max 367 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
 set_input_delay -min 137 -clock clk -reference_pin $reference [get_ports {ifu.wb_pd}]
-set_input_delay -max 193 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
+set_input_delay -max 313 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
 set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_op_valid}]
-set_input_delay -max 1419 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
+set_input_delay -max 1383 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
 set_input_delay -min 105 -clock clk -reference_pin $reference [get_ports {ifu.wb_redirect}]
 set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
-set_input_delay -min 62 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
-set_input_delay -max 470 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
-set_input_delay -min 210 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
+set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_reason}]
+set_input_delay -max 469 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
+set_input_delay -min 207 -clock clk -reference_pin $reference [get_ports {ifu.wb_offset}]
 set_input_delay -max 188 -clock clk -reference_pin $reference [get_ports {ifu.wb_taken}]
 set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_taken}]
-set_input_delay -max 199 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
+set_input_delay -max 196 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
 set_input_delay -min 61 -clock clk -reference_pin $reference [get_ports {ifu.wb_target}]
-set_input_delay -max 188 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
-set_input_delay -min 60 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
-set_input_delay -max 1804 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
-set_input_delay -min 132 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
+set_input_delay -max 192 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
+set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {ifu.wb_false_hit}]
+set_input_delay -max 1855 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
+set_input_delay -min 95 -clock clk -reference_pin $reference [get_ports {commit.head_consume}]
 
 # Output delays
 set_output_delay -max 771 -clock clk -reference_pin $reference [get_ports {pcr_start_pc}]
@@ -139,64 +145,64 @@ set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {pcr_t
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {pcr_taken_offset}]
 set_output_delay -max 771 -clock clk -reference_pin $reference [get_ports {pcr_next_pc}]
 set_output_delay -min -99 -clock clk -reference_pin $reference [get_ports {pcr_next_pc}]
-set_output_delay -max 714 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
-set_output_delay -min 90 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
-set_output_delay -max 623 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_output_delay -min 97 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
-set_output_delay -max 1567 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
-set_output_delay -min 2 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
-set_output_delay -max 805 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
-set_output_delay -min 17 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
-set_output_delay -max 186 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
+set_output_delay -max 713 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_output_delay -min 89 -clock clk -reference_pin $reference [get_ports {pf_req_valid}]
+set_output_delay -max 719 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
+set_output_delay -min 107 -clock clk -reference_pin $reference [get_ports {pf_req_ptr}]
+set_output_delay -max 1597 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_output_delay -min -1 -clock clk -reference_pin $reference [get_ports {pf_req_start_pc}]
+set_output_delay -max 783 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
+set_output_delay -min 19 -clock clk -reference_pin $reference [get_ports {bpu.enq_ready}]
+set_output_delay -max 189 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
 set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {bpu.enq_ptr}]
-set_output_delay -max 722 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
-set_output_delay -min 30 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
-set_output_delay -max 1964 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
+set_output_delay -max 725 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
+set_output_delay -min 24 -clock clk -reference_pin $reference [get_ports {bpu.kill}]
+set_output_delay -max 1917 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
 set_output_delay -min -8 -clock clk -reference_pin $reference [get_ports {bpu.restart}]
-set_output_delay -max 603 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
-set_output_delay -min 95 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_output_delay -max 580 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
+set_output_delay -min 108 -clock clk -reference_pin $reference [get_ports {ifu.req_valid}]
 set_output_delay -max 972 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_output_delay -min 40 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
-set_output_delay -max 1119 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
+set_output_delay -min 44 -clock clk -reference_pin $reference [get_ports {ifu.req_ptr}]
+set_output_delay -max 1083 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
 set_output_delay -min 36 -clock clk -reference_pin $reference [get_ports {ifu.req_start_pc}]
-set_output_delay -max 1090 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
-set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
-set_output_delay -max 149 -clock clk -reference_pin $reference [get_ports {ifu.chk_written}]
+set_output_delay -max 1239 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
+set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {ifu.flush}]
+set_output_delay -max 157 -clock clk -reference_pin $reference [get_ports {ifu.chk_written}]
 set_output_delay -min 11 -clock clk -reference_pin $reference [get_ports {ifu.chk_written}]
-set_output_delay -max 749 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
-set_output_delay -min 8 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
-set_output_delay -max 120 -clock clk -reference_pin $reference [get_ports {ifu.chk_pred}]
+set_output_delay -max 794 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
+set_output_delay -min 11 -clock clk -reference_pin $reference [get_ports {ifu.chk_final}]
+set_output_delay -max 122 -clock clk -reference_pin $reference [get_ports {ifu.chk_pred}]
 set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {ifu.chk_pred}]
-set_output_delay -max 115 -clock clk -reference_pin $reference [get_ports {ifu.chk_ras_top}]
+set_output_delay -max 120 -clock clk -reference_pin $reference [get_ports {ifu.chk_ras_top}]
 set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {ifu.chk_ras_top}]
-set_output_delay -max 949 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
-set_output_delay -min 0 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
+set_output_delay -max 937 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
+set_output_delay -min 31 -clock clk -reference_pin $reference [get_ports {commit.head_valid}]
 # commit.head_ptr has no timed path in the block, so it keeps the uniform budget
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {commit.head_ptr}]
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {commit.head_ptr}]
-set_output_delay -max 903 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
-set_output_delay -min 25 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
-set_output_delay -max 168 -clock clk -reference_pin $reference [get_ports {commit.head_pred}]
+set_output_delay -max 927 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
+set_output_delay -min 31 -clock clk -reference_pin $reference [get_ports {commit.head_has_ops}]
+set_output_delay -max 170 -clock clk -reference_pin $reference [get_ports {commit.head_pred}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_pred}]
-set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
-set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
-set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_entry}]
-set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_entry}]
+set_output_delay -max 164 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
+set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_hit}]
+set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_entry}]
+set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_ftb_entry}]
 set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {commit.head_meta}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_meta}]
-set_output_delay -max 164 -clock clk -reference_pin $reference [get_ports {commit.head_snapshot}]
+set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {commit.head_snapshot}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_snapshot}]
-set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {commit.head_pd}]
+set_output_delay -max 164 -clock clk -reference_pin $reference [get_ports {commit.head_pd}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_pd}]
-set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {commit.head_false_hit}]
+set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_false_hit}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_false_hit}]
-set_output_delay -max 171 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
-set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
-set_output_delay -max 160 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
+set_output_delay -max 170 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
+set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_mispredict}]
+set_output_delay -max 161 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
 set_output_delay -min -5 -clock clk -reference_pin $reference [get_ports {commit.head_resolved}]
 set_output_delay -max 163 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_taken}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_taken}]
 set_output_delay -max 162 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_offset}]
 set_output_delay -min -6 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_offset}]
-set_output_delay -max 166 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_target}]
+set_output_delay -max 165 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_target}]
 set_output_delay -min -7 -clock clk -reference_pin $reference [get_ports {commit.head_resolved_target}]

@@ -33,24 +33,24 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through rst_n to ifu.enq_ready, 273 ps, slack 221 ps, one end at the block's edge, delays kept
-# through rst_n to ifu.empty, 160 ps, slack 900 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.enq_ready, 268 ps, slack 182 ps, one end at the block's edge, delays kept
+# through rst_n to ifu.empty, 151 ps, slack 924 ps, one end at the block's edge, delays kept
 # through ifu.dlv_hold to dlv_valid, 96 ps, slack 2112 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -max 2017 -clock clk -reference_pin $reference [get_ports {flush}]
+set_input_delay -max 1841 -clock clk -reference_pin $reference [get_ports {flush}]
 set_input_delay -min 39 -clock clk -reference_pin $reference [get_ports {flush}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {redirect_target}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {redirect_target}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {dlv_ready}]
-set_input_delay -max 2039 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
-set_input_delay -min 154 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
-set_input_delay -max 2186 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
-set_input_delay -min 115 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
-set_input_delay -max 950 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
+set_input_delay -max 2002 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
+set_input_delay -min 135 -clock clk -reference_pin $reference [get_ports {ifu.enq_valid}]
+set_input_delay -max 2131 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
+set_input_delay -min 148 -clock clk -reference_pin $reference [get_ports {ifu.enq_mask}]
+set_input_delay -max 860 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
 set_input_delay -min 63 -clock clk -reference_pin $reference [get_ports {ifu.enq_ops}]
 set_input_delay -max 182 -clock clk -reference_pin $reference [get_ports {ifu.dlv_hold}]
 set_input_delay -min 88 -clock clk -reference_pin $reference [get_ports {ifu.dlv_hold}]
@@ -62,7 +62,7 @@ set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_o
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {dlv_op}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {dlv_pc}]
-set_output_delay -max 1380 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
-set_output_delay -min 100 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
-set_output_delay -max 734 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
-set_output_delay -min 116 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
+set_output_delay -max 1490 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
+set_output_delay -min 84 -clock clk -reference_pin $reference [get_ports {ifu.enq_ready}]
+set_output_delay -max 763 -clock clk -reference_pin $reference [get_ports {ifu.empty}]
+set_output_delay -min 48 -clock clk -reference_pin $reference [get_ports {ifu.empty}]

@@ -33,158 +33,161 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through mem.req_ready to ftq.req_ready, 29 ps, slack 36 ps
-# through rst_n to mem.kill_ptr, 697 ps, slack 36 ps, one end at the block's edge, delays kept
-# through ftq.flush to mem.kill_ptr, 61 ps, slack 87 ps, ends cut by 86 ps
-# through rst_n to mem.req_vaddr, 704 ps, slack 138 ps, one end at the block's edge, delays kept
-# through rst_n to ftq.wb_valid, 155 ps, slack 191 ps, one end at the block's edge, delays kept
-# through ftq.flush to mem.req_vaddr, 241 ps, slack 195 ps
-# through ibuf.enq_ready to mem.resp_ready, 203 ps, slack 221 ps, ends cut by 52 ps
-# through ftq.flush to mem.kill_valid, 142 ps, slack 265 ps
-# through ftq.flush to mem.kill_all, 66 ps, slack 299 ps
-# through rst_n to mem.kill_all, 388 ps, slack 300 ps, one end at the block's edge, delays kept
-# through ftq.flush to mem.req_valid, 292 ps, slack 310 ps
-# through rst_n to mem.resp_ready, 376 ps, slack 322 ps, one end at the block's edge, delays kept
-# through rst_n to ftq.wb_redirect, 154 ps, slack 360 ps, one end at the block's edge, delays kept
-# through rst_n to ibuf.enq_mask, 806 ps, slack 470 ps, one end at the block's edge, delays kept
-# through ftq.flush to mem.uop_hit, 241 ps, slack 495 ps
-# through rst_n to ibuf.enq_valid, 692 ps, slack 518 ps, one end at the block's edge, delays kept
-# through rst_n to mem.req_valid, 718 ps, slack 555 ps, one end at the block's edge, delays kept
-# through ftq.flush to mem.uop_valid, 252 ps, slack 557 ps
-# through ftq.chk_final to ibuf.enq_mask, 274 ps, slack 563 ps
-# through ftq.flush to ibuf.enq_mask, 381 ps, slack 572 ps
-# through ftq.chk_final to ibuf.enq_valid, 141 ps, slack 623 ps
-# through ftq.flush to ibuf.enq_valid, 248 ps, slack 632 ps
-# through ibuf.enq_ready to mem.uop_hit, 464 ps, slack 670 ps
-# through ftq.flush to uop_events, 282 ps, slack 683 ps, ends cut by 65 ps
-# through ibuf.enq_ready to ibuf.enq_mask, 288 ps, slack 714 ps
-# through ftq.flush to mem.req_ptr, 184 ps, slack 764 ps
-# through ibuf.enq_ready to ibuf.enq_valid, 155 ps, slack 774 ps
-# through ftq.req_valid to mem.req_valid, 82 ps, slack 841 ps
-# through ibuf.enq_ready to uop_events, 505 ps, slack 858 ps
-# through rst_n to mem.req_ptr, 746 ps, slack 871 ps, one end at the block's edge, delays kept
-# through ibuf.empty to ibuf.enq_mask, 204 ps, slack 900 ps
-# through ibuf.empty to ibuf.enq_valid, 95 ps, slack 948 ps
-# through ibuf.enq_ready to mem.uop_valid, 213 ps, slack 994 ps
-# through ftq.req_start_pc to mem.req_vaddr, 84 ps, slack 1828 ps
-# through ftq.req_ptr to ftq.req_ready, 404 ps, slack 1876 ps
-# through cfg to mem.uop_hit, 572 ps, slack 1929 ps
-# through ftq.req_ptr to mem.req_valid, 388 ps, slack 1939 ps
-# through cfg to uop_events, 613 ps, slack 2117 ps
-# through cfg to ftq.req_ready, 115 ps, slack 2158 ps
-# through cfg to mem.req_valid, 150 ps, slack 2218 ps
-# through cfg to mem.uop_valid, 239 ps, slack 2335 ps
-# through ftq.req_ptr to mem.req_ptr, 66 ps, slack 2574 ps
-# through cfg to mem.req_lookup, 57 ps, slack 2666 ps
+# through mem.req_ready to ftq.req_ready, 31 ps, slack 71 ps
+# through rst_n to mem.kill_ptr, 678 ps, slack 71 ps, one end at the block's edge, delays kept
+# through ftq.flush to mem.req_vaddr, 357 ps, slack 171 ps
+# through ibuf.enq_ready to mem.resp_ready, 216 ps, slack 182 ps, ends cut by 99 ps
+# through rst_n to ftq.wb_valid, 164 ps, slack 226 ps, one end at the block's edge, delays kept
+# through ftq.flush to mem.kill_ptr, 119 ps, slack 258 ps, ends cut by 144 ps
+# through rst_n to mem.resp_ready, 353 ps, slack 312 ps, one end at the block's edge, delays kept
+# through ftq.flush to mem.kill_all, 73 ps, slack 316 ps
+# through rst_n to mem.req_vaddr, 484 ps, slack 323 ps, one end at the block's edge, delays kept
+# through rst_n to mem.kill_all, 367 ps, slack 360 ps, one end at the block's edge, delays kept
+# through ftq.flush to mem.kill_valid, 62 ps, slack 406 ps
+# through rst_n to ibuf.enq_mask, 813 ps, slack 454 ps, one end at the block's edge, delays kept
+# through rst_n to ftq.wb_redirect, 159 ps, slack 473 ps, one end at the block's edge, delays kept
+# through rst_n to ibuf.enq_valid, 701 ps, slack 501 ps, one end at the block's edge, delays kept
+# through ftq.flush to mem.req_valid, 406 ps, slack 543 ps
+# through ftq.flush to ibuf.enq_mask, 372 ps, slack 557 ps
+# through ftq.flush to ibuf.enq_valid, 235 ps, slack 620 ps
+# through rst_n to mem.req_valid, 723 ps, slack 620 ps, one end at the block's edge, delays kept
+# through ftq.req_valid to mem.req_valid, 84 ps, slack 655 ps
+# through ftq.flush to mem.uop_hit, 382 ps, slack 748 ps
+# through ibuf.enq_ready to ibuf.enq_mask, 250 ps, slack 749 ps
+# through ftq.flush to mem.uop_valid, 390 ps, slack 753 ps
+# through ftq.chk_final to ibuf.enq_mask, 272 ps, slack 755 ps
+# through ibuf.enq_ready to ibuf.enq_valid, 113 ps, slack 812 ps
+# through ftq.chk_final to ibuf.enq_valid, 135 ps, slack 818 ps
+# through rst_n to mem.uop_hit, 680 ps, slack 844 ps, one end at the block's edge, delays kept
+# through rst_n to mem.uop_valid, 687 ps, slack 849 ps, one end at the block's edge, delays kept
+# through ftq.flush to uop_events, 420 ps, slack 870 ps
+# through ibuf.enq_ready to mem.uop_hit, 361 ps, slack 895 ps
+# through ibuf.empty to ibuf.enq_mask, 205 ps, slack 924 ps
+# through rst_n to mem.req_ptr, 738 ps, slack 933 ps, one end at the block's edge, delays kept
+# through ibuf.empty to ibuf.enq_valid, 100 ps, slack 941 ps
+# through ftq.flush to mem.req_ptr, 309 ps, slack 959 ps
+# through rst_n to uop_events, 718 ps, slack 967 ps, one end at the block's edge, delays kept
+# through ibuf.enq_ready to uop_events, 399 ps, slack 1018 ps
+# through ibuf.enq_ready to mem.uop_valid, 173 ps, slack 1095 ps
+# through ftq.req_start_pc to mem.req_vaddr, 51 ps, slack 1860 ps
+# through ftq.req_ptr to ftq.req_ready, 322 ps, slack 1872 ps
+# through ftq.req_ptr to mem.req_valid, 350 ps, slack 1999 ps
+# through cfg to ftq.req_ready, 153 ps, slack 2089 ps
+# through cfg to mem.uop_hit, 423 ps, slack 2154 ps
+# through cfg to mem.req_valid, 146 ps, slack 2250 ps
+# through cfg to uop_events, 462 ps, slack 2276 ps
+# through cfg to mem.uop_valid, 194 ps, slack 2396 ps
+# through ftq.req_ptr to mem.req_ptr, 70 ps, slack 2553 ps
+# through cfg to mem.req_lookup, 56 ps, slack 2671 ps
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {rst_n}]
-set_input_delay -max 202 -clock clk -reference_pin $reference [get_ports {cfg}]
-set_input_delay -min 75 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -max 198 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_input_delay -min 70 -clock clk -reference_pin $reference [get_ports {cfg}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {be_redirect}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {be_redirect}]
-set_input_delay -max 211 -clock clk -reference_pin $reference [get_ports {s3_valid}]
-set_input_delay -min 75 -clock clk -reference_pin $reference [get_ports {s3_valid}]
-set_input_delay -max 337 -clock clk -reference_pin $reference [get_ports {s3_ptr}]
-set_input_delay -min 71 -clock clk -reference_pin $reference [get_ports {s3_ptr}]
-set_input_delay -max 1047 -clock clk -reference_pin $reference [get_ports {s3_pred}]
-set_input_delay -min 89 -clock clk -reference_pin $reference [get_ports {s3_pred}]
-set_input_delay -max 1646 -clock clk -reference_pin $reference [get_ports {ftq.req_valid}]
-set_input_delay -min 103 -clock clk -reference_pin $reference [get_ports {ftq.req_valid}]
-set_input_delay -max 275 -clock clk -reference_pin $reference [get_ports {ftq.req_ptr}]
-set_input_delay -min 126 -clock clk -reference_pin $reference [get_ports {ftq.req_ptr}]
-set_input_delay -max 144 -clock clk -reference_pin $reference [get_ports {ftq.req_start_pc}]
+set_input_delay -max 213 -clock clk -reference_pin $reference [get_ports {s3_valid}]
+set_input_delay -min 78 -clock clk -reference_pin $reference [get_ports {s3_valid}]
+set_input_delay -max 375 -clock clk -reference_pin $reference [get_ports {s3_ptr}]
+set_input_delay -min 72 -clock clk -reference_pin $reference [get_ports {s3_ptr}]
+set_input_delay -max 1086 -clock clk -reference_pin $reference [get_ports {s3_pred}]
+set_input_delay -min 102 -clock clk -reference_pin $reference [get_ports {s3_pred}]
+set_input_delay -max 1855 -clock clk -reference_pin $reference [get_ports {ftq.req_valid}]
+set_input_delay -min 84 -clock clk -reference_pin $reference [get_ports {ftq.req_valid}]
+set_input_delay -max 291 -clock clk -reference_pin $reference [get_ports {ftq.req_ptr}]
+set_input_delay -min 123 -clock clk -reference_pin $reference [get_ports {ftq.req_ptr}]
+set_input_delay -max 148 -clock clk -reference_pin $reference [get_ports {ftq.req_start_pc}]
 set_input_delay -min 74 -clock clk -reference_pin $reference [get_ports {ftq.req_start_pc}]
-set_input_delay -max 1892 -clock clk -reference_pin $reference [get_ports {ftq.flush}]
+set_input_delay -max 1719 -clock clk -reference_pin $reference [get_ports {ftq.flush}]
 set_input_delay -min 49 -clock clk -reference_pin $reference [get_ports {ftq.flush}]
-set_input_delay -max 1746 -clock clk -reference_pin $reference [get_ports {ftq.chk_written}]
-set_input_delay -min 164 -clock clk -reference_pin $reference [get_ports {ftq.chk_written}]
-set_input_delay -max 1735 -clock clk -reference_pin $reference [get_ports {ftq.chk_final}]
-set_input_delay -min 195 -clock clk -reference_pin $reference [get_ports {ftq.chk_final}]
-set_input_delay -max 1238 -clock clk -reference_pin $reference [get_ports {ftq.chk_pred}]
-set_input_delay -min 124 -clock clk -reference_pin $reference [get_ports {ftq.chk_pred}]
-set_input_delay -max 1006 -clock clk -reference_pin $reference [get_ports {ftq.chk_ras_top}]
-set_input_delay -min 121 -clock clk -reference_pin $reference [get_ports {ftq.chk_ras_top}]
-set_input_delay -max 2411 -clock clk -reference_pin $reference [get_ports {mem.req_ready}]
-set_input_delay -min 176 -clock clk -reference_pin $reference [get_ports {mem.req_ready}]
-set_input_delay -max 2364 -clock clk -reference_pin $reference [get_ports {mem.resp_valid}]
-set_input_delay -min 132 -clock clk -reference_pin $reference [get_ports {mem.resp_valid}]
-set_input_delay -max 226 -clock clk -reference_pin $reference [get_ports {mem.resp_ptr}]
-set_input_delay -min 79 -clock clk -reference_pin $reference [get_ports {mem.resp_ptr}]
-set_input_delay -max 589 -clock clk -reference_pin $reference [get_ports {mem.resp_vaddr}]
+set_input_delay -max 1494 -clock clk -reference_pin $reference [get_ports {ftq.chk_written}]
+set_input_delay -min 160 -clock clk -reference_pin $reference [get_ports {ftq.chk_written}]
+set_input_delay -max 1491 -clock clk -reference_pin $reference [get_ports {ftq.chk_final}]
+set_input_delay -min 198 -clock clk -reference_pin $reference [get_ports {ftq.chk_final}]
+set_input_delay -max 1210 -clock clk -reference_pin $reference [get_ports {ftq.chk_pred}]
+set_input_delay -min 121 -clock clk -reference_pin $reference [get_ports {ftq.chk_pred}]
+set_input_delay -max 1021 -clock clk -reference_pin $reference [get_ports {ftq.chk_ras_top}]
+set_input_delay -min 104 -clock clk -reference_pin $reference [get_ports {ftq.chk_ras_top}]
+set_input_delay -max 2338 -clock clk -reference_pin $reference [get_ports {mem.req_ready}]
+set_input_delay -min 178 -clock clk -reference_pin $reference [get_ports {mem.req_ready}]
+set_input_delay -max 2318 -clock clk -reference_pin $reference [get_ports {mem.resp_valid}]
+set_input_delay -min 130 -clock clk -reference_pin $reference [get_ports {mem.resp_valid}]
+set_input_delay -max 236 -clock clk -reference_pin $reference [get_ports {mem.resp_ptr}]
+set_input_delay -min 82 -clock clk -reference_pin $reference [get_ports {mem.resp_ptr}]
+set_input_delay -max 537 -clock clk -reference_pin $reference [get_ports {mem.resp_vaddr}]
 set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {mem.resp_vaddr}]
-set_input_delay -max 1731 -clock clk -reference_pin $reference [get_ports {mem.resp_data}]
-set_input_delay -min 168 -clock clk -reference_pin $reference [get_ports {mem.resp_data}]
-set_input_delay -max 1474 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_valid}]
-set_input_delay -min 143 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_valid}]
-set_input_delay -max 1465 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_cause}]
-set_input_delay -min 100 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_cause}]
+set_input_delay -max 1852 -clock clk -reference_pin $reference [get_ports {mem.resp_data}]
+set_input_delay -min 185 -clock clk -reference_pin $reference [get_ports {mem.resp_data}]
+set_input_delay -max 1518 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_valid}]
+set_input_delay -min 116 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_valid}]
+set_input_delay -max 1509 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_cause}]
+set_input_delay -min 95 -clock clk -reference_pin $reference [get_ports {mem.resp_exc_cause}]
 set_input_delay -max 184 -clock clk -reference_pin $reference [get_ports {mem.resp_global}]
 set_input_delay -min 58 -clock clk -reference_pin $reference [get_ports {mem.resp_global}]
-set_input_delay -max 1544 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ready}]
-set_input_delay -min 180 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ready}]
-set_input_delay -max 1456 -clock clk -reference_pin $reference [get_ports {ibuf.empty}]
+set_input_delay -max 1470 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ready}]
+set_input_delay -min 179 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ready}]
+set_input_delay -max 1403 -clock clk -reference_pin $reference [get_ports {ibuf.empty}]
 set_input_delay -min 97 -clock clk -reference_pin $reference [get_ports {ibuf.empty}]
 
 # Output delays
-set_output_delay -max 667 -clock clk -reference_pin $reference [get_ports {uop_events}]
+set_output_delay -max 700 -clock clk -reference_pin $reference [get_ports {uop_events}]
 set_output_delay -min 2 -clock clk -reference_pin $reference [get_ports {uop_events}]
-set_output_delay -max 565 -clock clk -reference_pin $reference [get_ports {ftq.req_ready}]
-set_output_delay -min 100 -clock clk -reference_pin $reference [get_ports {ftq.req_ready}]
-set_output_delay -max 1441 -clock clk -reference_pin $reference [get_ports {ftq.chk_ptr}]
-set_output_delay -min 51 -clock clk -reference_pin $reference [get_ports {ftq.chk_ptr}]
-set_output_delay -max 1447 -clock clk -reference_pin $reference [get_ports {ftq.wb_valid}]
-set_output_delay -min 88 -clock clk -reference_pin $reference [get_ports {ftq.wb_valid}]
-set_output_delay -max 1840 -clock clk -reference_pin $reference [get_ports {ftq.wb_ptr}]
-set_output_delay -min 8 -clock clk -reference_pin $reference [get_ports {ftq.wb_ptr}]
-set_output_delay -max 1102 -clock clk -reference_pin $reference [get_ports {ftq.wb_pd}]
-set_output_delay -min 23 -clock clk -reference_pin $reference [get_ports {ftq.wb_pd}]
-set_output_delay -max 478 -clock clk -reference_pin $reference [get_ports {ftq.wb_op_valid}]
-set_output_delay -min 41 -clock clk -reference_pin $reference [get_ports {ftq.wb_op_valid}]
-set_output_delay -max 1280 -clock clk -reference_pin $reference [get_ports {ftq.wb_redirect}]
-set_output_delay -min 59 -clock clk -reference_pin $reference [get_ports {ftq.wb_redirect}]
-set_output_delay -max 236 -clock clk -reference_pin $reference [get_ports {ftq.wb_reason}]
+set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {ftq.req_ready}]
+set_output_delay -min 48 -clock clk -reference_pin $reference [get_ports {ftq.req_ready}]
+set_output_delay -max 1468 -clock clk -reference_pin $reference [get_ports {ftq.chk_ptr}]
+set_output_delay -min 49 -clock clk -reference_pin $reference [get_ports {ftq.chk_ptr}]
+set_output_delay -max 1449 -clock clk -reference_pin $reference [get_ports {ftq.wb_valid}]
+set_output_delay -min 78 -clock clk -reference_pin $reference [get_ports {ftq.wb_valid}]
+set_output_delay -max 1755 -clock clk -reference_pin $reference [get_ports {ftq.wb_ptr}]
+set_output_delay -min -0 -clock clk -reference_pin $reference [get_ports {ftq.wb_ptr}]
+set_output_delay -max 1069 -clock clk -reference_pin $reference [get_ports {ftq.wb_pd}]
+set_output_delay -min 21 -clock clk -reference_pin $reference [get_ports {ftq.wb_pd}]
+set_output_delay -max 562 -clock clk -reference_pin $reference [get_ports {ftq.wb_op_valid}]
+set_output_delay -min 45 -clock clk -reference_pin $reference [get_ports {ftq.wb_op_valid}]
+set_output_delay -max 1209 -clock clk -reference_pin $reference [get_ports {ftq.wb_redirect}]
+set_output_delay -min 110 -clock clk -reference_pin $reference [get_ports {ftq.wb_redirect}]
+set_output_delay -max 250 -clock clk -reference_pin $reference [get_ports {ftq.wb_reason}]
 set_output_delay -min 18 -clock clk -reference_pin $reference [get_ports {ftq.wb_reason}]
-set_output_delay -max 1242 -clock clk -reference_pin $reference [get_ports {ftq.wb_offset}]
-set_output_delay -min 55 -clock clk -reference_pin $reference [get_ports {ftq.wb_offset}]
-set_output_delay -max 571 -clock clk -reference_pin $reference [get_ports {ftq.wb_taken}]
-set_output_delay -min 146 -clock clk -reference_pin $reference [get_ports {ftq.wb_taken}]
-set_output_delay -max 661 -clock clk -reference_pin $reference [get_ports {ftq.wb_target}]
-set_output_delay -min 10 -clock clk -reference_pin $reference [get_ports {ftq.wb_target}]
+set_output_delay -max 1112 -clock clk -reference_pin $reference [get_ports {ftq.wb_offset}]
+set_output_delay -min 52 -clock clk -reference_pin $reference [get_ports {ftq.wb_offset}]
+set_output_delay -max 576 -clock clk -reference_pin $reference [get_ports {ftq.wb_taken}]
+set_output_delay -min 131 -clock clk -reference_pin $reference [get_ports {ftq.wb_taken}]
+set_output_delay -max 618 -clock clk -reference_pin $reference [get_ports {ftq.wb_target}]
+set_output_delay -min 123 -clock clk -reference_pin $reference [get_ports {ftq.wb_target}]
 set_output_delay -max 447 -clock clk -reference_pin $reference [get_ports {ftq.wb_false_hit}]
-set_output_delay -min 84 -clock clk -reference_pin $reference [get_ports {ftq.wb_false_hit}]
-set_output_delay -max 162 -clock clk -reference_pin $reference [get_ports {mem.req_valid}]
-set_output_delay -min 16 -clock clk -reference_pin $reference [get_ports {mem.req_valid}]
-set_output_delay -max 122 -clock clk -reference_pin $reference [get_ports {mem.req_ptr}]
-set_output_delay -min 7 -clock clk -reference_pin $reference [get_ports {mem.req_ptr}]
-set_output_delay -max 113 -clock clk -reference_pin $reference [get_ports {mem.req_vaddr}]
+set_output_delay -min 10 -clock clk -reference_pin $reference [get_ports {ftq.wb_false_hit}]
+set_output_delay -max 181 -clock clk -reference_pin $reference [get_ports {mem.req_valid}]
+set_output_delay -min 18 -clock clk -reference_pin $reference [get_ports {mem.req_valid}]
+set_output_delay -max 114 -clock clk -reference_pin $reference [get_ports {mem.req_ptr}]
+set_output_delay -min 6 -clock clk -reference_pin $reference [get_ports {mem.req_ptr}]
+set_output_delay -max 115 -clock clk -reference_pin $reference [get_ports {mem.req_vaddr}]
 set_output_delay -min 6 -clock clk -reference_pin $reference [get_ports {mem.req_vaddr}]
 set_output_delay -max 115 -clock clk -reference_pin $reference [get_ports {mem.req_lookup}]
-set_output_delay -min 5 -clock clk -reference_pin $reference [get_ports {mem.req_lookup}]
-set_output_delay -max 1093 -clock clk -reference_pin $reference [get_ports {mem.resp_ready}]
-set_output_delay -min 63 -clock clk -reference_pin $reference [get_ports {mem.resp_ready}]
-set_output_delay -max 757 -clock clk -reference_pin $reference [get_ports {mem.kill_valid}]
-set_output_delay -min 77 -clock clk -reference_pin $reference [get_ports {mem.kill_valid}]
-set_output_delay -max 785 -clock clk -reference_pin $reference [get_ports {mem.kill_all}]
-set_output_delay -min 64 -clock clk -reference_pin $reference [get_ports {mem.kill_all}]
-set_output_delay -max 968 -clock clk -reference_pin $reference [get_ports {mem.kill_ptr}]
-set_output_delay -min 120 -clock clk -reference_pin $reference [get_ports {mem.kill_ptr}]
-set_output_delay -max 264 -clock clk -reference_pin $reference [get_ports {mem.uop_valid}]
+set_output_delay -min 4 -clock clk -reference_pin $reference [get_ports {mem.req_lookup}]
+set_output_delay -max 1172 -clock clk -reference_pin $reference [get_ports {mem.resp_ready}]
+set_output_delay -min 60 -clock clk -reference_pin $reference [get_ports {mem.resp_ready}]
+set_output_delay -max 822 -clock clk -reference_pin $reference [get_ports {mem.kill_valid}]
+set_output_delay -min 62 -clock clk -reference_pin $reference [get_ports {mem.kill_valid}]
+set_output_delay -max 849 -clock clk -reference_pin $reference [get_ports {mem.kill_all}]
+set_output_delay -min 59 -clock clk -reference_pin $reference [get_ports {mem.kill_all}]
+set_output_delay -max 1002 -clock clk -reference_pin $reference [get_ports {mem.kill_ptr}]
+set_output_delay -min 94 -clock clk -reference_pin $reference [get_ports {mem.kill_ptr}]
+set_output_delay -max 252 -clock clk -reference_pin $reference [get_ports {mem.uop_valid}]
 set_output_delay -min 47 -clock clk -reference_pin $reference [get_ports {mem.uop_valid}]
-set_output_delay -max 511 -clock clk -reference_pin $reference [get_ports {mem.uop_ptr}]
-set_output_delay -min 84 -clock clk -reference_pin $reference [get_ports {mem.uop_ptr}]
-set_output_delay -max 261 -clock clk -reference_pin $reference [get_ports {mem.uop_hit}]
-set_output_delay -min 66 -clock clk -reference_pin $reference [get_ports {mem.uop_hit}]
-set_output_delay -max 924 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_valid}]
-set_output_delay -min 110 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_valid}]
-set_output_delay -max 1002 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_ptr}]
-set_output_delay -min 109 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_ptr}]
-set_output_delay -max 541 -clock clk -reference_pin $reference [get_ports {ibuf.enq_valid}]
-set_output_delay -min 104 -clock clk -reference_pin $reference [get_ports {ibuf.enq_valid}]
-set_output_delay -max 490 -clock clk -reference_pin $reference [get_ports {ibuf.enq_mask}]
-set_output_delay -min 66 -clock clk -reference_pin $reference [get_ports {ibuf.enq_mask}]
-set_output_delay -max 827 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ops}]
+set_output_delay -max 504 -clock clk -reference_pin $reference [get_ports {mem.uop_ptr}]
+set_output_delay -min 112 -clock clk -reference_pin $reference [get_ports {mem.uop_ptr}]
+set_output_delay -max 252 -clock clk -reference_pin $reference [get_ports {mem.uop_hit}]
+set_output_delay -min 73 -clock clk -reference_pin $reference [get_ports {mem.uop_hit}]
+set_output_delay -max 932 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_valid}]
+set_output_delay -min 113 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_valid}]
+set_output_delay -max 1015 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_ptr}]
+set_output_delay -min 104 -clock clk -reference_pin $reference [get_ports {mem.uop_miss_ptr}]
+set_output_delay -max 596 -clock clk -reference_pin $reference [get_ports {ibuf.enq_valid}]
+set_output_delay -min 31 -clock clk -reference_pin $reference [get_ports {ibuf.enq_valid}]
+set_output_delay -max 522 -clock clk -reference_pin $reference [get_ports {ibuf.enq_mask}]
+set_output_delay -min 59 -clock clk -reference_pin $reference [get_ports {ibuf.enq_mask}]
+set_output_delay -max 865 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ops}]
 set_output_delay -min 116 -clock clk -reference_pin $reference [get_ports {ibuf.enq_ops}]
-set_output_delay -max 951 -clock clk -reference_pin $reference [get_ports {ibuf.dlv_hold}]
+set_output_delay -max 972 -clock clk -reference_pin $reference [get_ports {ibuf.dlv_hold}]
 set_output_delay -min -50 -clock clk -reference_pin $reference [get_ports {ibuf.dlv_hold}]

@@ -33,16 +33,16 @@ foreach pin [all_registers -edge_triggered -clock_pins] {
 # one margin as a path between registers does. Where the ends still leave
 # the path less than its delay in the block and one margin, both are cut.
 # Delay and slack are the worst of the whole block's synthesis.
-# through rst_n to apb_prdata, 1102 ps, slack -9 ps, one end at the block's edge, delays kept
-# through rst_n to apb_pready, 229 ps, slack 865 ps, one end at the block's edge, delays kept
-# through rst_n to apb_pslverr, 197 ps, slack 896 ps, one end at the block's edge, delays kept
-# through apb_psel to apb_prdata, 567 ps, slack 1169 ps, one end at the block's edge, delays kept
-# through apb_penable to apb_prdata, 567 ps, slack 1169 ps, one end at the block's edge, delays kept
-# through apb_pwrite to apb_prdata, 521 ps, slack 1212 ps, one end at the block's edge, delays kept
-# through apb_pwrite to apb_pslverr, 95 ps, slack 1638 ps, one end at the block's edge, delays kept
-# through apb_psel to apb_pslverr, 96 ps, slack 1639 ps, one end at the block's edge, delays kept
-# through apb_penable to apb_pslverr, 95 ps, slack 1641 ps, one end at the block's edge, delays kept
-# through init_done to apb_prdata, 147 ps, slack 1662 ps, one end at the block's edge, delays kept
+# through rst_n to apb_prdata, 947 ps, slack 191 ps, one end at the block's edge, delays kept
+# through rst_n to apb_pready, 216 ps, slack 922 ps, one end at the block's edge, delays kept
+# through rst_n to apb_pslverr, 188 ps, slack 950 ps, one end at the block's edge, delays kept
+# through apb_penable to apb_prdata, 470 ps, slack 1267 ps, one end at the block's edge, delays kept
+# through apb_psel to apb_prdata, 468 ps, slack 1269 ps, one end at the block's edge, delays kept
+# through apb_pwrite to apb_prdata, 419 ps, slack 1316 ps, one end at the block's edge, delays kept
+# through apb_pwrite to apb_pslverr, 94 ps, slack 1640 ps, one end at the block's edge, delays kept
+# through apb_penable to apb_pslverr, 92 ps, slack 1644 ps, one end at the block's edge, delays kept
+# through apb_psel to apb_pslverr, 92 ps, slack 1644 ps, one end at the block's edge, delays kept
+# through init_done to apb_prdata, 145 ps, slack 1896 ps, one end at the block's edge, delays kept
 
 # Input delays
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {rst_n}]
@@ -59,13 +59,13 @@ set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pw
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {apb_pwdata}]
 set_input_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pstrb}]
 set_input_delay -min 32 -clock clk -reference_pin $reference [get_ports {apb_pstrb}]
-set_input_delay -max 631 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_input_delay -min 173 -clock clk -reference_pin $reference [get_ports {init_done}]
-set_input_delay -max 2169 -clock clk -reference_pin $reference [get_ports {top_events}]
+set_input_delay -max 408 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_input_delay -min 177 -clock clk -reference_pin $reference [get_ports {init_done}]
+set_input_delay -max 1979 -clock clk -reference_pin $reference [get_ports {top_events}]
 set_input_delay -min 46 -clock clk -reference_pin $reference [get_ports {top_events}]
-set_input_delay -max 2053 -clock clk -reference_pin $reference [get_ports {mem_events}]
-set_input_delay -min 43 -clock clk -reference_pin $reference [get_ports {mem_events}]
-set_input_delay -max 2299 -clock clk -reference_pin $reference [get_ports {uop_events}]
+set_input_delay -max 2011 -clock clk -reference_pin $reference [get_ports {mem_events}]
+set_input_delay -min 40 -clock clk -reference_pin $reference [get_ports {mem_events}]
+set_input_delay -max 2115 -clock clk -reference_pin $reference [get_ports {uop_events}]
 set_input_delay -min 64 -clock clk -reference_pin $reference [get_ports {uop_events}]
 
 # Output delays
@@ -75,5 +75,5 @@ set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_p
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {apb_pready}]
 set_output_delay -max 600 -clock clk -reference_pin $reference [get_ports {apb_pslverr}]
 set_output_delay -min -79 -clock clk -reference_pin $reference [get_ports {apb_pslverr}]
-set_output_delay -max 1815 -clock clk -reference_pin $reference [get_ports {cfg}]
+set_output_delay -max 1965 -clock clk -reference_pin $reference [get_ports {cfg}]
 set_output_delay -min 3 -clock clk -reference_pin $reference [get_ports {cfg}]
