@@ -45,30 +45,28 @@ Results
 -------
 
 Slack is the worst setup slack before layout, with an ideal clock and wire
-loads by fan-out. ``lvf_top`` and ``lvf_top_kept`` were run on the RTL of
-this commit. The unit tops were run on release 1.0's RTL, except ``lvf_ftq``
-with its registered fetch request and ``lvf_fetch_mem`` with its registered
-fill data. The later boundary changes of the BPU, IFU and micro-op cache were
-not synthesized unit by unit.
+loads by fan-out. Every row was run on the RTL of this commit.
 
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
 =================  ========  =======  ==========  ===============================
-``lvf_top``        841,407   153,734  55          ``f2_vaddr_q`` to the MSHR state
-``lvf_top_kept``   854,857   156,428  -250        the BPU core's ``s1_pc_q`` to a
-                                                  TAGE RAM's read address
-``lvf_bpu``        272,986   47,627   49          ``ftq.restart`` port to the
+``lvf_top``        840,371   153,743  34          micro-op cache ``u3_block`` to
+                                                  ``f5_target``
+``lvf_top_kept``   859,842   156,437  -532        the IFU's ``f5_block`` to
+                                                  ``f5_lanes``
+``lvf_bpu``        274,764   47,926   67          ``ftq.restart`` port to the
                                                   return stack state
-``lvf_ftq``        245,424   51,144   63          ``bpu.s3_ptr`` port to the
-                                                  ``ifu.flush`` port
-``lvf_commit``     11,012    3,212    439         ``head_q`` to ``decoded_q``
+``lvf_ftq``        256,067   51,144   23          ``bpu.s3_ptr`` port to the
+                                                  fetch targets
+``lvf_commit``     11,143    3,213    495         ``head_q`` to ``decoded_q``
 ``lvf_regs``       9,217     1,783    575         ``counter_index_q`` to a
                                                   counter
-``lvf_fetch_mem``  131,794   22,139   181         F2's tag to the MSHR state
-``lvf_ifu``        122,877   20,022   48          micro-op cache ``u3_block`` to
-                                                  ``f5_target``
+``lvf_fetch_mem``  131,794   22,139   181         a tag RAM's ``read_row_q`` to
+                                                  the MSHR state
+``lvf_ifu``        123,781   20,209   192         ``f5_lanes`` to the micro-op
+                                                  fill
 ``lvf_ibuf``       70,429    11,802   456         ``rd_bank`` to ``dlv_pc``
-``lvf_uop_cache``  58,918    14,765   382         ``w_set`` to ``u1_written``
+``lvf_uop_cache``  59,145    14,773   405         ``w_set`` to ``u1_written``
 =================  ========  =======  ==========  ===============================
 
 ``lvf_top_kept`` keeps the unit tops and BPU parts as hierarchy for the
@@ -81,12 +79,15 @@ Known issues
 1. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-2. ``make synth-kept`` misses by 250 ps (740 ps on release 1.0). The
-   failing groups are the BPU core's s1 into TAGE-SC's RAM addresses
-   (-250 ps), paths inside the BPU core (-148 ps) and the IFU (-127 ps), the
-   IFU into the buffer (-55 ps), the BPU core into the FTQ's fetch targets
-   (-52 ps) and the FTQ's pointer into the micro-op cache's skid register
-   (-1 ps).
+2. ``make synth-kept`` misses by 532 ps (250 ps on the RTL before this
+   commit's check stage, micro-op fill, FTQ and commit changes). Its 1,000
+   worst endpoints lie in two groups: paths inside the IFU from ``f5_block``
+   through the check stage to ``f5_lanes`` (-532 ps, -127 ps before), and
+   the BPU core's s1 into TAGE-SC's RAM addresses (-461 ps, -250 ps before,
+   with no BPU change). The IFU and the BPU synthesized alone meet (192 and
+   67 ps), as does the flat block. The boundaries that the run reports meet:
+   the BPU into F5 (956 ps), the BPU and the FTQ into the micro-op cache's
+   skid register (92 and 210 ps) and the IFU into the FTQ (499 ps).
 3. Synthesis warns, as expected, that kept address copies share gates or
    names (the FTB ways, the FTQ's back-end fire, the micro-op cache's
    slices).
