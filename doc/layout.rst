@@ -92,35 +92,29 @@ unit. Each piece leaves its run in ``build/layout/UNIT/equiv``.
 Run time
 --------
 
-The machine has 8 cores and 23 GB, shared with other work. The eight units
-of this commit were laid out two at a time with two threads each, the next
-started as one ended, and all eight took 22 minutes from the first start to
-the last proof. The load average read 7 to 10 during these runs, and 30 to
-50 during the earlier runs of ``lvf_ftq_8`` and the IFU. A run peaked at
-3.8 GB (``lvf_bpu_core``), 3.0 GB (``lvf_fetch_mem``) and 2.7 GB (``lvf_ifu``
-in detailed routing), so three units at once fit beside the other work.
+The machine has 8 cores and 23 GB, shared with other work. Every unit of
+this commit was laid out with two threads (``NUM_CORES=2``), two or three at
+a time beside simulations, with the load average between 4 and 16. From the
+first start to the last proof the eleven runs took 35 minutes.
 
-==============================================  =========  =======  ================  =======
-Target                                          Threads    Synth.   Layout            Proof
-==============================================  =========  =======  ================  =======
-``make pnr-lvf_bpu_core``                       2, of 2    44 s     566 s             214 s
-``make pnr-lvf_fetch_mem``                      2, of 2    19 s     423 s             80 s
-``make pnr-lvf_ibuf``                           2, of 2    10 s     218 s             65 s
-``make pnr-lvf_tage_sc``                        2, of 2    11 s     166 s             33 s
-``make pnr-lvf_ftb``                            2, of 2    3 s      88 s              149 s
-``make pnr-lvf_commit``                         2, of 2    2 s      76 s              7 s
-``make pnr-lvf_regs``                           2, of 2    2 s      74 s              8 s
-``make pnr-lvf_ittage``                         2, of 2    1 s      150 s             3 s
-``make build/layout/lvf_ftq_8/run.txt`` (u)     3, alone   17 s     559 s             not run
-``make pnr-lvf_ftq_8``                          2, of 3    74 s     1,485 s           133 s
-``make build/layout/lvf_ifu/run.txt``           3, alone   172 s    stopped at 990 s  not run
-==============================================  =========  =======  ================  =======
+==============================  =======  ==========
+Target                          Synth.   Layout
+==============================  =======  ==========
+``make pnr-lvf_ifu``            102 s    943 s
+``make pnr-lvf_bpu_core``       58 s     584 s
+``make pnr-lvf_fetch_mem``      24 s     405 s
+``make pnr-lvf_ftq_8``          16 s     351 s
+``make pnr-lvf_uop_cache``      10 s     256 s
+``make pnr-lvf_ibuf``           10 s     213 s
+``make pnr-lvf_tage_sc``        12 s     156 s
+``make pnr-lvf_ittage``         1 s      113 s
+``make pnr-lvf_ftb``            4 s      90 s
+``make pnr-lvf_commit``         1 s      61 s
+``make pnr-lvf_regs``           1 s      60 s
+==============================  =======  ==========
 
-"2, of 2" is ``NUM_CORES=2`` with two layouts running at once and "2, of 3"
-with three, (u) the uniform budgets and merged registers, and the proof time
-covers both pieces. Beside two others, ``lvf_ftq_8`` took 2.7 times as long
-as alone, so under a load of 30 to 50 three at a time gained little. The
-whole ``make pnr`` was not run, and the micro-op cache was not timed here.
+Each proof of both pieces took under six minutes. The gate-level checks of
+the whole block took under five minutes after its synthesis.
 
 TAGE-SC and the micro-op cache place register file macros
 (``fakeregfile_128x64``, ``fakeregfile_32x46``), which have over 200 signal
@@ -153,93 +147,71 @@ register bits, most of them the per-way copies of the one-hot sets
 Results
 -------
 
-Each row comes from ``make pnr-UNIT``, with slacks in picoseconds. (n)
-marks this commit's RTL with its generated port delays, (g) the generated
-port delays on this release's RTL, (o) delays generated from the RTL before
-this release's timing fixes, and (e) estimated parasitics. Free registers
-start from any value in the proof, which is one way (replace) where
-synthesis merged registers.
+Each row comes from ``make pnr-UNIT`` on this commit's RTL with the port
+delays that ``make layout-sdc`` generated from it, with slacks in
+picoseconds. Free registers start from any value in the proof, which is one
+way (replace) where synthesis merged registers.
 
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 Unit                  Cells    Macros  Setup WC/BC  Hold WC/BC  DRC    Routed   Equivalence
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
-lvf_bpu_core (n)      200,258  0       500 / 604    27 / 20     0      all      replace
-lvf_fetch_mem (n)     154,228  40      -165 / 99    19 / 15     0      all      replace
-lvf_ibuf (n)          90,613   0       196 / 482    52 / 22     0      all      equivalent
-lvf_tage_sc (n)       66,341   16      527 / 645    50 / 15     0      all      replace
-lvf_ftb (n)           23,545   24      463 / 623    65 / 9      0      all      equivalent [1]_
-lvf_commit (n)        14,009   0       328 / 377    59 / 15     0      all      replace
-lvf_regs (n)          9,798    0       112 / 382    32 / 22     0      all      replace
-lvf_ittage (n)        6,052    6       921 / 1012   57 / 29     0      all      replace
-lvf_ftq_8 (g)         52,655   0       -47 / 26     54 / 18     0      all      equivalent
-lvf_uop_cache (g)     73,268   46      -120 / -66   23 / 9      0      all      replace
-lvf_ifu (o, e)        122,562  46      -381 / --    --          3,218  84 open  not run
+lvf_bpu_core          200,196  0       624 / 745    18 / 15     0      all      replace
+lvf_fetch_mem         153,882  40      -95 / 160    20 / 10     0      all      replace
+lvf_ifu               148,016  46      -145 / -72   36 / 5      31     all      not counted [1]_
+lvf_ibuf              89,366   0       269 / 555    38 / 10     0      all      equivalent
+lvf_uop_cache         71,435   46      104 / 159    23 / 11     0      all      replace
+lvf_tage_sc           66,472   16      455 / 599    64 / 21     0      all      replace
+lvf_ftq_8             55,400   0       57 / 201     48 / 17     0      all      replace
+lvf_ftb               23,429   24      518 / 689    66 / 7      0      all      equivalent [2]_
+lvf_commit            14,122   0       201 / 323    49 / 15     0      all      replace
+lvf_regs              9,815    0       332 / 584    33 / 22     0      all      replace
+lvf_ittage            6,069    6       879 / 972    46 / 29     0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 
-.. [1] With the pulse rule off, because ``s1_entry[115]`` can pulse between
-   edges.
+.. [1] The router left DRC violations, so extraction refused the layout and
+   the slacks come from estimated parasitics. Both pieces of the proof pass
+   on the netlist written after routing, but a layout that did not finish
+   counts as not proved.
+.. [2] With the pulse rule off, because a bit of ``s1_entry`` can pulse
+   between edges.
+
+The gate-level checks pass on this commit's synthesized block
+(``make pnr-gates-test``, ``make pnr-gates-reset``).
 
 Known issues
 ------------
 
-1. Of the eight units laid out on this commit's RTL, every one but
-   ``lvf_fetch_mem`` passes every check (item 8).
-2. The IFU's router stopped with 84 open nets and 3,218 DRC violations, and
-   ``ftq.wb_redirect`` (from ``f5_pred`` into the FTQ with no register
-   between) missed setup by 381 ps after global route. The IFU holds the
-   micro-op cache and its 46 register file macros. In ``make pnr-lvf_ifu`` on
-   the release RTL the macro placer put a column of them through the
-   middle of the 252 um die, global routing left 99 gcell edges over
-   capacity (93 on M6, 67 within 50 um of that column), and the first
-   detailed routing pass left 24,845 violations (12,556 M2 spacing, 4,415 M4
-   spacing at the macro pin layer, 2,071 M5 shorts). That run was stopped
-   there, and no other utilization or macro halo was tried. The IFU should
-   be laid out without the micro-op cache, which ``lvf_uop_cache`` covers as
-   a unit of its own. This needs a layout top of the IFU's own logic with
-   the cache's ports at its edge, which is an RTL change.
-3. The micro-op cache missed setup by 120 ps (WC) and 66 ps (BC) in the
-   table above, on the path from the ``u3_hit`` input through one AND gate
-   to ``events[1]``, because that run gave a feed-through the margin at both
-   ends. With the constraints that the new generator makes from a
-   ``make synth-kept`` of the RTL before the registered writeback, sta on the netlist of ``make synth-lvf_uop_cache``
-   gives this path 98 ps of setup slack before layout (2,227 ps in, 572 ps
-   out), where the previous generator gave -270 ps on the same netlists. The
-   unit has not been laid out again. The same sta run has a worst setup slack
-   of -433 ps, from ``lookup_vaddr[8]`` to ``u_lookup.u1_written``, with
-   either generator, as synthesis of the unit alone uses the uniform budgets.
-   The event cannot be registered, because the testbench times the micro-op
-   hit latency by it.
-4. The full-size FTQ's back-end redirect path is timed only in synthesis.
-5. ``make synth-kept`` misses by 250 ps (740 ps on the release) on paths
-   that the flat block meets, so the port delays are pessimistic for the BPU
-   parts, the IFU and the FTQ, and the 100 ps wire margin is a chosen value.
-6. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+1. Nine of the eleven layouts pass every check. ``lvf_fetch_mem`` and the
+   IFU miss on one chain of paths without a register, the fetch request's
+   ready. It runs from the memory side's ``ifu.kill_ptr`` input to its
+   ``ifu.req_ready`` output (-95 ps at WC), and in the IFU from
+   ``mem.req_ready`` to ``ftq.req_ready`` (-145 ps at WC, -72 ps at BC).
+   In ``make synth-kept`` both paths have 71 ps of slack, less than one
+   wire margin, so the generated port delays leave each unit less time
+   than the path takes after layout. Registering the ready is an RTL change
+   of the request path.
+2. The IFU holds the micro-op cache and its 46 register file macros. Every
+   net is routed, and the router left 31 DRC violations on M5 and its vias,
+   most of them over one data macro of the micro-op cache. The router's own
+   report says a further pass could close them, which was not tried. The
+   IFU's own logic could be laid out without the micro-op cache, which
+   ``lvf_uop_cache`` covers as a unit of its own, but that needs a layout
+   top with the cache's ports at its edge, which is an RTL change.
+3. The full-size FTQ's back-end redirect path is timed only in synthesis.
+4. ``make synth-kept`` misses by 532 ps on paths that the flat block meets
+   (Synthesis guide, Known issues), so the port delays are pessimistic for
+   the BPU parts and the IFU, and the 100 ps wire margin is a chosen value.
+5. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
-7. With the generated port delays, ``lvf_ftq_8`` misses setup at WC by 47 ps
-   on ``ifu.wb_redirect`` to ``ifu.flush``, whose input delay is 1,619 ps.
-   The run predates the registered writeback, which removes that path.
-8. ``lvf_fetch_mem`` routes every net with no DRC violation and is proved
-   equal to its RTL (the RTL piece one way, as synthesis removed 135
-   register bits that nothing reads). It misses setup at WC by 165 ps on one
-   path through the unit, from ``ifu.kill_ptr`` to ``ifu.req_ready``, which
-   takes 495 ps in layout where its port delays (2,011 ps in, 572 ps out)
-   leave 357 ps. The path takes 417 ps in ``make synth-kept`` with 36 ps of
-   slack, so the generator cannot cut its ends further.
-9. The rows of ``lvf_ftq_8``, the micro-op cache and the IFU come from runs
-   on earlier RTL, with port delays from earlier runs of ``make synth-kept``
-   and block minimums of 50 ps in and -30 ps out. The whole ``make pnr`` has
-   not been run on one commit.
-10. Every committed port delay file, ``lvf_bpu_core``'s included, comes
-    from one ``make synth-kept`` of this commit's RTL.
-    ``compare_port_delays.py`` fails on ``lvf_ftq``'s file of both
-    generations, because ``ifu.flush`` ends two feed-throughs and is cut
-    for each, which leaves ``ifu.wb_valid`` to ``ifu.flush`` 130 ps where
-    the rule gives 100 ps. The delay is tighter than the rule, not looser.
-11. The minimum delays of internal ports come from ``make synth-kept``,
-    which is timed at SS only, and layout applies them at BC as well. At BC
-    the peers' flip-flops and gates are about twice as fast (``DFFHQNx1``
-    switches in 32 ps against 69 ps at SS), so the hold check of an internal
-    input at BC assumes a later arrival than a peer gives, on most paths by
-    more than the 20 ps margin. Hold at the internal inputs is therefore not
-    signed off at BC. The ports of the whole block take minimums that hold
-    at both corners.
+6. ``compare_port_delays.py`` fails on ``lvf_ftq``'s file, because
+   ``ifu.flush`` ends two feed-throughs and is cut for each, which leaves
+   ``ifu.wb_valid`` to ``ifu.flush`` 130 ps where the rule gives 100 ps. The
+   delay is tighter than the rule, not looser.
+7. The minimum delays of internal ports come from ``make synth-kept``,
+   which is timed at SS only, and layout applies them at BC as well. At BC
+   the peers' flip-flops and gates are about twice as fast (``DFFHQNx1``
+   switches in 32 ps against 69 ps at SS), so the hold check of an internal
+   input at BC assumes a later arrival than a peer gives, on most paths by
+   more than the 20 ps margin. Hold at the internal inputs is therefore not
+   signed off at BC. The ports of the whole block take minimums that hold
+   at both corners.

@@ -74,44 +74,39 @@ named beside it, on the RTL of this commit.
 | Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.75% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 17.3% fewer empty cycles, 15.9% fewer cycles | `make test-top_pf_cold` |
 | Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.33 and 7.40 without, no read of its lines | `make test-top_uop_evict` |
-| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 55 ps of slack | `make synth` |
-| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, six pass every check, three miss setup, the IFU does not route and `lvf_bpu_core` is not laid out, on RTL of several commits (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
-| Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass on release 1.0's RTL, not run on this commit | `make pnr-gates-test`, `make pnr-gates-reset` |
+| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 34 ps of slack | `make synth` |
+| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, nine pass every check, `lvf_fetch_mem` misses setup by 95 ps and the IFU by 145 ps with 31 router DRC violations left (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
+| Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass | `make pnr-gates-test`, `make pnr-gates-reset` |
 | Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (FTQ) to 100% per unit, 99.7% (4,244 of 4,258) for the block; branches 94.9% (commit) to 100%, 98.6% (1,423 of 1,443) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 40 of 40 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size (841,407 cells, 153,734 flops)
-meets 333 MHz at the ASAP7 slow corner before layout with 55 ps of slack
+Synthesis of the whole block at full size (840,371 cells, 153,743 flops)
+meets 333 MHz at the ASAP7 slow corner before layout with 34 ps of slack
 (`make synth`). With the units kept as hierarchy, so that no logic moves
-across their edges, it misses by 250 ps (`make synth-kept`, was 740 ps), on
-paths from the BPU's s1 into TAGE-SC's RAM addresses, inside the BPU core
-and the IFU, and from the IFU into the buffer. The unit tops, each timed
-alone with the block's port budgets, are in `doc/synthesis.rst`.
+across their edges, it misses by 532 ps (`make synth-kept`), on paths inside
+the IFU and from the BPU's s1 into TAGE-SC's RAM addresses, although the IFU
+and the BPU synthesized alone meet. The unit tops, each timed alone with the
+block's port budgets, are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
-config (`syn/layout`), because the block is about 841,000 cells. The BPU is
+config (`syn/layout`), because the block is about 840,000 cells. The BPU is
 laid out as its core (`lvf_bpu_core`) and its TAGE-SC, FTB and ITTAGE parts,
 and the FTQ at 8 of its 64 entries. The port delays of each unit are
 generated from the block's synthesis with the units kept as hierarchy. Each
 routed netlist is proved equal to its synthesized netlist, and that to the
-RTL. The rows come from runs on the RTL named beside them, not from one run
-of `make pnr` on this commit. `doc/layout.rst` gives every figure and the
-settings of each run.
+RTL, one way where synthesis merged registers. Every row below comes from
+`make pnr-UNIT` on the RTL and port delays of this commit, and
+`doc/layout.rst` gives every figure.
 
-| Unit | Result | RTL and constraints |
-|---|---|---|
-| `lvf_regs` | passes every check | release 1.0, generated port delays |
-| ITTAGE | passes every check | release 1.0, generated port delays |
-| `lvf_commit` | passes every check, proved one way as synthesis merged registers | release 1.0, generated port delays |
-| TAGE-SC | passes every check, proved one way as synthesis merged registers | release 1.0's TAGE-SC, generated port delays |
-| FTB | passes every check | release 1.0, uniform port budgets |
-| `lvf_ibuf` | passes every check | release 1.0, uniform port budgets |
-| FTQ at 8 entries | routed, no DRC violation, proved equal; setup -47 ps on the IFU's writeback, now registered | release 1.0, generated port delays |
-| micro-op cache | routed, no DRC violation, proved equal; setup -120 ps on a path through the unit | the split micro-op cache, generated port delays |
-| `lvf_fetch_mem` | routed, no DRC violation, proved equal; setup -121 ps on a path through the unit | the registered fill, generated port delays |
-| `lvf_ifu` | router stopped with the micro-op cache's macros in the die | release 1.0 |
-| `lvf_bpu_core` | not laid out | |
+| Unit | Result |
+|---|---|
+| `lvf_bpu_core`, TAGE-SC, FTB, ITTAGE | pass every check |
+| FTQ at 8 entries | passes every check |
+| `lvf_commit`, `lvf_regs`, `lvf_ibuf` | pass every check |
+| micro-op cache | passes every check |
+| `lvf_fetch_mem` | routed, no DRC violation, proved equal; setup -95 ps at WC on the fetch request's ready, a path through the unit |
+| `lvf_ifu` | every net routed, 31 router DRC violations left; setup -145 ps at WC and -72 ps at BC on the same ready chain, with estimated parasitics |
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -203,13 +198,16 @@ Checks and features not built yet:
 
 Misses and weaknesses:
 
-- Layout misses the requirements' figure: three units miss setup, the IFU
-  does not route with the micro-op cache inside it, `lvf_bpu_core` is not
-  laid out, and no single `make pnr` run covers one commit (`doc/layout.rst`,
-  Known issues).
-- `make synth-kept` misses by 250 ps on paths that cross unit edges, so the
-  generated port delays of the BPU parts, the IFU and the buffer are
-  pessimistic (`doc/synthesis.rst`, Known issues).
+- Layout misses the requirements' figure: `lvf_fetch_mem` and the IFU miss
+  setup on the fetch request's ready chain, and the IFU, which holds the
+  micro-op cache's macros, leaves 31 router DRC violations
+  (`doc/layout.rst`, Known issues).
+- Hold at the units' internal inputs is not signed off at BC, because their
+  minimum delays come from a synthesis timed at SS (`doc/layout.rst`, Known
+  issues).
+- `make synth-kept` misses by 532 ps on paths that the flat block meets, so
+  the generated port delays of the BPU parts and the IFU are pessimistic
+  (`doc/synthesis.rst`, Known issues).
 - `top_uop_fence_fill_late` seed 1 reaches 177 micro-op hits against its
   bound of 200 since the check stage's writeback is registered, for a cause
   not yet found (`dv/known_issues.txt`).
