@@ -256,26 +256,25 @@ that ``flush.valid`` carries stay off the fetch and lookup address. The FTQ
 raises ``backend`` only with ``valid``, which ``a_backend_with_valid``
 asserts. The FTQ drives ``flush.target`` from the back-end redirect alone.
 ``make synth-kept`` reports the worst path of each boundary below, with the
-units kept as hierarchy, on the block with every change of this section.
+units kept as hierarchy, on this commit's RTL.
 
 =========================================== ============ =================================================
 Boundary                                    Worst slack  Worst path
 =========================================== ============ =================================================
-IFU to FTQ                                  +458 ps      ``wb_ptr_q`` to the FTQ's fetch targets
-FTQ to IFU and micro-op cache               -1 ps        ``ifu_ptr`` to the micro-op cache's skid
+IFU to FTQ                                  +499 ps      ``wb_ptr_q`` to the FTQ's fetch targets
+FTQ to IFU and micro-op cache               +210 ps      ``ifu_ptr`` to the micro-op cache's skid
                                                          register
-BPU to the F5 registers                     +908 ps      s3 to ``f5_fresh``
-BPU to the IFU by any way                   +129 ps      s3 through the FTQ's override flush to the
+BPU to the F5 registers                     +956 ps      s3 to ``f5_fresh``
+BPU to the IFU by any way                   +92 ps       s3 through the FTQ's override flush to the
                                                          micro-op cache's skid register
 =========================================== ============ =================================================
 
 Before the writeback register, the worst IFU to FTQ path missed by 696 ps
 (``f5_pred`` through the check into the FTQ's restart register), and the
 override flush from s2 into U1 by 265 ps while it carried the override's
-next PC. The FTQ to IFU row misses by 1 ps, on the kill of the skid register's
-lookup by the FTQ's pointer. Inside the IFU, paths miss by up to 127 ps and
-into the buffer by 55 ps in the same run (``doc/synthesis.rst``, Known
-issues).
+next PC. Inside the IFU, paths from ``f5_block`` to ``f5_lanes`` miss by up
+to 532 ps in the same run, while the IFU synthesized alone meets with
+192 ps (``doc/synthesis.rst``, Known issues).
 
 Micro-op cache
 --------------
@@ -453,7 +452,7 @@ Limitations
 * When both skip forms are cached and the block ahead was not found, U1
   expects skip 0, and a block that needs skip 1 takes the cache path.
 * The s2 and s3 overrides reach the IFU's kills from the BPU through the FTQ
-  without a flop (+129 ps with the units kept, Timing at the unit
+  without a flop (+92 ps with the units kept, Timing at the unit
   boundaries).
 * A micro-op fill that completes while line 1 of the previous fill waits is
   dropped, because the fill holds one block at a time (Fill).
