@@ -285,31 +285,29 @@ the FIFO harness writes twice in the time step a reset ends. Runs that fail
 only under Verilator are in ``dv/coverage/known_issues.txt``.
 
 The 40 cover points in ``dv/coverage`` include every redirect source and
-pair, override kind, fused pair on each path and parity error. In 290 runs
-all 40 were hit, and four runs failed as listed issues (pre-landing run of
-this release).
+pair, override kind, fused pair on each path and parity error. In 305 runs
+all 40 were hit and every run passed (pre-landing run of this commit).
 
 ========================== =================== ===================
 Unit                       Lines               Branches
 ========================== =================== ===================
-``rtl/bpu``                1,353/1,354, 99.9%  426/431, 98.8%
-``rtl/ftq``                409/409, 100%       154/154, 100%
-``rtl/commit``             229/229, 100%       56/59, 94.9%
-``rtl/mem``                741/741, 100%       290/293, 99.0%
-``rtl/ifu``                770/777, 99.1%      249/253, 98.4%
-``rtl/uop``                435/437, 99.5%      138/140, 98.6%
+``rtl/bpu``                1,390/1,391, 99.9%  434/439, 98.9%
+``rtl/ftq``                450/457, 98.5%      179/183, 97.8%
+``rtl/commit``             236/236, 100%       58/61, 95.1%
+``rtl/mem``                750/750, 100%       294/297, 99.0%
+``rtl/ifu``                767/769, 99.7%      243/245, 99.2%
+``rtl/uop``                433/435, 99.5%      138/140, 98.6%
 ``rtl/regs``               149/151, 98.7%      53/54, 98.1%
 ``rtl/common``, ``rtl/if`` 47/47, 100%         28/28, 100%
 ``rtl/top``                32/32, 100%         none
-Block                      4,165/4,177, 99.7%  1,394/1,412, 98.7%
+Block                      4,254/4,268, 99.7%  1,427/1,447, 98.6%
 ========================== =================== ===================
 
 ``top_pair_end`` reaches the check stage's end inside a fused pair
 (``END_PAIR_HIT``). Among the lines still unreached are one of the check
-stage's two false-hit arms, the saturation of ``PARITY_ERRORS`` and a carry
-of the micro-op unpack's target add. The IFU's held redirect fetch was also
-unreached in the run above and has since been removed, and the coverage was
-not measured again.
+stage's two false-hit arms, the saturation of ``PARITY_ERRORS``, a carry
+of the micro-op unpack's target add and the FTQ send's forwarding of a
+target written in the same cycle.
 
 
 Limits
