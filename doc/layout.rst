@@ -113,8 +113,9 @@ Target                          Synth.   Layout
 ``make pnr-lvf_regs``           1 s      60 s
 ==============================  =======  ==========
 
-Each proof of both pieces took under six minutes. The gate-level checks of
-the whole block took under five minutes after its synthesis.
+Each proof of both pieces took under six minutes. The gate-level runs of
+the whole block's synthesized netlist simulated for 16 s (``top_straight``)
+and 4 s (reset from X).
 
 TAGE-SC and the micro-op cache place register file macros
 (``fakeregfile_128x64``, ``fakeregfile_32x46``), which have over 200 signal
