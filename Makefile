@@ -210,6 +210,7 @@ layout-sdc:
 MUTANT_TABLE ?= dv/mutants/mutants.tsv
 MUTANT_UNITS_CI ?= dv/mutants/units_in_ci.txt
 MUTANT_RUN := dv/mutants/run_mutant.sh
+MUTANT_COUNT := dv/mutants/count_results.sh
 
 # Read the rows: id and unit
 mutant_rows = $(shell test -f $(MUTANT_TABLE) && awk -F'\t' 'NR > 1 && $$1 != "" {print $$1 ":" $$2}' $(MUTANT_TABLE))
@@ -223,11 +224,11 @@ $(BUILD)/mutants/%/result: FORCE
 
 .PHONY: mutants
 mutants: $(MUTANT_IDS:%=$(BUILD)/mutants/%/result)
-	@$(if $(MUTANT_IDS),$(SUMMARY) mutants $(KNOWN_ISSUES) $^,echo "mutants: $(MUTANT_TABLE) has no rows yet, nothing was run")
+	@$(if $(MUTANT_IDS),$(MUTANT_COUNT) mutants $^ && $(SUMMARY) mutants $(KNOWN_ISSUES) $^,echo "mutants: $(MUTANT_TABLE) has no rows yet, nothing was run")
 
 .PHONY: mutants-ci
 mutants-ci: $(MUTANT_CI_IDS:%=$(BUILD)/mutants/%/result)
-	@$(if $(MUTANT_CI_IDS),$(SUMMARY) "mutants of $(MUTANT_CI_UNITS)" $(KNOWN_ISSUES) $^,echo "mutants-ci: no mutant rows for the units in $(MUTANT_UNITS_CI) ($(or $(MUTANT_CI_UNITS),none listed)), nothing was run")
+	@$(if $(MUTANT_CI_IDS),$(MUTANT_COUNT) "mutants of $(MUTANT_CI_UNITS)" $^ && $(SUMMARY) "mutants of $(MUTANT_CI_UNITS)" $(KNOWN_ISSUES) $^,echo "mutants-ci: no mutant rows for the units in $(MUTANT_UNITS_CI) ($(or $(MUTANT_CI_UNITS),none listed)), nothing was run")
 
 # ---------------------------------------------------------------------------
 # Result files of each goal, for a summary across goals
