@@ -9,6 +9,9 @@ source "$(dirname "$0")/equiv_job.sh"
 top=$1 list=$2 original=$3 mutated=$4 dir=$5 limit=$6
 here=$(cd "$(dirname "$0")/.." && pwd)
 
+# Jobs whose mutated copy is synthesized with every register kept
+keep_jobs=${MUTANT_EQUIV_KEEP_REGISTERS-lvf_uop_cache}
+
 mkdir -p "$dir"
 dir=$(cd "$dir" && realpath .)
 rm -rf "$dir/verdict" "$dir/in" "$dir"/eqcheck.work.*
@@ -51,10 +54,20 @@ echo "equivalence $top: reference from the original sources"
 
 # Synthesize the mutated copy, keeping the stages for the checker
 # Registers keep their polarity, or the checker cannot pair them.
-echo "equivalence $top: synthesizing the mutated copy"
-(cd "$dir" && timeout --kill-after=10 "$limit" gatesyn --top "$top" "${lib_flags[@]}" \
-  --same-polarity --reset "${SYN_RESET:-rst_n}" --threads "${SYN_THREADS:-2}" --ignore-assertions \
-  --stages "$dir/in/stages" -o "$dir/in/net.v" -f "$dir/mutated.f") >"$dir/synth.log" 2>&1
+if [[ " $keep_jobs " == *" $top "* ]]; then
+  echo "equivalence $top: synthesizing the mutated copy, registers kept"
+
+  # Keep every register of the source, as the registers that synthesis merges
+  # leave the checker with no relation between the registers in these jobs.
+  (cd "$dir" && SYN_RESET=${SYN_RESET:-rst_n} SYN_THREADS=${SYN_THREADS:-2} \
+    timeout --kill-after=10 "$limit" gatesyn "$here/tools/mutant_synth.tcl" \
+    "$top" "$dir/mutated.f" "$dir/in/net.v" "$dir/in/stages") >"$dir/synth.log" 2>&1
+else
+  echo "equivalence $top: synthesizing the mutated copy"
+  (cd "$dir" && timeout --kill-after=10 "$limit" gatesyn --top "$top" "${lib_flags[@]}" \
+    --same-polarity --reset "${SYN_RESET:-rst_n}" --threads "${SYN_THREADS:-2}" --ignore-assertions \
+    --stages "$dir/in/stages" -o "$dir/in/net.v" -f "$dir/mutated.f") >"$dir/synth.log" 2>&1
+fi
 rc=$?
 ((rc == 124 || rc == 137)) && verdict undecided "synthesis time-out after $limit s"
 ((rc == 0)) || verdict error "synthesis of the mutated copy failed: $(grep -m1 '^ERROR' "$dir/synth.log" | cut -c1-200)"
