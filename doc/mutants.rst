@@ -72,7 +72,10 @@ name. Jobs run through ``make`` (commands in ``tools/mutant_equiv.sh``)
 within ``MUTANT_EQUIV_TIMEOUT`` (1,800 s). The jobs are ``lvf_fetch_rq``,
 ``lvf_bpu``, ``lvf_prefetch``, ``lvf_uop_cache``, ``lvf_ifu_ftq_pair`` (the
 FTQ and IFU as joined in ``lvf_top``) and ``lvf_regs_apb`` (the registers
-behind a legal APB master).
+behind a legal APB master). For ``lvf_uop_cache``, synthesis of the copy
+keeps every register of the source (``MUTANT_EQUIV_KEEP_REGISTERS``),
+because the checker found no relation between the registers once synthesis
+had merged twin registers. The claim is the same as for the other jobs.
 
 ``make mutants`` runs every row, ``make mutants-ci`` the units in
 ``units_in_ci.txt`` (all of them), and ``make build/mutants/M020/result``
@@ -81,8 +84,10 @@ one row.
 Results
 -------
 
-In ``make mutants``, 59 of the 64 rows are killed, 3 are proved equivalent
-and 2 are waived. M060 to M064 were first run before they
+In the last full ``make mutants``, 59 of the 64 rows were killed, 3 were
+proved equivalent and 2 were waived. M072 was proved equivalent after that
+run (``make build/mutants/M072/result``), so the table now has 4 rows
+decided by proof and 1 waiver. M060 to M064 were first run before they
 were committed, against the rule above. M025 left the table when the FTQ's
 fetch request moved into registers, and M019 when the IFU's held redirect
 fetch was removed, because their lines are gone.
@@ -98,9 +103,10 @@ sixteen blocks of one micro-op cache set, so the row names that test.
 * M044 (``equiv:lvf_prefetch``) inverts the input of a lint sink.
 * M062 (``equiv:lvf_regs_apb``) changes the reset value of the registered
   write data, which every setup phase loads before it is read.
-* M042 and M072 are waived with the reasons in ``waivers.tsv``. M042 makes
-  the micro-op cache clear every line in the first cycle after reset, when
-  none is valid. It survives ``top_uop_reset`` and ``top_uop_paths``, and
-  the checker gave no answer within ``MUTANT_EQUIV_TIMEOUT=3600``. M072 casts
-  a way index below 4 to four bits instead of two, which changes no bit, and
-  the checker gave no answer in 1,800 s.
+* M072 (``equiv:lvf_uop_cache``) casts a way index below 4 to four bits
+  instead of two before the 2-bit row takes it, which changes no bit. The
+  proof covers the whole micro-op cache with its RAM macros at their pins.
+* M042 is waived with the reason in ``waivers.tsv``. It makes the micro-op
+  cache clear every line in the first cycle after reset, when none is valid.
+  It survives ``top_uop_reset`` and ``top_uop_paths``, and the checker gave
+  no answer within ``MUTANT_EQUIV_TIMEOUT=3600``.
