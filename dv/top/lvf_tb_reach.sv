@@ -656,11 +656,27 @@ module lvf_tb_reach
     value = longint'(data);
   endtask
 
+  // Read the cut-end counters, which a run that ended in reset cannot answer
+  task automatic read_end_counters(input bit with_false_hits, output bit counters_read, output longint false_hits,
+                                   output longint cut_ends);
+    counters_read = 0;
+    false_hits = 0;
+    cut_ends = 0;
+    if (!rst_n) begin
+      tb_error("reach: the run ended in reset, counters not read");
+      return;
+    end
+    if (with_false_hits) read_counter(REG_IFU_FALSE_HITS, false_hits);
+    read_counter(REG_IFU_CUT_ENDS, cut_ends);
+    counters_read = 1;
+  endtask
+
   // Print what the scenario reached, and fail when it reached nothing
   task automatic report();
     case (kind)
       "pair_end": begin
         longint false_hits, cut_ends;
+        bit counters_read;
         int taken_total = 0, cut_total = 0;
         foreach (pair_ends[i]) begin
           $display("reached: %s blocks at %h ended after the fused pair at %h (kind %0d) on a stale %s: %0d of %0d first runs after fence.i",
@@ -671,11 +687,8 @@ module lvf_tb_reach
           if (pair_ends[i].cut) cut_total += pair_ends[i].count;
           else taken_total += pair_ends[i].count;
         end
-        if (!rst_n) begin
-          tb_error("reach: the run ended in reset, counters not read");
-        end else begin
-          read_counter(REG_IFU_FALSE_HITS, false_hits);
-          read_counter(REG_IFU_CUT_ENDS, cut_ends);
+        read_end_counters(1, counters_read, false_hits, cut_ends);
+        if (counters_read) begin
           $display("reached: IFU_FALSE_HITS %0d for %0d stale taken offsets in a pair, IFU_CUT_ENDS %0d for %0d stale fall-throughs in a pair",
                    false_hits, taken_total, cut_ends, cut_total);
           if (false_hits < taken_total) tb_error("reach: IFU_FALSE_HITS is below the false hits of the pairs");
@@ -726,7 +739,8 @@ module lvf_tb_reach
           tb_error("reach: the split fault was not reached at offsets 0 and 15");
       end
       "pair_split": begin
-        longint cut_ends;
+        longint false_hits, cut_ends;
+        bit counters_read;
         int cut_total = 0;
         foreach (splits[i]) begin
           $display("reached: %s, block at %h and %0d copies: entries predicted not taken into the fused pair at offset %0d and cut after it: %0d (at least %0d), not cut: %0d",
@@ -736,16 +750,15 @@ module lvf_tb_reach
             tb_error($sformatf("reach: too few %s entries cut after their fused pair", splits[i].name));
           cut_total += splits[i].cut;
         end
-        if (!rst_n) begin
-          tb_error("reach: the run ended in reset, counters not read");
-        end else begin
-          read_counter(REG_IFU_CUT_ENDS, cut_ends);
+        read_end_counters(0, counters_read, false_hits, cut_ends);
+        if (counters_read) begin
           $display("reached: IFU_CUT_ENDS %0d for %0d entries cut after a fused pair", cut_ends, cut_total);
           if (cut_ends < cut_total) tb_error("reach: IFU_CUT_ENDS is below the entries cut after a fused pair");
         end
       end
       "pair_block_end": begin
-        longint cut_ends;
+        longint false_hits, cut_ends;
+        bit counters_read;
         $display("reached: committed passes %0d, with both branches taken: %0d, with both not taken after one of those: %0d",
                  loop_passes, loop_both_taken, loop_both_fell_after);
         $display("reached: entries from %h predicted not taken with their end at the call pair: %0d (at least %0d), %0d before the pair, %0d past its start",
@@ -755,10 +768,8 @@ module lvf_tb_reach
 
         // Bound the cut ends, which an end inside the pair costs on every such pass
         if (cut_end_permille >= 0) begin
-          if (!rst_n) begin
-            tb_error("reach: the run ended in reset, counters not read");
-          end else begin
-            read_counter(REG_IFU_CUT_ENDS, cut_ends);
+          read_end_counters(0, counters_read, false_hits, cut_ends);
+          if (counters_read) begin
             $display("reached: IFU_CUT_ENDS %0d and entries ended past the call's start %0d in %0d passes (at most %0d per 1000 passes)",
                      cut_ends, loop_cut_at_pair, loop_passes, cut_end_permille);
             if (loop_passes == 0) tb_error("reach: no pass of the loop committed");
