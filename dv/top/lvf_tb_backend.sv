@@ -89,6 +89,40 @@ module lvf_tb_backend
     FULL_HOLD
   } full_state_e;
 
+  // Redirect latencies of one class of targets
+  class redirect_latency;
+    longint count = 0;
+    longint sum = 0;
+    longint worst = 0;
+    longint worst_pc = 0;
+    longint histogram[9] = '{default: 0};
+
+    function void add(longint latency, longint pc);
+      count++;
+      sum += latency;
+      histogram[latency > 8 ? 8 : latency]++;
+      if (latency > worst) begin
+        worst = latency;
+        worst_pc = pc;
+      end
+    endfunction
+
+    // Give the worst case, mean and count in the wording of the measure lines
+    function string summary(bit with_pc);
+      return $sformatf("at most %0d cycles%s, mean %.2f, over %0d redirects", worst,
+                       with_pc ? $sformatf(" (first at %h)", worst_pc) : "", real'(sum) / real'(count), count);
+    endfunction
+
+    // List the nonzero bins, the last of which holds 8 cycles and more
+    function string histogram_text();
+      string text = "";
+      for (int cycles = 0; cycles <= 8; cycles++)
+        if (histogram[cycles] != 0)
+          text = {text, $sformatf(" %0d%s: %0d", cycles, cycles == 8 ? "+" : "", histogram[cycles])};
+      return text;
+    endfunction
+  endclass
+
   // Knobs
   int unsigned stall_percent = 0;
   int unsigned commit_stall_percent = 0;
@@ -166,21 +200,15 @@ module lvf_tb_backend
   longint      latency_start;
   longint      latency_target;
   longint      latency_after_items = 0;
-  longint      latency_count = 0;
-  longint      latency_sum = 0;
-  longint      latency_max = 0;
-  // With +latency_uop_hits=1 the counts above take only targets that the
-  // micro-op cache served, and the misses below the others
+  // With +latency_uop_hits=1 latency_hits takes only targets that the
+  // micro-op cache served, and latency_misses the others
   bit          latency_uop_hits = 0;
+  redirect_latency latency_hits = new();
+  redirect_latency latency_misses = new();
   longint      latency_first_hit;
   longint      latency_gap;
   longint      last_redirect_cycle = 0;
   bit          latency_l2_read;
-  longint      latency_miss_count = 0;
-  longint      latency_miss_sum = 0;
-  longint      latency_miss_max = 0;
-  longint      latency_miss_worst_pc = 0;
-  longint      latency_miss_histogram[9] = '{default: 0};
   longint      latency_miss_l2 = 0;
 
   // Second redirects a few cycles after a first one, and the targets that
@@ -739,13 +767,7 @@ module lvf_tb_backend
       latency_miss_l2++;
       return;
     end
-    latency_miss_count++;
-    latency_miss_sum += latency;
-    latency_miss_histogram[latency > 8 ? 8 : latency]++;
-    if (latency > latency_miss_max) begin
-      latency_miss_max = latency;
-      latency_miss_worst_pc = latency_target;
-    end
+    latency_misses.add(latency, latency_target);
     if (verbosity > 0)
       $display("backend: %0d micro-op miss, %0d cycles to %h", now, latency, latency_target);
   endfunction
@@ -902,9 +924,7 @@ module lvf_tb_backend
         if (latency_uop_hits && !served) begin
           add_miss(latency);
         end else begin
-          latency_count++;
-          latency_sum += latency;
-          if (latency > latency_max) latency_max = latency;
+          latency_hits.add(latency, latency_target);
           tb.latency.measured(latency_target, latency, latency_first_hit, latency_gap);
         end
       end

@@ -438,30 +438,24 @@ module tb;
 
   // Redirects whose target missed the micro-op cache and hit the instruction cache
   task automatic report_latency_misses();
-    string line = "";
     if (latency_miss_limit == 0 || latency_miss_min == 0) begin
       tb_error("measure: micro-op misses need +latency_miss_limit and +latency_miss_min");
       return;
     end
-    if (backend.latency_miss_count == 0) begin
+    if (backend.latency_misses.count == 0) begin
       $display("measure: micro-op miss, cache hit: no redirect, %0d left out after an L2 read",
                backend.latency_miss_l2);
     end else begin
-      $display("measure: micro-op miss, cache hit: at most %0d cycles (first at %h), mean %.2f, over %0d redirects, target at most %0d",
-               backend.latency_miss_max, backend.latency_miss_worst_pc,
-               real'(backend.latency_miss_sum) / real'(backend.latency_miss_count), backend.latency_miss_count,
+      $display("measure: micro-op miss, cache hit: %s, target at most %0d", backend.latency_misses.summary(1),
                latency_miss_limit);
-      for (int cycles = 0; cycles <= 8; cycles++)
-        if (backend.latency_miss_histogram[cycles] != 0)
-          line = {line, $sformatf(" %0d%s: %0d", cycles, cycles == 8 ? "+" : "", backend.latency_miss_histogram[cycles])};
-      $display("measure:   redirects by cycles%s", line);
+      $display("measure:   redirects by cycles%s", backend.latency_misses.histogram_text());
       $display("measure: micro-op miss, %0d redirects left out after an L2 read of the target's window",
                backend.latency_miss_l2);
     end
-    if (backend.latency_miss_count < latency_miss_min)
+    if (backend.latency_misses.count < latency_miss_min)
       tb_error($sformatf("measure: %0d micro-op misses with a cache hit measured, expected at least %0d",
-                         backend.latency_miss_count, latency_miss_min));
-    if (backend.latency_miss_max > latency_miss_limit) tb_error("measure: micro-op miss, cache hit above target");
+                         backend.latency_misses.count, latency_miss_min));
+    if (backend.latency_misses.worst > latency_miss_limit) tb_error("measure: micro-op miss, cache hit above target");
   endtask
 
   // Report a measured figure against its target
@@ -486,14 +480,13 @@ module tb;
       end
     end
     if (measure == "latency") begin
-      if (backend.latency_count == 0) begin
+      if (backend.latency_hits.count == 0) begin
         tb_error("measure: no redirect was measured");
       end else begin
-        $display("measure: back-end redirect to first op: at most %0d cycles, mean %.2f, over %0d redirects, target at most %0d",
-                 backend.latency_max, real'(backend.latency_sum) / real'(backend.latency_count),
-                 backend.latency_count, latency_limit);
+        $display("measure: back-end redirect to first op: %s, target at most %0d", backend.latency_hits.summary(0),
+                 latency_limit);
         if (backend.latency_uop_hits) $display("measure: the figure above counts micro-op hits alone");
-        if (backend.latency_max > latency_limit) tb_error("measure: above target");
+        if (backend.latency_hits.worst > latency_limit) tb_error("measure: above target");
         latency.report(latency_limit);
       end
       if (backend.latency_uop_hits) report_latency_misses();
