@@ -13,12 +13,12 @@ The columns are ``id`` (``M`` and three digits), ``unit`` (the folder under
 ``rtl``), ``file``, ``line``, ``old`` and ``new`` (whole lines), ``kind``
 (``control`` or ``data``) and ``test``. Rows are committed before they run
 and only appended, so a number is never reused (``last_drawn.txt`` keeps the
-last). A row leaves only when its copy does not build (M007, M052, M059) or its line is
-gone (M004, M017, M019, M021, M031, M033, M050).
+last). A row leaves only when its copy does not build or its line is gone,
+and a row whose line moves to another line or file keeps its fault there.
 When ``line`` no longer holds ``old`` but ``old`` occurs once in the file,
 the row applies there. Otherwise it fails as stale, and its line number
-is moved by hand to the line that holds the same statement (M009, M011,
-M018, M020, M043).
+is moved by hand to the line that holds the same statement. The section
+History of the table lists the rows that left, came back or moved.
 
 Drawing rows
 ------------
@@ -84,13 +84,9 @@ one row.
 Results
 -------
 
-In the last full ``make mutants``, 59 of the 64 rows were killed, 3 were
-proved equivalent and 2 were waived. M072 was proved equivalent after that
-run (``make build/mutants/M072/result``), so the table now has 4 rows
-decided by proof and 1 waiver. M060 to M064 were first run before they
-were committed, against the rule above. M025 left the table when the FTQ's
-fetch request moved into registers, and M019 when the IFU's held redirect
-fetch was removed, because their lines are gone.
+``make mutants`` ends with a line that counts how each row was decided, and
+the CI run prints it again. On this table it gives 71 rows: 66 are killed, 4
+are proved equivalent and 1 is waived.
 
 M075 makes the micro-op cache's skid register load in the cycles without a
 lookup. It survives ``top_uop_paths``, ``top_uop_collide``,
@@ -108,5 +104,58 @@ sixteen blocks of one micro-op cache set, so the row names that test.
   proof covers the whole micro-op cache with its RAM macros at their pins.
 * M042 is waived with the reason in ``waivers.tsv``. It makes the micro-op
   cache clear every line in the first cycle after reset, when none is valid.
-  It survives ``top_uop_reset`` and ``top_uop_paths``, and the checker gave
-  no answer within ``MUTANT_EQUIV_TIMEOUT=3600``.
+  It survives ``top_uop_reset`` and ``top_uop_paths``. On the job
+  ``lvf_uop_cache`` the checker gave no answer within 3,600 s with merged
+  registers, nor within 1,800 s with every register kept.
+
+History of the table
+--------------------
+
+Seven rows had left the table as "line gone" while the job of their line
+stayed in the design (the line of M017 was unchanged, and the text of M033
+still occurred once in its file). They are back at the end of the table under
+their own numbers, each with its old fault on the line that now does the
+job. All seven are killed.
+
+=====  =====================================================================
+Row    Where the fault is now
+=====  =====================================================================
+M004   The sv48 term drops from the ITLB's same-page compare, which now
+       compares each walk slot (``slot_same_page``) instead of the response.
+M017   Same line as before, which M057 also mutates.
+M021   The idle arm ``chk_ptr = '0`` is gone. ``chk_ptr`` now takes
+       ``next_ptr_q`` whenever F5 holds no open prediction, which covers the
+       idle case and the block about to enter F5, and the row inverts that
+       arm. The old fault survived because nothing read the idle arm, so the
+       new row is a stronger fault than the one that was waived.
+M025   The start PC to the IFU now leaves the FTQ's registered send stage
+       (``lvf_ftq_send.sv``).
+M031   The request queue's kill is now two terms, and the row drops both, as
+       the old row dropped the one kill term.
+M033   Same statement, which now selects the clearing walk's write of whole
+       TAGE words, useful bits included.
+M050   The OR that selected the hit entry's outcome buffer for the s2 lookup
+       now selects the entry's hashed row, and the row turns the first
+       table's OR into an AND.
+=====  =====================================================================
+
+These rows stay out:
+
+* M007 (a page-fault cause inverted in ``lvf_itlb.sv``) and M052 (an end kind
+  inverted in ``lvf_ifu_check.sv``) do not build, which a rerun on the
+  current sources confirms. M031 was drawn when M007 left.
+* M019 inverted the load of the IFU's held redirect fetch, which left the
+  design with its register. An assertion now requires every redirect fetch
+  to be taken in its own cycle.
+* A counter row first numbered M059 (``sel_q <= ~(REG_NONE)`` in
+  ``lvf_regs.sv``) was run before it was committed, did not build, and was
+  dropped, and the draw was repeated. Its text was recovered by repeating
+  the seeded draw, and it still does not build. M060 to M064 of the same
+  draw were also first run before they were committed.
+
+No fault was rewritten. Three draws on parallel lines of work used M059 to
+M064 alike, and on merging, the local history's rows became M065 to M070 and
+the micro-op cache's rows M071 to M075 (so the waiver first given to M060 is
+M072's). Rows whose file was split moved to the new file by hand (M011 to
+``lvf_bpu_core.sv``, and M041, M042, M053, M054 and M075 to the micro-op
+cache's submodules), and M018 followed a realigned line.
