@@ -106,7 +106,9 @@ sixteen blocks of one micro-op cache set, so the row names that test.
   cache clear every line in the first cycle after reset, when none is valid.
   It survives ``top_uop_reset`` and ``top_uop_paths``. On the job
   ``lvf_uop_cache`` the checker gave no answer within 3,600 s with merged
-  registers, nor within 1,800 s with every register kept.
+  registers, nor within 1,800 s with every register kept. A smaller top of
+  the context, state, lookup and fill modules, tried outside the table, gave
+  no answer within 1,540 s either.
 
 History of the table
 --------------------
