@@ -10,6 +10,8 @@ table=${3:-$here/dv/mutants/mutants.tsv}
 waivers=${MUTANT_WAIVERS:-$here/dv/mutants/waivers.tsv}
 equiv=${MUTANT_EQUIV:-$here/tools/mutant_equiv.sh}
 equiv_timeout=${MUTANT_EQUIV_TIMEOUT:-1800}
+prover=${MUTANT_PROVER:-$here/dv/mutants/sby_proof.sh}
+proof_timeout=${MUTANT_PROOF_TIMEOUT:-900}
 name="mutant-$id"
 waivers_allowed=2
 
@@ -47,7 +49,7 @@ if [[ $test == waived ]]; then
 fi
 
 # Copy the tree and check that the line is still there
-rm -rf "$dir/tree" "$dir/build" "$dir/equiv"
+rm -rf "$dir/tree" "$dir/build" "$dir/equiv" "$dir/sby"
 mkdir -p "$dir/tree"
 for part in Makefile tools syn rtl dv include; do
   [[ -e $here/$part ]] && cp -r "$here/$part" "$dir/tree/"
@@ -88,6 +90,28 @@ if [[ $test == equiv:* ]]; then
     undecided) finish FAIL timeout "no proof ($job): $detail" ;;
     "") finish FAIL missing "equivalence job $job wrote no verdict (${dir#"$here"/}/run.log)" ;;
     *) finish FAIL build "equivalence job $job could not run: $detail" ;;
+  esac
+fi
+
+# Prove a job with the open formal tools: the mutated copy against the original sources
+if [[ $test == sby:* ]]; then
+  job=${test#sby:}
+  conf=dv/mutants/sby/$job.conf
+  [[ -f $here/$conf ]] || finish FAIL missing "no job file $conf for proof $job"
+  [[ -x $prover ]] || finish FAIL missing "no proof script ${prover#"$here"/}"
+  echo "mutant $id: proving $job equivalent to the original with the open formal tools"
+  timeout --kill-after=30 "$((proof_timeout + 120))" \
+    "$prover" "$here/$conf" "$here" "$dir/tree" "$dir/sby" "$proof_timeout" >>"$dir/run.log" 2>&1
+  rc=$?
+  ((rc == 124 || rc == 137)) && finish FAIL timeout "no proof ($job): time-out after $((proof_timeout + 120)) s"
+  verdict=$(head -1 "$dir/sby/verdict" 2>/dev/null)
+  IFS=$'\t' read -r outcome detail <<<"$verdict"
+  case ${outcome:-} in
+    equivalent) finish PASS equivalent "proved equivalent ($job): $detail" ;;
+    different) finish FAIL survived "not equivalent ($job): $detail" ;;
+    undecided) finish FAIL timeout "no proof ($job): $detail" ;;
+    "") finish FAIL missing "proof $job wrote no verdict (${dir#"$here"/}/run.log)" ;;
+    *) finish FAIL build "proof $job could not run: $detail" ;;
   esac
 fi
 
