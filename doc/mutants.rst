@@ -54,7 +54,8 @@ Deciding a row
 ``dv/mutants/run_mutant.sh ID DIR`` applies the row to ``DIR/tree`` and
 writes ``DIR/result``. A test name runs ``make test-NAME`` on the copy and
 kills the row when a seed fails a check. ``equiv:JOB`` passes when the
-equivalence checker proves the copy equal to the original. ``waived`` runs
+equivalence checker proves the copy equal to the original, and
+``sby:JOB`` when the open formal tools do (below). ``waived`` runs
 the waiver's test, if any, and reports ``waived (reason)`` when it survives.
 A build error, a simulator time-out or crash, a test that did not run, a
 stale line, a missing file and an undecided or failed proof never pass. The
@@ -77,6 +78,18 @@ keeps every register of the source (``MUTANT_EQUIV_KEEP_REGISTERS``),
 because the checker found no relation between the registers once synthesis
 had merged twin registers. The claim is the same as for the other jobs.
 
+A ``sby:JOB`` row is proved by SymbiYosys with the settings in
+``dv/mutants/sby/JOB.conf``, within ``MUTANT_PROOF_TIMEOUT`` (900 s), for a
+row on which the equivalence checker gave no answer. Both copies are read
+without optimization, their RAM macros are black boxes compared at their
+pins, and the original's registers feed both copies, so each step starts from
+one state. The proof claims by k-induction that outputs, macro pins and every
+register agree in every cycle for every input, reset included. A register
+that the job leaves unpaired keeps its own value in each copy and need only
+start equal, and a cover must show the two values differ, so a job cannot
+leave out the cycles in which the fault acts. eqy was tried first on the
+micro-op cache and did not finish.
+
 ``make mutants`` runs every row, ``make mutants-ci`` the units in
 ``units_in_ci.txt`` (all of them), and ``make build/mutants/M020/result``
 one row.
@@ -85,8 +98,8 @@ Results
 -------
 
 ``make mutants`` ends with a line that counts how each row was decided, and
-the CI run prints it again. On this table it gives 71 rows: 66 are killed, 4
-are proved equivalent and 1 is waived.
+the CI run prints it again. On this table it gives 71 rows: 66 are killed, 5
+are proved equivalent and none is waived.
 
 M075 makes the micro-op cache's skid register load in the cycles without a
 lookup. It survives ``top_uop_paths``, ``top_uop_collide``,
@@ -102,13 +115,14 @@ sixteen blocks of one micro-op cache set, so the row names that test.
 * M072 (``equiv:lvf_uop_cache``) casts a way index below 4 to four bits
   instead of two before the 2-bit row takes it, which changes no bit. The
   proof covers the whole micro-op cache with its RAM macros at their pins.
-* M042 is waived with the reason in ``waivers.tsv``. It makes the micro-op
-  cache clear every line in the first cycle after reset, when none is valid.
-  It survives ``top_uop_reset`` and ``top_uop_paths``. On the job
-  ``lvf_uop_cache`` the checker gave no answer within 3,600 s with merged
-  registers, nor within 1,800 s with every register kept. A smaller top of
-  the context, state, lookup and fill modules, tried outside the table, gave
-  no answer within 1,540 s either.
+* M042 (``sby:lvf_uop_cache_clear``) gives ``clear_all_q`` the reset value 1,
+  so the micro-op cache clears every line in the first cycle after reset,
+  when reset has already cleared every valid bit and the fill's write stage.
+  The proof leaves ``clear_all_q`` unpaired and needs two steps. The
+  equivalence checker gave no answer on it: within 3,600 s on the job
+  ``lvf_uop_cache``, within 1,800 s with every register kept, and within
+  1,540 s on a smaller top of the context, state, lookup and fill modules
+  tried outside the table. The row was waived until this proof.
 
 History of the table
 --------------------
@@ -157,7 +171,7 @@ These rows stay out:
 
 No fault was rewritten. Three draws on parallel lines of work used M059 to
 M064 alike, and on merging, the local history's rows became M065 to M070 and
-the micro-op cache's rows M071 to M075 (so the waiver first given to M060 is
-M072's). Rows whose file was split moved to the new file by hand (M011 to
+the micro-op cache's rows M071 to M075 (so the waiver first given to M060
+was M072's). Rows whose file was split moved to the new file by hand (M011 to
 ``lvf_bpu_core.sv``, and M041, M042, M053, M054 and M075 to the micro-op
 cache's submodules), and M018 followed a realigned line.

@@ -118,9 +118,9 @@ verdict) are proved unbounded at their full size, and
 the instruction buffer (nothing lost, copied or reordered) at its full size
 for 7 cycles from reset (`make formal`, `doc/formal.rst`). A served request
 of the request queue never owns the demand walk, proved unbounded. Of the 71
-rows of the mutant table, 66 are killed by their tests, four are proved
-equivalent and one is waived with its reason (`make mutants`, which prints
-these counts, `doc/mutants.rst`).
+rows of the mutant table, 66 are killed by their tests, five are proved
+equivalent and none is waived (`make mutants`, which prints these counts,
+`doc/mutants.rst`).
 
 ## Running
 
