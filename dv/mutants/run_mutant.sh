@@ -26,6 +26,20 @@ finish() {
   exit 0
 }
 
+# Write the result of a proof from its verdict file: outcome, a tab, detail
+finish_proof() {
+  local verdict outcome detail
+  verdict=$(head -1 "$1" 2>/dev/null)
+  IFS=$'\t' read -r outcome detail <<<"$verdict"
+  case ${outcome:-} in
+    equivalent) finish PASS equivalent "proved equivalent ($job): $detail" ;;
+    different) finish FAIL survived "not equivalent ($job): $detail" ;;
+    undecided) finish FAIL timeout "no proof ($job): $detail" ;;
+    "") finish FAIL missing "$2 wrote no verdict (${dir#"$here"/}/run.log)" ;;
+    *) finish FAIL build "$2 could not run: $detail" ;;
+  esac
+}
+
 # Read the row
 row=$(awk -F'\t' -v id="$id" 'NR > 1 && $1 == id' "$table")
 [[ -n $row ]] || finish FAIL missing "no row $id in $table"
@@ -82,15 +96,7 @@ if [[ $test == equiv:* ]]; then
   [[ -x $equiv ]] || finish FAIL missing "no equivalence script ${equiv#"$here"/}"
   echo "mutant $id: proving $job equivalent to the original"
   "$equiv" "$job" "$list" "$here" "$dir/tree" "$dir/equiv" "$equiv_timeout" >>"$dir/run.log" 2>&1
-  verdict=$(head -1 "$dir/equiv/verdict" 2>/dev/null)
-  IFS=$'\t' read -r outcome detail <<<"$verdict"
-  case ${outcome:-} in
-    equivalent) finish PASS equivalent "proved equivalent ($job): $detail" ;;
-    different) finish FAIL survived "not equivalent ($job): $detail" ;;
-    undecided) finish FAIL timeout "no proof ($job): $detail" ;;
-    "") finish FAIL missing "equivalence job $job wrote no verdict (${dir#"$here"/}/run.log)" ;;
-    *) finish FAIL build "equivalence job $job could not run: $detail" ;;
-  esac
+  finish_proof "$dir/equiv/verdict" "equivalence job $job"
 fi
 
 # Prove a job with the open formal tools: the mutated copy against the original sources
@@ -104,15 +110,7 @@ if [[ $test == sby:* ]]; then
     "$prover" "$here/$conf" "$here" "$dir/tree" "$dir/sby" "$proof_timeout" >>"$dir/run.log" 2>&1
   rc=$?
   ((rc == 124 || rc == 137)) && finish FAIL timeout "no proof ($job): time-out after $((proof_timeout + 120)) s"
-  verdict=$(head -1 "$dir/sby/verdict" 2>/dev/null)
-  IFS=$'\t' read -r outcome detail <<<"$verdict"
-  case ${outcome:-} in
-    equivalent) finish PASS equivalent "proved equivalent ($job): $detail" ;;
-    different) finish FAIL survived "not equivalent ($job): $detail" ;;
-    undecided) finish FAIL timeout "no proof ($job): $detail" ;;
-    "") finish FAIL missing "proof $job wrote no verdict (${dir#"$here"/}/run.log)" ;;
-    *) finish FAIL build "proof $job could not run: $detail" ;;
-  esac
+  finish_proof "$dir/sby/verdict" "proof $job"
 fi
 
 # A waived row with no test left to run
