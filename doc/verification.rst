@@ -43,13 +43,19 @@ Record Fields                                           Meaning
 ``X``  pc, bits, cause                                  trapping instruction
 ``F``  pc, cause, second half                           fetch fault
 ``S``  address, size, data                              store of the last ``I``
+``D``  taken                                            direction of the last ``I``, a
+                                                        branch to the next instruction
 ``B``  fence.i, sfence, address and ASID, each with a   flush after the last ``I``
        valid bit
 ``E``                                                   end of the program
 ====== ================================================ ==========================
 
-Programs use no floating-point stores or atomics, which the image does not
-follow.
+Programs use no atomics, which the image does not follow. The data of a
+floating-point store comes from QEMU's FP registers, which are logged only
+for the programs listed in ``FP_STORES`` of ``build_case.py``, and a store
+in any other program fails its build. A branch to the next instruction
+reaches it either way, so its direction is read from QEMU's registers and
+written as a ``D`` record.
 
 Reference model
 ---------------

@@ -27,6 +27,8 @@ typedef struct {
   uint8_t sfence_asid_valid;
   uint16_t sfence_asid;
   uint64_t sfence_addr;
+  uint8_t has_direction;
+  uint8_t taken;
   int context;
   int store_first;
   int store_count;
@@ -290,6 +292,11 @@ static int load_trace(const char *path) {
         item->sfence_addr = d;
         item->sfence_asid_valid = (uint8_t)e;
         item->sfence_asid = (uint16_t)f;
+        break;
+      case 'D':
+        if (sscanf(line + 1, "%llx", &a) != 1 || !item_count || a > 1) goto bad;
+        items[item_count - 1].has_direction = 1;
+        items[item_count - 1].taken = (uint8_t)a;
         break;
       case 'E':
         ended = 1;
@@ -775,10 +782,16 @@ int lvf_resolve(int handle, long long start_pc, svBit taken_valid, int taken_off
                             (((inst >> 8) & 0xF) << 1));
     imm = (imm << 19) >> 19;
     uint64_t branch_target = control_pc + (uint64_t)(int64_t)imm;
-    if (branch_target == sequential)
-      model_error("branch %llx targets the next instruction, so its direction is not in the trace",
-                  (unsigned long long)control_pc);
-    actual_taken = actual_next == branch_target;
+
+    // Both directions lead to the next instruction, so the trace states the direction
+    if (branch_target == sequential) {
+      if (!control->has_direction)
+        model_error("branch %llx targets the next instruction, and the trace gives no direction",
+                    (unsigned long long)control_pc);
+      actual_taken = control->taken;
+    } else {
+      actual_taken = actual_next == branch_target;
+    }
     if (!actual_taken && actual_next != sequential)
       model_error("branch %llx is followed by %llx in the trace", (unsigned long long)control_pc,
                   (unsigned long long)actual_next);

@@ -27,6 +27,12 @@ GENERATED = {
     "hold_chain": ("gen_hold.py", ["--seed", "1", "--offset", "44"], ["-Wl,--section-start=.cold=0x80040000"]),
 }
 
+# Programs with floating-point stores, whose data the trace takes from QEMU's FP registers
+FP_STORES = set()
+
+# Checks that read a program's trace, each given the trace and the output folder
+TRACE_CHECKS = {}
+
 
 def run(command, **kwargs):
     print("build_case: " + " ".join(os.path.basename(c) if i == 0 else c for i, c in enumerate(command)),
@@ -42,6 +48,10 @@ def main():
     os.makedirs(args.out, exist_ok=True)
     elf = os.path.join(args.out, args.case + ".elf")
     trace = os.path.join(args.out, args.case + ".trace")
+
+    # Drop the trace of an earlier build, so that a failed build leaves none
+    if os.path.exists(trace):
+        os.remove(trace)
 
     try:
         # Find or generate the source
@@ -64,10 +74,18 @@ def main():
         run([PREFIX + "gcc"] + CFLAGS + link_options + ["-o", elf, os.path.join(HERE, "crt.S"), source])
         with open(os.path.join(args.out, args.case + ".dis"), "w") as listing:
             run([PREFIX + "objdump", "-d", elf], stdout=listing)
-        run([sys.executable, os.path.join(HERE, "make_trace.py"), elf, trace])
+        trace_options = ["--fp-registers"] if args.case in FP_STORES else []
+        run([sys.executable, os.path.join(HERE, "make_trace.py"), elf, trace] + trace_options)
+
+        # Check the trace
+        if args.case in TRACE_CHECKS:
+            run([sys.executable, os.path.join(HERE, TRACE_CHECKS[args.case]), trace, args.out])
     except subprocess.CalledProcessError as error:
-        print("build_case: %s failed with exit %d" % (os.path.basename(str(error.cmd[0])), error.returncode),
+        step = error.cmd[1] if error.cmd[0] == sys.executable else error.cmd[0]
+        print("build_case: %s failed with exit %d" % (os.path.basename(str(step)), error.returncode),
               file=sys.stderr)
+        if os.path.exists(trace):
+            os.remove(trace)
         return 1
     except FileNotFoundError as error:
         print("build_case: %s" % error, file=sys.stderr)

@@ -23,6 +23,7 @@ RE_TRAP = re.compile(
     r"^riscv_cpu_do_interrupt: hart:\d+, async:(\d), cause:([0-9a-f]+), "
     r"epc:0x([0-9a-f]+), tval:0x([0-9a-f]+)")
 RE_REG = re.compile(r"x(\d+)/\S+\s+([0-9a-f]{16})")
+RE_FREG = re.compile(r"f(\d+)/\S+\s+([0-9a-f]{16})")
 RE_CSR = re.compile(r"^ (mstatus|medeleg|satp)\s+([0-9a-f]{16})$")
 
 
@@ -36,13 +37,14 @@ def sext(value, bits):
 
 
 class Record:
-    __slots__ = ("pc", "flags", "bits", "regs", "mstatus", "medeleg", "satp")
+    __slots__ = ("pc", "flags", "bits", "regs", "fregs", "mstatus", "medeleg", "satp")
 
     def __init__(self, pc, flags, bits):
         self.pc = pc
         self.flags = flags
         self.bits = bits
         self.regs = [0] * 32
+        self.fregs = None
         self.mstatus = 0
         self.medeleg = 0
         self.satp = 0
@@ -64,6 +66,13 @@ def read_events(log_path):
                 if record is not None:
                     for match in RE_REG.finditer(line):
                         record.regs[int(match.group(1))] = int(match.group(2), 16)
+                continue
+            if line.startswith(" f"):
+                if record is not None:
+                    for match in RE_FREG.finditer(line):
+                        if record.fregs is None:
+                            record.fregs = [0] * 32
+                        record.fregs[int(match.group(1))] = int(match.group(2), 16)
                 continue
             if line.startswith(" "):
                 match = RE_CSR.match(line)
@@ -102,7 +111,42 @@ def read_events(log_path):
         yield ("exec", record)
 
 
-def store_of(bits, regs):
+def branch_to_next(bits, regs):
+    """Return the direction of a branch whose target is the next instruction, else None."""
+    if bits & 3 == 3:
+        if bits & 0x7F != 0x63:
+            return None
+        offset = sext(((bits >> 31) << 12) | (((bits >> 7) & 1) << 11) | (((bits >> 25) & 0x3F) << 5) |
+                      (((bits >> 8) & 0xF) << 1), 13)
+        if offset != 4:
+            return None
+        first, second = regs[(bits >> 15) & 0x1F], regs[(bits >> 20) & 0x1F]
+        funct3 = (bits >> 12) & 7
+        if funct3 in (4, 5):
+            first, second = sext(first, 64), sext(second, 64)
+        outcomes = {0: first == second, 1: first != second, 4: first < second, 5: first >= second,
+                    6: first < second, 7: first >= second}
+        if funct3 not in outcomes:
+            raise TraceError("unknown branch 0x%08x" % bits)
+        return int(outcomes[funct3])
+    funct3 = (bits >> 13) & 7
+    if bits & 3 != 1 or funct3 < 6:
+        return None
+    offset = sext((((bits >> 12) & 1) << 8) | (((bits >> 10) & 3) << 3) | (((bits >> 5) & 3) << 6) |
+                  (((bits >> 3) & 3) << 1) | (((bits >> 2) & 1) << 5), 9)
+    if offset != 2:
+        return None
+    value = regs[8 + ((bits >> 7) & 7)]
+    return int(value == 0 if funct3 == 6 else value != 0)
+
+
+def fp_source(fregs, index, bits):
+    if fregs is None:
+        raise TraceError("floating-point store 0x%x, whose data needs --fp-registers" % bits)
+    return fregs[index]
+
+
+def store_of(bits, regs, fregs):
     """Return (addr, size, data) when the instruction stores, else None."""
     if bits & 3 == 3:
         opcode = bits & 0x7F
@@ -116,29 +160,40 @@ def store_of(bits, regs):
             size = 1 << funct3
             return ((regs[rs1] + imm) & MASK64, size, regs[rs2] & ((1 << (8 * size)) - 1))
         if opcode == 0x27:
-            raise TraceError("floating-point store 0x%08x is not traced" % bits)
+            funct3 = (bits >> 12) & 7
+            if funct3 not in (1, 2, 3):
+                raise TraceError("unknown floating-point store 0x%08x" % bits)
+            imm = sext(((bits >> 25) << 5) | ((bits >> 7) & 0x1F), 12)
+            rs1 = (bits >> 15) & 0x1F
+            size = 1 << funct3
+            data = fp_source(fregs, (bits >> 20) & 0x1F, bits) & ((1 << (8 * size)) - 1)
+            return ((regs[rs1] + imm) & MASK64, size, data)
         if opcode == 0x2F:
             raise TraceError("atomic 0x%08x is not traced" % bits)
         return None
     quadrant = bits & 3
     funct3 = (bits >> 13) & 7
-    if quadrant == 0 and funct3 in (6, 7):
+    if quadrant == 0 and funct3 in (5, 6, 7):
         rs1 = 8 + ((bits >> 7) & 7)
         rs2 = 8 + ((bits >> 2) & 7)
+        if funct3 == 5:
+            offset = (((bits >> 10) & 7) << 3) | (((bits >> 5) & 3) << 6)
+            return ((regs[rs1] + offset) & MASK64, 8, fp_source(fregs, rs2, bits))
         if funct3 == 6:
             offset = (((bits >> 10) & 7) << 3) | (((bits >> 6) & 1) << 2) | (((bits >> 5) & 1) << 6)
             return ((regs[rs1] + offset) & MASK64, 4, regs[rs2] & 0xFFFFFFFF)
         offset = (((bits >> 10) & 7) << 3) | (((bits >> 5) & 3) << 6)
         return ((regs[rs1] + offset) & MASK64, 8, regs[rs2])
-    if quadrant == 2 and funct3 in (6, 7):
+    if quadrant == 2 and funct3 in (5, 6, 7):
         rs2 = (bits >> 2) & 0x1F
+        if funct3 == 5:
+            offset = (((bits >> 10) & 7) << 3) | (((bits >> 7) & 7) << 6)
+            return ((regs[2] + offset) & MASK64, 8, fp_source(fregs, rs2, bits))
         if funct3 == 6:
             offset = (((bits >> 9) & 0xF) << 2) | (((bits >> 7) & 3) << 6)
             return ((regs[2] + offset) & MASK64, 4, regs[rs2] & 0xFFFFFFFF)
         offset = (((bits >> 10) & 7) << 3) | (((bits >> 7) & 7) << 6)
         return ((regs[2] + offset) & MASK64, 8, regs[rs2])
-    if funct3 == 5 and quadrant in (0, 2):
-        raise TraceError("floating-point store 0x%04x is not traced" % bits)
     return None
 
 
@@ -209,10 +264,13 @@ def convert(log_path, entry, out, max_instructions):
         bits = record.bits
         emit_context()
         out.write("I %x %x\n" % (record.pc, bits))
+        direction = branch_to_next(bits, record.regs)
+        if direction is not None:
+            out.write("D %x\n" % direction)
         retired += 1
         if retired > max_instructions:
             raise TraceError("no finish after %d instructions" % max_instructions)
-        store = store_of(bits, record.regs)
+        store = store_of(bits, record.regs, record.fregs)
         if store:
             out.write("S %x %x %x\n" % store)
             if store[0] == FINISHER:
@@ -282,7 +340,7 @@ def convert(log_path, entry, out, max_instructions):
             context.priv = 3
     # QEMU can stop right after the finisher store, which then has no successor
     if not finished and pending is not None:
-        store = store_of(pending.bits, pending.regs)
+        store = store_of(pending.bits, pending.regs, pending.fregs)
         if store and store[0] == FINISHER:
             retire(pending)
     if not finished:
@@ -311,11 +369,11 @@ def elf_entry(elf_path):
     return int.from_bytes(header[24:32], "little")
 
 
-def run_qemu(elf_path, fifo_path, qemu):
+def run_qemu(elf_path, fifo_path, qemu, fp_registers):
     command = [
         qemu, "-M", "virt", "-m", "128M", "-nographic", "-bios", "none",
         "-kernel", elf_path, "-accel", "tcg,one-insn-per-tb=on",
-        "-d", "in_asm,exec,nochain,cpu,int", "-D", fifo_path,
+        "-d", "in_asm,exec,nochain,cpu,%sint" % ("fpu," if fp_registers else ""), "-D", fifo_path,
     ]
     return subprocess.Popen(command, stdin=subprocess.DEVNULL, stdout=subprocess.DEVNULL)
 
@@ -327,6 +385,8 @@ def main():
     parser.add_argument("--qemu", default="qemu-system-riscv64")
     parser.add_argument("--timeout", type=int, default=300)
     parser.add_argument("--max-instructions", type=int, default=2000000)
+    parser.add_argument("--fp-registers", action="store_true",
+                        help="log the FP registers too, which floating-point stores need")
     args = parser.parse_args()
 
     # Stream the log through a pipe, so that a runaway program costs no disk
@@ -337,7 +397,7 @@ def main():
     process = None
     try:
         print("make_trace: running %s in QEMU" % os.path.basename(args.elf), flush=True)
-        process = run_qemu(args.elf, fifo_path, args.qemu)
+        process = run_qemu(args.elf, fifo_path, args.qemu, args.fp_registers)
         signal.signal(signal.SIGALRM, lambda *_: process.kill())
         signal.alarm(args.timeout)
         with open(args.trace + ".tmp", "w") as out:
