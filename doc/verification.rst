@@ -57,6 +57,23 @@ in any other program fails its build. A branch to the next instruction
 reaches it either way, so its direction is read from QEMU's registers and
 written as a ``D`` record.
 
+``rvc_forms`` (``gen_rvc_forms.py``) executes every legal compressed
+encoding of the model's expander except the control forms, with the HINTs
+and the FP loads and stores. Reserved encodings are left out, because each
+traps as an illegal instruction. ``c.j`` jumps forward by each power of two
+from 2 to 1,024 and back by each from 2 to 2,048. ``c.beqz`` and ``c.bnez``
+branch forward by each from 2 to 128 and back by each from 2 to 256 through
+every ``rs1'`` register, taken and not taken. ``c.jr`` and ``c.jalr`` jump
+through x1 to x31, and one ``c.ebreak`` traps to a handler that returns past
+it. The code is split into chunks of at most 384 encodings, and each chunk
+runs twice, so that the micro-op cache can serve the second pass. The first
+pass is entered by a jump, which starts its blocks at the same PCs as those
+of the second. Every load and store has its base register set from ``la`` or
+from a copy just before it, and the stores go to a data block that is never
+fetched. After the trace is written, ``check_rvc_forms.py`` counts the
+encodings and control cases it executes and fails the build, and with it
+both tests, when one is missing.
+
 Reference model
 ---------------
 
@@ -208,6 +225,11 @@ Tests                                                     Reach
                                                           register values, strobes, PSLVERR
 ``top_loops``, ``top_rvc_dense``                          mispredicts under stalls, ops spilled across
                                                           blocks (R3)
+``top_rvc_forms``, ``_cache_path``                        every legal compressed encoding but the
+                                                          control forms, which take single-bit
+                                                          offsets, second passes from the micro-op
+                                                          cache (at least 3,000 hits), then with the
+                                                          cache off
 ``top_calls``, ``_far_calls``, ``_indirect``              recursion past 32, jump tables, fused far and
                                                           tail calls (R5)
 ``top_random_1/2/3``, ``_far``, ``_*_cache_path``         random code under stalls, replays and errors,

@@ -47,6 +47,15 @@ $(call lvf_top_test,top_calls,calls,1,+resolve_max=30 +commit_width=4)
 $(call lvf_top_test,top_far_calls,far_calls,1,)
 $(call lvf_top_test,top_indirect,indirect,1,+stall_pct=10)
 
+# Every legal compressed encoding, each chunk of the program twice so that its
+# second pass comes from the micro-op cache, and again on the cache path. The
+# build of the program fails when the trace misses an encoding. A pass of the
+# chunks without control forms spans 2,749 blocks (the generator prints the
+# count), so 3,000 hits need most second passes served by the micro-op cache.
+$(call lvf_top_test,top_rvc_forms,rvc_forms,1,+uop_hits_min=3000 +stall_pct=10 +resolve_max=16 $(LVF_UOP_ARGS))
+$(call lvf_top_test,top_rvc_forms_cache_path,rvc_forms,2,+ctrl=3FE +stall_pct=10 +resolve_max=16)
+$(TOP_CASES)/rvc_forms.trace: dv/model/lvf_rvc.c dv/model/lvf_rvc_dump.c
+
 # Random programs under backpressure, replays, L2 errors and CTRL changes
 $(call lvf_top_test,top_random_1,random_1,1 2,+stall_pct=25 +commit_stall_pct=25 +replay_permille=10 +axi_arready_pct=50 +axi_latency_max=60 $(TOP_RANDOM_INIT))
 $(call lvf_top_test,top_random_2,random_2,3,+replay_permille=20 +axi_error_permille=30 +ctrl_toggle_permille=4)

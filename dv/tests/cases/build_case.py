@@ -25,13 +25,16 @@ GENERATED = {
     "pf_cold": ("gen_cold.py", ["--seed", "1"], ["-Wl,--section-start=.cold=0x80040000"]),
     "pair_loop": ("gen_pair_loop.py", ["--seed", "1", "--passes", "800"], []),
     "hold_chain": ("gen_hold.py", ["--seed", "1", "--offset", "44"], ["-Wl,--section-start=.cold=0x80040000"]),
+    "rvc_forms": ("gen_rvc_forms.py", ["--seed", "1"], []),
 }
 
 # Programs with floating-point stores, whose data the trace takes from QEMU's FP registers
-FP_STORES = set()
+FP_STORES = {"rvc_forms"}
 
 # Checks that read a program's trace, each given the trace and the output folder
-TRACE_CHECKS = {}
+TRACE_CHECKS = {
+    "rvc_forms": "check_rvc_forms.py",
+}
 
 
 def run(command, **kwargs):
