@@ -288,6 +288,8 @@ def main():
         for key in covers:
             if key not in labels:
                 problems.append(f"cover point {key[1]} in the data has no label in {key[0]}")
+        hit = sum(1 for key in labels if covers.get(key, 0) > 0)
+        say(f"Cover points hit: {hit} of {len(labels)}")
 
         # Runs and exclusions the figures stand on
         say()
