@@ -284,9 +284,12 @@ Verilator. The C reference of ``plru`` lacks an ``extern "C"`` guard, and
 the FIFO harness writes twice in the time step a reset ends. Runs that fail
 only under Verilator are in ``dv/coverage/known_issues.txt``.
 
-The 40 cover points in ``dv/coverage`` include every redirect source and
-pair, override kind, fused pair on each path and parity error. In 305 runs
-all 40 were hit and every run passed (pre-landing run of this commit).
+The 78 cover points in ``dv/coverage`` include every redirect source and
+pair, override kind, fused pair on each path and parity error, and every
+compressed form delivered at the ports (Compressed forms). In the last full
+run, 305 runs that all passed, the 40 points that precede the compressed
+forms were all hit. The 38 compressed-form points have not been through a
+full run yet.
 
 ========================== =================== ===================
 Unit                       Lines               Branches
@@ -308,6 +311,43 @@ Block                      4,254/4,268, 99.7%  1,427/1,447, 98.6%
 stage's two false-hit arms, the saturation of ``PARITY_ERRORS``, a carry
 of the micro-op unpack's target add and the FTQ send's forwarding of a
 target written in the same cycle.
+
+Compressed forms
+~~~~~~~~~~~~~~~~
+
+Line and branch coverage of the expander cannot show which compressed
+instructions a test delivers, because an arm of its decode is reached by
+any parcel that looks like that form. ``lvf_cover_top`` therefore counts
+forms at the ports of ``lvf_top``. An op counts when its lane transfers
+(``dlv_valid`` of the lane and ``dlv_ready``) with ``dlv_rvc`` set and
+``dlv_exc_valid`` clear, and bits 15:0 of ``dlv_raw`` decode to the form.
+The decode is the cover module's own, written from The RISC-V Instruction
+Set Manual, Volume I ("C" Extension for Compressed Instructions), and
+shares nothing with the expander or the model. A reserved encoding counts for no form, and a HINT
+counts for the form it is encoded in (``c.li x0`` as ``c.li``). Ops on a
+wrong path count as well, because the model checks the expansion of every
+delivered op. RV64 has no ``c.jal`` and no single-precision compressed
+loads and stores, so 36 forms are counted.
+
+=================== ==========================================================
+Quadrant (bits 1:0) Cover points
+=================== ==========================================================
+0                   ``rvc_addi4spn``, ``rvc_fld``, ``rvc_lw``, ``rvc_ld``,
+                    ``rvc_fsd``, ``rvc_sw``, ``rvc_sd``
+1                   ``rvc_addi`` (``c.nop`` included), ``rvc_addiw``,
+                    ``rvc_li``, ``rvc_addi16sp``, ``rvc_lui``, ``rvc_srli``,
+                    ``rvc_srai``, ``rvc_andi``, ``rvc_sub``, ``rvc_xor``,
+                    ``rvc_or``, ``rvc_and``, ``rvc_subw``, ``rvc_addw``,
+                    ``rvc_j``, ``rvc_beqz``, ``rvc_bnez``
+2                   ``rvc_slli``, ``rvc_fldsp``, ``rvc_lwsp``, ``rvc_ldsp``,
+                    ``rvc_jr``, ``rvc_mv``, ``rvc_ebreak``, ``rvc_jalr``,
+                    ``rvc_add``, ``rvc_fsdsp``, ``rvc_swsp``, ``rvc_sdsp``
+=================== ==========================================================
+
+Two more points count a transferred fused pair (``dlv_fusion`` non-zero)
+whose first instruction is compressed (``rvc_fused_first``, ``dlv_rvc``) or
+whose second is (``rvc_fused_second``, ``dlv_rvc2``). The second instruction
+of a pair does not count towards the forms.
 
 
 Limits
