@@ -99,9 +99,11 @@ module lvf_cover_top (
     logic [4:0] rd;
     logic [4:0] rs2;
     logic [5:0] imm;
-    rd  = parcel[11:7];
+    logic [2:0] arith;
+    rd = parcel[11:7];
     rs2 = parcel[6:2];
     imm = {parcel[12], parcel[6:2]};
+    arith = {parcel[12], parcel[6:5]};
     case (parcel[1:0])
       2'b00:
       case (parcel[15:13])
@@ -129,7 +131,7 @@ module lvf_cover_top (
           2'b01: return RVC_SRAI;
           2'b10: return RVC_ANDI;
           default:
-          case ({parcel[12], parcel[6:5]})
+          case (arith)
             3'b000:  return RVC_SUB;
             3'b001:  return RVC_XOR;
             3'b010:  return RVC_OR;
@@ -145,17 +147,17 @@ module lvf_cover_top (
       endcase
       2'b10:
       case (parcel[15:13])
-        3'b000: return RVC_SLLI;
-        3'b001: return RVC_FLDSP;
-        3'b010: return rd != '0 ? RVC_LWSP : RVC_NONE;
-        3'b011: return rd != '0 ? RVC_LDSP : RVC_NONE;
+        3'b000:  return RVC_SLLI;
+        3'b001:  return RVC_FLDSP;
+        3'b010:  return rd != '0 ? RVC_LWSP : RVC_NONE;
+        3'b011:  return rd != '0 ? RVC_LDSP : RVC_NONE;
         3'b100: begin
           if (rs2 != '0) return parcel[12] ? RVC_ADD : RVC_MV;
           if (!parcel[12]) return rd != '0 ? RVC_JR : RVC_NONE;
           return rd == '0 ? RVC_EBREAK : RVC_JALR;
         end
-        3'b101: return RVC_FSDSP;
-        3'b110: return RVC_SWSP;
+        3'b101:  return RVC_FSDSP;
+        3'b110:  return RVC_SWSP;
         default: return RVC_SDSP;
       endcase
       default: return RVC_NONE;
@@ -163,10 +165,10 @@ module lvf_cover_top (
   endfunction
 
   // Forms and fused halves among the ops taken this cycle
-  logic [RVC_FORMS-1:1] taken_forms;
-  logic                 fused_first_rvc;
-  logic                 fused_second_rvc;
-  rvc_form_t            form;
+  logic      [RVC_FORMS-1:1] taken_forms;
+  logic                      fused_first_rvc;
+  logic                      fused_second_rvc;
+  rvc_form_t                 form;
 
   always_comb begin
     taken_forms = '0;
