@@ -351,11 +351,11 @@ forms at the ports of ``lvf_top``. An op counts when its lane transfers
 ``dlv_exc_valid`` clear, and bits 15:0 of ``dlv_raw`` decode to the form.
 The decode is the cover module's own, written from The RISC-V Instruction
 Set Manual, Volume I ("C" Extension for Compressed Instructions), and
-shares nothing with the expander or the model. A reserved encoding counts for no form, and a HINT
-counts for the form it is encoded in (``c.li x0`` as ``c.li``). Ops on a
-wrong path count as well, because the model checks the expansion of every
-delivered op. RV64 has no ``c.jal`` and no single-precision compressed
-loads and stores, so 36 forms are counted.
+shares nothing with the expander or the model. A reserved encoding counts
+for no form, and a HINT counts for the form it is encoded in (``c.li x0``
+as ``c.li``). Ops on a wrong path count as well, because the model checks
+the expansion of every delivered op. RV64 has no ``c.jal`` and no
+single-precision compressed loads and stores, so 36 forms are counted.
 
 =================== ==========================================================
 Quadrant (bits 1:0) Cover points
@@ -376,6 +376,15 @@ Two more points count a transferred fused pair (``dlv_fusion`` non-zero)
 whose first instruction is compressed (``rvc_fused_first``, ``dlv_rvc``) or
 whose second is (``rvc_fused_second``, ``dlv_rvc2``). The second instruction
 of a pair does not count towards the forms.
+
+The coverage runs of ``top_rvc_forms`` (seed 1) and
+``top_rvc_forms_cache_path`` (seed 2) each hit all 38 points on their own.
+The coverage runs of ``top_rvc_dense``, ``top_random_1``, ``_2`` and ``_3``,
+``top_calls`` and ``top_traps``, one seed each, deliver none of
+``c.addi4spn``, ``c.fld``, ``c.fsd``, ``c.sw``, ``c.sd``, ``c.subw``,
+``c.fldsp``, ``c.lwsp``, ``c.fsdsp`` and ``c.swsp``. You can repeat either
+check by making the runs' result files under ``build/coverage/runs`` and
+passing them to ``dv/coverage/coverage_report.py``.
 
 
 Limits
