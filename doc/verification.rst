@@ -80,11 +80,15 @@ Reference model
 The model (``dv/model``, over DPI) has its own memory image, RVC expander,
 fusion detector, Sv39, Sv48 and PMP. Every op must have a consistent RVC
 flag, encoding, expansion and fusion, and a pair that the fusion rules join
-is fused while ``CTRL.FUSION`` stays set. The first op after reset or a
-redirect is at the full 64-bit target. Correct-path ops follow the trace and
-the final prediction, with the trace's exceptions or an injected error. FTQ
-pointers and offsets move in order, never repeat while live and stay within
-64 entries of the oldest uncommitted op. ``start_pc + 2 * offset``,
+is fused while ``CTRL.FUSION`` stays set. An op without an exception whose
+``dlv_raw`` is a compressed encoding that the model's expander calls reserved
+must carry that encoding's 16 bits, zero-extended, in ``dlv_inst``, on every
+path. The model prints how many such ops it checked and how many of them were
+on the correct path. The first op after reset or a redirect is at the full
+64-bit target. Correct-path ops follow the trace and the final prediction,
+with the trace's exceptions or an injected error. FTQ pointers and offsets
+move in order, never repeat while live and stay within 64 entries of the
+oldest uncommitted op. ``start_pc + 2 * offset``,
 sign-extended from 50 bits, equals the PC, a PC beyond 50 bits is a fault at
 offset 0, and no op follows a fault in its entry. Committed ops equal the
 trace. A committed return that the return stack still holds was predicted to

@@ -131,6 +131,7 @@ static int store_lines_full;
 static struct {
   uint64_t correct_ops, wrong_ops, victims, committed_ops, mispredicts, redirects;
   uint64_t branches, branch_mispredicts, transients, duplicates;
+  uint64_t reserved_ops, reserved_correct_ops;
 } stats;
 
 // Resolutions after warm-up by kind, and of each control-flow op by PC
@@ -188,6 +189,8 @@ static uint32_t expanded(uint32_t raw) {
   if ((raw & 3) != 3 && !rvc_expand(raw & 0xFFFF, &inst)) return 0;
   return inst;
 }
+
+static int is_reserved(uint32_t raw) { return (raw & 3) != 3 && !expanded(raw); }
 
 static int is_control(uint32_t inst) {
   uint32_t opcode = inst & 0x7F;
@@ -500,6 +503,14 @@ static void check_fields(const op_t *op) {
   if (inst && inst != op->inst)
     model_error("op %llx raw %08x: expanded %08x, expected %08x", (unsigned long long)op->pc, op->raw, op->inst,
                 inst);
+
+  // Check a reserved encoding against its own 16 bits
+  if (is_reserved(op->raw)) {
+    stats.reserved_ops++;
+    if (op->inst != (op->raw & 0xFFFF))
+      model_error("op %llx raw %08x: reserved compressed encoding delivered as %08x, expected %08x",
+                  (unsigned long long)op->pc, op->raw, op->inst, op->raw & 0xFFFF);
+  }
   if (op->fusion == 0) {
     if (op->inst2 || op->raw2 || op->rvc2)
       model_error("op %llx is not fused but carries a second instruction %08x", (unsigned long long)op->pc,
@@ -687,6 +698,7 @@ int lvf_deliver(long long pc, int inst, int raw, svBit rvc, int fusion, int inst
       else
         control_bits = next->bits;
     }
+    if (is_reserved(op->raw)) stats.reserved_correct_ops++;
     if (is_control(expanded(control_bits))) {
       op->flags |= OP_CONTROL;
       if ((expanded(control_bits) & 0x7F) == 0x63) op->flags |= OP_BRANCH;
@@ -1008,6 +1020,8 @@ void lvf_report(void) {
             (unsigned long long)kind_stats[KIND_RETURN].count, (unsigned long long)kind_stats[KIND_RETURN].mispredicts,
             (unsigned long long)kind_stats[KIND_INDIRECT].count,
             (unsigned long long)kind_stats[KIND_INDIRECT].mispredicts);
+  fprintf(stdout, "model: %llu reserved compressed encodings delivered, %llu of them on the correct path\n",
+          (unsigned long long)stats.reserved_ops, (unsigned long long)stats.reserved_correct_ops);
   call_stack_report();
   if (ras_check)
     fprintf(stdout,
