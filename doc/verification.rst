@@ -59,8 +59,7 @@ written as a ``D`` record.
 
 ``rvc_forms`` (``gen_rvc_forms.py``) executes every legal compressed
 encoding of the model's expander except the control forms, with the HINTs
-and the FP loads and stores. Reserved encodings are left out, because each
-traps as an illegal instruction. ``c.j`` jumps forward by each power of two
+and the FP loads and stores. ``c.j`` jumps forward by each power of two
 from 2 to 1,024 and back by each from 2 to 2,048. ``c.beqz`` and ``c.bnez``
 branch forward by each from 2 to 128 and back by each from 2 to 256 through
 every ``rs1'`` register, taken and not taken. ``c.jr`` and ``c.jalr`` jump
@@ -70,9 +69,31 @@ runs twice, so that the micro-op cache can serve the second pass. The first
 pass is entered by a jump, which starts its blocks at the same PCs as those
 of the second. Every load and store has its base register set from ``la`` or
 from a copy just before it, and the stores go to a data block that is never
-fetched. After the trace is written, ``check_rvc_forms.py`` counts the
-encodings and control cases it executes and fails the build, and with it
-both tests, when one is missing.
+fetched.
+
+The program then executes reserved encodings, each of which traps as an
+illegal instruction (``mcause`` 2). The generator groups the encodings that
+the model's expander calls reserved by quadrant and funct3, which gives eight
+classes: ``c.addi4spn`` with a zero immediate, quadrant 0 funct3 100,
+``c.addiw`` with ``rd`` 0, ``c.lui`` and ``c.addi16sp`` with a zero
+immediate, the reserved ``c.subw`` and ``c.addw`` row, ``c.lwsp`` and
+``c.ldsp`` with ``rd`` 0, and ``c.jr`` with ``rs1`` 0. The bits that vary
+within a class are its fields. The walk takes them all clear, each set alone
+and all set, which makes 59 encodings (the generator prints the count). Part
+of quadrant 0 funct3 100 and of the reserved row are Zcb instructions, which
+QEMU's default CPU does not implement, so they trap there as well. The
+handler checks ``mepc`` against a table of the trap sites and returns past
+the 2-byte parcel. The reserved chunk also runs twice, because a reserved
+encoding raises no fetch exception and its block is filled like any other
+(Fetch unit and instruction buffer, Fill). Note that ``UOP_HITS`` is counted
+over the whole run, so no test shows which reserved ops of the second pass
+came from the micro-op cache.
+
+After the trace is written, ``check_rvc_forms.py`` counts the encodings,
+control cases and illegal-instruction traps it executes. It fails the build,
+and with it both tests, when an encoding or case is missing, when a reserved
+encoding of the walk traps fewer than twice, or when any reserved encoding
+retires, traps with another cause or lies outside the walk.
 
 Reference model
 ---------------
@@ -231,7 +252,8 @@ Tests                                                     Reach
                                                           blocks (R3)
 ``top_rvc_forms``, ``_cache_path``                        every legal compressed encoding but the
                                                           control forms, which take single-bit
-                                                          offsets, second passes from the micro-op
+                                                          offsets, a walk of the reserved ones, each
+                                                          trapping, second passes from the micro-op
                                                           cache (at least 3,000 hits), then with the
                                                           cache off
 ``top_calls``, ``_far_calls``, ``_indirect``              recursion past 32, jump tables, fused far and

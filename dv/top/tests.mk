@@ -47,9 +47,10 @@ $(call lvf_top_test,top_calls,calls,1,+resolve_max=30 +commit_width=4)
 $(call lvf_top_test,top_far_calls,far_calls,1,)
 $(call lvf_top_test,top_indirect,indirect,1,+stall_pct=10)
 
-# Every legal compressed encoding, each chunk of the program twice so that its
-# second pass comes from the micro-op cache, and again on the cache path. The
-# build of the program fails when the trace misses an encoding. A pass of the
+# Every legal compressed encoding and a walk of the reserved ones, each chunk of
+# the program twice so that its second pass comes from the micro-op cache, and
+# again on the cache path. The build of the program fails when the trace misses
+# an encoding or a reserved one does not trap as illegal. A pass of the
 # chunks without control forms spans 2,749 blocks (the generator prints the
 # count), so 3,000 hits need most second passes served by the micro-op cache.
 $(call lvf_top_test,top_rvc_forms,rvc_forms,1,+uop_hits_min=3000 +stall_pct=10 +resolve_max=16 $(LVF_UOP_ARGS))

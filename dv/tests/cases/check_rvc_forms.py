@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Check that a trace executes every legal compressed encoding"""
+"""Check that a trace executes every legal compressed encoding and traps on the reserved walk"""
 
 import argparse
 import os
@@ -15,6 +15,9 @@ SHORT = range(8, 16)
 JUMP_OFFSETS = [1 << bit for bit in range(1, 11)] + [-(1 << bit) for bit in range(1, 12)]
 BRANCH_OFFSETS = [1 << bit for bit in range(1, 8)] + [-(1 << bit) for bit in range(1, 9)]
 LINK_REGISTERS = range(1, 32)
+
+ILLEGAL_INSTRUCTION = 2
+PASSES = 2
 
 
 class CheckError(Exception):
@@ -44,12 +47,38 @@ def model_expansions(work):
     return expansions
 
 
+def reserved_walk(expansions):
+    """Reserved encodings to execute, by (quadrant, funct3).
+
+    The bits that vary over the reserved encodings of a quadrant and funct3
+    are the fields of that class. The walk takes them all clear, each set
+    alone and all set.
+    """
+    groups = {}
+    for value in sorted(expansions):
+        if expansions[value] is None:
+            groups.setdefault((value & 3, value >> 13), []).append(value)
+    walk = {}
+    for key, values in sorted(groups.items()):
+        fields = 0
+        for value in values:
+            fields |= value ^ values[0]
+        base = values[0] & ~fields
+        chosen = {base, base | fields} | {base | 1 << bit for bit in range(16) if fields >> bit & 1}
+        legal = sorted(value for value in chosen if expansions[value] is not None)
+        if legal:
+            raise CheckError("quadrant %d funct3 %d: the reserved walk reaches the legal encoding %04x" %
+                             (key[0], key[1], legal[0]))
+        walk[key] = sorted(chosen)
+    return walk
+
+
 def is_control(inst):
     return inst & 0x7F in (0x6F, 0x63, 0x67) or inst == EBREAK
 
 
 def read_trace(path):
-    """Executed instructions as [pc, bits, trapped, direction], in order."""
+    """Executed instructions as [pc, bits, trapped, direction, cause], in order."""
     executed = []
     ended = False
     with open(path) as trace:
@@ -58,9 +87,10 @@ def read_trace(path):
             if not words or len(words[0]) != 1 or words[0] not in "CIXFSBDE":
                 raise CheckError("%s line %d is not understood: %s" % (path, number, line.strip()))
             if words[0] in "IX":
-                executed.append([int(words[1], 16), int(words[2], 16), words[0] == "X", None])
+                cause = int(words[3], 16) if words[0] == "X" else None
+                executed.append([int(words[1], 16), int(words[2], 16), words[0] == "X", None, cause])
             elif words[0] == "F":
-                executed.append([int(words[1], 16), None, True, None])
+                executed.append([int(words[1], 16), None, True, None, int(words[2], 16)])
             elif words[0] == "D":
                 if not executed:
                     raise CheckError("%s line %d gives a direction before any instruction" % (path, number))
@@ -75,7 +105,7 @@ def read_trace(path):
 def control_reach(executed, expansions):
     """The control cases that the trace reaches."""
     reached = set()
-    for index, (pc, bits, trapped, direction) in enumerate(executed):
+    for index, (pc, bits, trapped, direction, _) in enumerate(executed):
         if bits is None or bits & 3 == 3 or expansions.get(bits) is None:
             continue
         inst = expansions[bits]
@@ -146,14 +176,34 @@ def main():
 
         # Count the legal encodings other than control forms
         missing_plain = sorted(plain - compressed)
-        reserved = sorted(compressed - legal)
         print("check_rvc_forms: %d compressed instructions executed, %d distinct encodings" %
               (sum(1 for entry in executed if entry[1] in compressed), len(compressed)))
         print("check_rvc_forms: %d of %d legal non-control encodings executed, %d missing" %
               (len(plain) - len(missing_plain), len(plain), len(missing_plain)))
         report_missing("encoding", missing_plain, lambda value: "%04x" % value)
-        for value in reserved[:20]:
-            print("check_rvc_forms: reserved encoding %04x executed" % value)
+
+        # Count the illegal-instruction traps of the reserved walk
+        walk = reserved_walk(expansions)
+        chosen = {value for values in walk.values() for value in values}
+        traps = {}
+        wrong = []
+        for _, bits, trapped, _, cause in executed:
+            if bits is None or bits & 3 == 3 or bits in legal:
+                continue
+            if not trapped:
+                wrong.append((bits, "retired without a trap"))
+            elif cause != ILLEGAL_INSTRUCTION:
+                wrong.append((bits, "trapped with cause %d" % cause))
+            elif bits not in chosen:
+                wrong.append((bits, "trapped outside the walk"))
+            else:
+                traps[bits] = traps.get(bits, 0) + 1
+        short = sorted(value for value in chosen if traps.get(value, 0) < PASSES)
+        print("check_rvc_forms: %d of %d reserved encodings in %d classes trapped as illegal at least %d times, "
+              "%d traps in all" % (len(chosen) - len(short), len(chosen), len(walk), PASSES, sum(traps.values())))
+        report_missing("reserved trap", short, lambda value: "%04x (%d traps)" % (value, traps.get(value, 0)))
+        for bits, outcome in wrong[:20]:
+            print("check_rvc_forms: reserved encoding %04x %s" % (bits, outcome))
 
         # Match the control cases
         cases = control_cases()
@@ -166,7 +216,7 @@ def main():
         print("check_rvc_forms: error: %s" % error, file=sys.stderr)
         return 1
 
-    failed = bool(missing_plain or reserved or missing_control)
+    failed = bool(missing_plain or short or wrong or missing_control)
     print("check_rvc_forms: %s" % ("FAIL" if failed else "PASS"))
     return 1 if failed else 0
 

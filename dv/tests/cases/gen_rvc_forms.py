@@ -1,12 +1,19 @@
 #!/usr/bin/env python3
-"""Write a program that executes every legal compressed encoding"""
+"""Write a program that executes every legal compressed encoding and traps on reserved ones"""
 
 import argparse
+import os
 import random
+
+from check_rvc_forms import model_expansions, reserved_walk
 
 DATA = "rvc_data"
 DATA_COPY = 6
 SHORT = range(8, 16)
+
+# Next trap site of a reserved chunk. It holds between the traps, because no
+# reserved encoding writes a register.
+SITES = "s2"
 
 # Offset bits of c.j and of the branches. Each bit but the sign bit is set
 # alone forward, and each power of two up to the sign bit is taken back.
@@ -87,6 +94,7 @@ class Program:
         self.chunks = 0
         self.labels = 0
         self.plain_blocks = 0
+        self.tables = []
 
     def emit(self, text):
         self.lines.append("  " + text)
@@ -144,6 +152,21 @@ def plain_chunk(program, encodings):
 
     # Count the 32-byte blocks of a pass
     program.plain_blocks += (size + 31) // 32
+
+
+def reserved_chunk(program, encodings):
+    # List each trap site in order for the handler, and check that every one trapped
+    table = program.fresh("sites")
+    program.emit("la %s, %s" % (SITES, table))
+    sites = []
+    for value in encodings:
+        site = program.fresh("reserved")
+        program.label(site)
+        program.emit(".hword 0x%04x" % value)
+        sites.append(site)
+    program.emit("la t0, %s_end" % table)
+    program.emit("bne %s, t0, fail" % SITES)
+    program.tables += ["", "%s:" % table] + ["  .dword %s" % site for site in sites] + ["%s_end:" % table]
 
 
 def taken_forward(program, value, distance):
@@ -208,6 +231,10 @@ def main():
     args = parser.parse_args()
     rng = random.Random(args.seed)
 
+    # Take the reserved walk from the model's expander
+    walk = reserved_walk(model_expansions(os.path.dirname(os.path.abspath(args.out))))
+    reserved = [value for key in sorted(walk) for value in walk[key]]
+
     # Sort the legal encodings: loads and stores by base register, then the rest
     by_base = {}
     others = []
@@ -258,7 +285,11 @@ def main():
     for start in range(0, len(ordered), args.chunk):
         program.loop(plain_chunk, ordered[start:start + args.chunk])
 
-    # Trap once on c.ebreak, which the handler steps over
+    # Trap on each reserved encoding
+    for start in range(0, len(reserved), args.chunk):
+        program.loop(reserved_chunk, reserved[start:start + args.chunk])
+
+    # Trap once on c.ebreak. The handler steps over it and each reserved parcel.
     program.lines += [
         "",
         "  .globl rvc_ebreak",
@@ -270,14 +301,26 @@ def main():
         "  .globl trap_entry",
         "trap_entry:",
         "  csrr t0, mcause",
-        "  li t1, 3",
-        "  bne t0, t1, fail",
-        "  csrr t0, mepc",
-        "  la t1, rvc_ebreak",
-        "  bne t0, t1, fail",
-        "  addi t0, t0, 2",
-        "  csrw mepc, t0",
+        "  csrr t1, mepc",
+        "  li t2, 2",
+        "  beq t0, t2, rvc_reserved_trap",
+        "  li t2, 3",
+        "  bne t0, t2, fail",
+        "  la t2, rvc_ebreak",
+        "  bne t1, t2, fail",
+        "  j rvc_trap_return",
+        "rvc_reserved_trap:",
+        "  ld t2, 0(%s)" % SITES,
+        "  bne t1, t2, fail",
+        "  addi %s, %s, 8" % (SITES, SITES),
+        "rvc_trap_return:",
+        "  addi t1, t1, 2",
+        "  csrw mepc, t1",
         "  mret",
+        "",
+        "  .section .rodata",
+        "  .balign 8",
+    ] + program.tables + [
         "",
         "  .data",
         "  .balign 64",
@@ -290,6 +333,8 @@ def main():
           (len(ordered), program.chunks, sum(len(group) for group in by_base.values())))
     print("gen_rvc_forms: a pass of the chunks without control forms spans %d blocks of 32 bytes" %
           program.plain_blocks)
+    print("gen_rvc_forms: %d reserved encodings in %d classes, each trapping as an illegal instruction" %
+          (len(reserved), len(walk)))
 
 
 if __name__ == "__main__":
