@@ -77,6 +77,9 @@ behind a legal APB master). For ``lvf_uop_cache``, synthesis of the copy
 keeps every register of the source (``MUTANT_EQUIV_KEEP_REGISTERS``),
 because the checker found no relation between the registers once synthesis
 had merged twin registers. The claim is the same as for the other jobs.
+No row uses ``lvf_ifu_ftq_pair``. On the current sources it reports an
+unchanged copy as different, with 6,890 registers left without a partner,
+so it cannot prove a row until that is mended.
 
 A ``sby:JOB`` row is proved by SymbiYosys with the settings in
 ``dv/mutants/sby/JOB.conf``, within ``MUTANT_PROOF_TIMEOUT`` (900 s), for a

@@ -225,6 +225,9 @@ Misses and weaknesses:
 - An `sfence.vma` that names an address clears every non-global micro-op
   cache line of its ASID, because lines do not record their page size
   (`doc/ifu.rst`, Limitations).
+- The mutant equivalence job `lvf_ifu_ftq_pair`, which no row uses, reports
+  an unchanged copy of the current sources as different
+  (`doc/mutants.rst`, Deciding a row).
 - The prefetcher does not consult the micro-op cache, so it still reads the
   lines of blocks that hit there (`doc/memory.rst`, Limitations).
 - Prefetches hold at most two MSHRs, probe the tags only when the demand
