@@ -340,10 +340,9 @@ only under Verilator are in ``dv/coverage/known_issues.txt``.
 
 The 78 cover points in ``dv/coverage`` include every redirect source and
 pair, override kind, fused pair on each path and parity error, and every
-compressed form delivered at the ports (Compressed forms). In the last full
-run, 305 runs that all passed, the 40 points that precede the compressed
-forms were all hit. The 38 compressed-form points have not been through a
-full run yet.
+compressed form delivered at the ports (Compressed forms). The pre-landing
+run of this commit hit all 78 in 307 runs, of which only the listed known
+issue ``top_uop_fence_fill_late`` seed 1 failed.
 
 ========================== =================== ===================
 Unit                       Lines               Branches

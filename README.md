@@ -78,7 +78,7 @@ named beside it, on the RTL of this commit.
 | Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, nine pass every check, `lvf_fetch_mem` misses setup by 95 ps and the IFU by 145 ps with 31 router DRC violations left (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
 | Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass | `make pnr-gates-test`, `make pnr-gates-reset` |
 | Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (FTQ) to 100% per unit, 99.7% (4,254 of 4,268) for the block; branches 95.1% (commit) to 100%, 98.6% (1,427 of 1,447) for the block | `make coverage` |
-| Cover points of the test plan | every one hit | 78 points. The last full run, which preceded the 38 compressed-form points, hit 40 of 40. No full run has counted the 38 yet | `make coverage` |
+| Cover points of the test plan | every one hit | 78 of 78 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size (840,371 cells, 153,743 flops)
