@@ -6,6 +6,8 @@ import os
 import subprocess
 import sys
 
+from make_trace import sext
+
 HERE = os.path.dirname(os.path.abspath(__file__))
 MODEL = os.path.join(HERE, "..", "..", "model")
 EBREAK = 0x00100073
@@ -26,10 +28,6 @@ class CheckError(Exception):
 
 def field(value, high, low):
     return (value >> low) & ((1 << (high - low + 1)) - 1)
-
-
-def sext(value, bits):
-    return value - (1 << bits) if value >> (bits - 1) else value
 
 
 def model_expansions(work):

@@ -5,7 +5,7 @@ import argparse
 import os
 import random
 
-from check_rvc_forms import model_expansions, reserved_walk
+from check_rvc_forms import field, model_expansions, reserved_walk
 
 DATA = "rvc_data"
 DATA_COPY = 6
@@ -19,10 +19,6 @@ SITES = "s2"
 # alone forward, and each power of two up to the sign bit is taken back.
 JUMP_BITS = range(1, 12)
 BRANCH_BITS = range(1, 9)
-
-
-def field(value, high, low):
-    return (value >> low) & ((1 << (high - low + 1)) - 1)
 
 
 def classify(value):

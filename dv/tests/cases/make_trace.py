@@ -176,24 +176,20 @@ def store_of(bits, regs, fregs):
     if quadrant == 0 and funct3 in (5, 6, 7):
         rs1 = 8 + ((bits >> 7) & 7)
         rs2 = 8 + ((bits >> 2) & 7)
-        if funct3 == 5:
-            offset = (((bits >> 10) & 7) << 3) | (((bits >> 5) & 3) << 6)
-            return ((regs[rs1] + offset) & MASK64, 8, fp_source(fregs, rs2, bits))
         if funct3 == 6:
             offset = (((bits >> 10) & 7) << 3) | (((bits >> 6) & 1) << 2) | (((bits >> 5) & 1) << 6)
             return ((regs[rs1] + offset) & MASK64, 4, regs[rs2] & 0xFFFFFFFF)
         offset = (((bits >> 10) & 7) << 3) | (((bits >> 5) & 3) << 6)
-        return ((regs[rs1] + offset) & MASK64, 8, regs[rs2])
+        data = fp_source(fregs, rs2, bits) if funct3 == 5 else regs[rs2]
+        return ((regs[rs1] + offset) & MASK64, 8, data)
     if quadrant == 2 and funct3 in (5, 6, 7):
         rs2 = (bits >> 2) & 0x1F
-        if funct3 == 5:
-            offset = (((bits >> 10) & 7) << 3) | (((bits >> 7) & 7) << 6)
-            return ((regs[2] + offset) & MASK64, 8, fp_source(fregs, rs2, bits))
         if funct3 == 6:
             offset = (((bits >> 9) & 0xF) << 2) | (((bits >> 7) & 3) << 6)
             return ((regs[2] + offset) & MASK64, 4, regs[rs2] & 0xFFFFFFFF)
         offset = (((bits >> 10) & 7) << 3) | (((bits >> 7) & 7) << 6)
-        return ((regs[2] + offset) & MASK64, 8, regs[rs2])
+        data = fp_source(fregs, rs2, bits) if funct3 == 5 else regs[rs2]
+        return ((regs[2] + offset) & MASK64, 8, data)
     return None
 
 
