@@ -58,7 +58,7 @@ bind lvf_ifu lvf_ifu_checker u_ifu_checker (
     .uop_cache         (cfg.uop_cache),
     .lookup_valid      (lookup_valid),
     .lookup_ready      (lookup_ready),
-    .lookup_ptr        (lookup_ptr),
+    .lookup_ptr        (mem.req_ptr),
     .skid_ptr          (u_uop_cache.u_lookup.skid_ptr)
 );
 
@@ -77,4 +77,23 @@ bind lvf_ibuf lvf_ibuf_checker u_ibuf_checker (
     .dlv_ready    (dlv_ready),
     .dlv_op       (dlv_op),
     .dlv_pc       (dlv_pc)
+);
+
+bind lvf_ifu_request lvf_ifu_request_checker #(
+    .DEPTH(DEPTH)
+) u_request_checker (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .ftq_ready   (ftq_ready),
+    .redirect    (redirect),
+    .override    (override),
+    .override_ptr(override_ptr),
+    .hold        (hold),
+    .req_valid   (req_valid),
+    .req_ready   (req_ready),
+    .req_ptr     (req_ptr),
+    .req_vaddr   (req_vaddr),
+    .valid_q     (valid_q),
+    .ptr_q       (ptr_q),
+    .vaddr_q     (vaddr_q)
 );

@@ -283,43 +283,42 @@ module lvf_ifu
 
   ftq_ptr_t be_next_ptr;
   ftq_ptr_t ifu_next_ptr;
-  logic     req_stale;
-  logic     take_ftq;
   logic     lookup_ready;
   logic     uop_hold;
 
-  // Hold an FTQ request while U1 cannot take its lookup. A redirect fetch never waits. A
-  // back-end flush empties the memory side and U1. An IFU redirect of entry j comes after every
-  // request of j and older was answered or served, and its kill removes the younger ones, which
-  // then count neither against req_ready nor in U1's skid register.
+  // Hold requests while U1 cannot take their lookup. A redirect fetch never waits. A back-end
+  // flush empties the memory side and U1. An IFU redirect of entry j comes after every request
+  // of j and older was answered or served, and its kill removes the younger ones, which then
+  // count neither against req_ready nor in U1's skid register.
   assign uop_hold     = cfg.uop_cache && !lookup_ready;
 
   assign be_next_ptr  = ftq_ptr_inc(ftq.flush.ptr);
   assign ifu_next_ptr = ftq_ptr_inc(wb_ptr_q);
-  assign req_stale    = override && ftq_younger(ftq.req_ptr, ftq.flush.ptr);
-  assign take_ftq     = !be_flush && !ifu_redirect && !req_stale;
 
-  always_comb begin
-    mem.req_valid = 1'b0;
-    mem.req_ptr   = ftq.req_ptr;
-    mem.req_vaddr = ftq.req_start_pc;
-    if (be_flush) begin
-      mem.req_valid = be_fetch && !ftq.flush.target_fault;
-      mem.req_ptr   = be_next_ptr;
-      mem.req_vaddr = ftq.flush.target;
-    end else if (ifu_redirect) begin
-      mem.req_valid = 1'b1;
-      mem.req_ptr   = ifu_next_ptr;
-      mem.req_vaddr = wb_target_q;
-    end else begin
-      mem.req_valid = ftq.req_valid && !req_stale && !uop_hold;
-    end
-    mem.req_valid = mem.req_valid && rst_n;
-  end
+  lvf_ifu_request u_request (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .ftq_valid   (ftq.req_valid),
+      .ftq_ready   (ftq.req_ready),
+      .ftq_ptr     (ftq.req_ptr),
+      .ftq_vaddr   (ftq.req_start_pc),
+      .be_flush    (be_flush),
+      .be_fetch    (be_fetch && !ftq.flush.target_fault),
+      .be_ptr      (be_next_ptr),
+      .be_vaddr    (ftq.flush.target),
+      .ifu_redirect(ifu_redirect),
+      .ifu_ptr     (ifu_next_ptr),
+      .ifu_vaddr   (wb_target_q),
+      .override    (override),
+      .override_ptr(ftq.flush.ptr),
+      .hold        (uop_hold),
+      .req_valid   (mem.req_valid),
+      .req_ready   (mem.req_ready),
+      .req_ptr     (mem.req_ptr),
+      .req_vaddr   (mem.req_vaddr)
+  );
 
   assign mem.req_lookup = cfg.uop_cache;
-
-  assign ftq.req_ready  = rst_n && mem.req_ready && take_ftq && !uop_hold;
 
   // Kill requests that the memory side still holds
   assign mem.kill_all   = rst_n && be_flush;
@@ -350,24 +349,9 @@ module lvf_ifu
   // -------------------------------------------------------------------------
 
   // Look up every request beside its fetch
-  logic     lookup_valid;
-  ftq_ptr_t lookup_ptr;
-  vaddr_t   lookup_vaddr;
+  logic lookup_valid;
 
   assign lookup_valid = mem.req_valid && mem.req_ready && cfg.uop_cache;
-
-  always_comb begin
-    if (be_flush) begin
-      lookup_ptr   = be_next_ptr;
-      lookup_vaddr = ftq.flush.target;
-    end else if (ifu_redirect) begin
-      lookup_ptr   = ifu_next_ptr;
-      lookup_vaddr = wb_target_q;
-    end else begin
-      lookup_ptr   = ftq.req_ptr;
-      lookup_vaddr = ftq.req_start_pc;
-    end
-  end
 
   logic                        u3_valid;
   ftq_ptr_t                    u3_ptr;
@@ -391,8 +375,8 @@ module lvf_ifu
       .be_redirect (be_redirect),
       .lookup_valid(lookup_valid),
       .lookup_ready(lookup_ready),
-      .lookup_ptr  (lookup_ptr),
-      .lookup_vaddr(lookup_vaddr),
+      .lookup_ptr  (mem.req_ptr),
+      .lookup_vaddr(mem.req_vaddr),
       .kill_all    (mem.kill_all),
       .kill_valid  (mem.kill_valid),
       .kill_ptr    (mem.kill_ptr),
