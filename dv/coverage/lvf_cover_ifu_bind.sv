@@ -16,3 +16,14 @@ bind lvf_uop_cache lvf_cover_uop u_cover_uop (
     .tag_parity (u3_block.tag_bad != '0),
     .data_parity(u3_data_bad)
 );
+
+bind lvf_ifu_request lvf_cover_request u_cover_request (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .valid_q (valid_q),
+    .live    (live),
+    .redirect(redirect),
+    .hold    (hold),
+    .ftq_take(ftq_take),
+    .passed  (passed)
+);
