@@ -57,8 +57,9 @@ export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
 endif
 
 # Lead the micro-op cache's register file pins out beside the macros
-# The data and tag arrays use the same register files as TAGE-SC.
-ifeq ($(LAYOUT_TOP),lvf_uop_cache)
+# The data and tag arrays use the same register files as TAGE-SC. The IFU
+# holds the micro-op cache, so its layout places the same macros.
+ifneq ($(filter lvf_uop_cache lvf_ifu,$(LAYOUT_TOP)),)
 export MACRO_PLACE_HALO = 8 2
 export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
 endif
