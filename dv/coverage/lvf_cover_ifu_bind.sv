@@ -21,7 +21,6 @@ bind lvf_ifu_request lvf_cover_request u_cover_request (
     .clk     (clk),
     .rst_n   (rst_n),
     .valid_q (valid_q),
-    .live    (live),
     .redirect(redirect),
     .hold    (hold),
     .ftq_take(ftq_take),

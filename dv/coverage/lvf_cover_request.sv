@@ -4,7 +4,6 @@ module lvf_cover_request (
     input logic       clk,
     input logic       rst_n,
     input logic [1:0] valid_q,
-    input logic [1:0] live,
     input logic       redirect,
     input logic       hold,
     input logic       ftq_take,
@@ -22,9 +21,7 @@ module lvf_cover_request (
   request_wait_hold :
   cover property (rst_n && valid_q[0] && hold && !redirect);
 
-  // Waiting requests removed by an override and by a redirect
-  request_override_kill :
-  cover property (rst_n && !redirect && valid_q[0] && (live != valid_q));
+  // Waiting requests removed by a redirect
   request_redirect_kill :
   cover property (rst_n && redirect && valid_q[0]);
 

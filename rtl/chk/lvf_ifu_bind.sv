@@ -84,7 +84,10 @@ bind lvf_ifu_request lvf_ifu_request_checker #(
 ) u_request_checker (
     .clk         (clk),
     .rst_n       (rst_n),
+    .ftq_valid   (ftq_valid),
     .ftq_ready   (ftq_ready),
+    .ftq_ptr     (ftq_ptr),
+    .ftq_vaddr   (ftq_vaddr),
     .redirect    (redirect),
     .override    (override),
     .override_ptr(override_ptr),

@@ -40,19 +40,14 @@ module lvf_ifu_request
   vaddr_t   [DEPTH-1:0] vaddr_q;
 
   // Kills of this cycle. A redirect removes every waiting request, as each is younger than the
-  // redirected entry, and an override removes those younger than its entry.
+  // redirected entry. An override of entry e removes no waiting request, because the FTQ offers
+  // e + 1 at the earliest in the cycle of e's s3 result, the last that can override e, and a
+  // stale offer is refused. The checker asserts this.
   logic                 redirect;
-  logic     [DEPTH-1:0] live;
   logic                 ftq_stale;
 
   assign redirect  = be_flush || ifu_redirect;
   assign ftq_stale = override && ftq_younger(ftq_ptr, override_ptr);
-
-  always_comb begin
-    for (int i = 0; i < DEPTH; i++) begin
-      live[i] = valid_q[i] && !(override && ftq_younger(ptr_q[i], override_ptr));
-    end
-  end
 
   // Take an FTQ request while the last slot is free. The memory side's ready stays off this
   // port, so the FTQ's pointer update does not wait on the memory side's kill compares.
@@ -72,7 +67,7 @@ module lvf_ifu_request
       req_ptr   = ifu_ptr;
       req_vaddr = ifu_vaddr;
     end else if (valid_q[0]) begin
-      req_valid = live[0] && !hold;
+      req_valid = !hold;
       req_ptr   = ptr_q[0];
       req_vaddr = vaddr_q[0];
     end else begin
@@ -98,14 +93,14 @@ module lvf_ifu_request
   vaddr_t   [DEPTH-1:0] vaddr_d;
 
   always_comb begin
-    valid_d = live;
+    valid_d = valid_q;
     ptr_d   = ptr_q;
     vaddr_d = vaddr_q;
 
     // Move the waiting requests up behind a head that left
     if (head_sent) begin
       for (int i = 0; i < DEPTH - 1; i++) begin
-        valid_d[i] = live[i+1];
+        valid_d[i] = valid_q[i+1];
         ptr_d[i]   = ptr_q[i+1];
         vaddr_d[i] = vaddr_q[i+1];
       end
