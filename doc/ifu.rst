@@ -37,7 +37,8 @@ Pipeline
 ======== ====== ================================== ======================================================
 Stage    Cycle  Module                             Work
 ======== ====== ================================== ======================================================
-F0       0      ``lvf_ifu``                        select the block, send ``mem.req_*``
+F0       0      ``lvf_ifu``,                       select the block, send ``mem.req_*``
+                ``lvf_ifu_request``
 F1, F2   1, 2   memory side                        response in F2 on a hit
 F3       3      ``lvf_ifu_decode``,                predecode, expansion, line exceptions, fusible pairs
                 ``lvf_predecode``,
@@ -68,12 +69,28 @@ Source                                   Request
 back-end flush (``backend``)             entry ``flush.ptr + 1`` at ``flush.target`` when
                                          ``refetch`` is set and ``target_fault`` clear
 IFU redirect of entry ``j``              entry ``j + 1`` at the registered target
+oldest waiting request                   its FTQ pointer and start PC
 FTQ request (``ftq.req_valid``)          ``req_ptr`` at ``req_start_pc``
 ======================================== ==========================================================
 
-``ftq.req_ready`` follows ``mem.req_ready``. An FTQ request younger than an
-override of its cycle is not taken, and FTQ requests wait while the micro-op
-cache's lookup skid register is full.
+The FTQ's requests pass through a two-entry request buffer
+(``lvf_ifu_request``). An FTQ request goes straight to the memory side when
+the buffer is empty, ``mem.req_ready`` is high and the micro-op cache can
+take its lookup, and waits in the buffer otherwise. Waiting requests leave in
+FTQ order ahead of the FTQ's own, and wait while the micro-op cache's lookup
+skid register is full. ``ftq.req_ready`` is high while the buffer's last
+entry is free and the cycle has no back-end flush, no IFU redirect and no
+override older than the request. It comes from flops and the FTQ's flush,
+never from the memory side, so the FTQ's pointer update does not wait on the
+memory side's kill compares. A back-end flush and an IFU redirect empty the
+buffer, because every request in it is younger than the redirected entry.
+An override never removes a waiting request. The FTQ offers entry ``e + 1``
+at the earliest in the cycle of ``e``'s s3 result, the last that can
+override ``e``, and the request is refused in that cycle if it does. The
+request checker asserts this (``a_request_override_older``) and that every
+request taken from the FTQ is sent once, in order (``a_request_once``). A
+request that waited reaches the memory side one or more cycles after the FTQ
+sent it, which costs no throughput, as the FTQ runs ahead of fetch.
 
 A redirect's target fetch is never held, because the memory side and the
 micro-op cache take it in the redirect cycle. A back-end flush's ``kill_all``
@@ -87,15 +104,18 @@ checks it at the memory-side port.
 Kills
 -----
 
-==================== ======================================== ================================== ==========
-Event                IFU stages                               Memory side                        Buffer
-==================== ======================================== ================================== ==========
+==================== ======================================== ================================== =============
+Event                IFU stages                               Memory side                        Instruction
+                                                                                                 buffer
+==================== ======================================== ================================== =============
 back-end flush       all, with U1 to U3, the skid register,   ``kill_all``                       emptied
-                     the fill and the spill bit
-IFU redirect ``j``   entries younger than ``j``, the block    ``kill_ptr`` = ``j``               kept
-                     in F5 and the spill bit
+                     the request buffer, the fill and the
+                     spill bit
+IFU redirect ``j``   entries younger than ``j``, the request  ``kill_ptr`` = ``j``               kept
+                     buffer, the block in F5 and the spill
+                     bit
 override             entries younger than ``flush.ptr``       ``kill_ptr`` = ``flush.ptr``       kept
-==================== ======================================== ================================== ==========
+==================== ======================================== ================================== =============
 
 A back-end flush drops a same-cycle IFU redirect, which drops a same-cycle
 override. A flush without ``backend`` is an override, and its ``refetch`` and
@@ -444,7 +464,8 @@ Reset
 
 Reset clears all control state, with ``next_ptr`` at entry 0. The micro-op
 SRAMs are not walked. ``lvf_ifu_bind.sv`` binds
-``lvf_ifu_checker``, ``lvf_ibuf_checker`` and ``lvf_uop_checker``.
+``lvf_ifu_checker``, ``lvf_ifu_request_checker`` and ``lvf_ibuf_checker``,
+and ``lvf_uop_bind.sv`` binds ``lvf_uop_checker``.
 
 Limitations
 -----------

@@ -29,7 +29,8 @@ Memory side       ``lvf_fetch_mem``, ``lvf_itlb``,             translation, prot
 IFU               ``lvf_ifu``, ``lvf_ifu_decode``,             F0 to F5, predecode, expansion, fusion,
                   ``lvf_predecode``, ``lvf_rvc_expand``,       check, IFU redirects, merge of the two
                   ``lvf_fusion``, ``lvf_ifu_check``,           fetch paths
-                  ``lvf_ifu_enqueue``, ``lvf_fetch_merge``
+                  ``lvf_ifu_enqueue``, ``lvf_ifu_request``,
+                  ``lvf_fetch_merge``
 Micro-op cache    ``lvf_uop_cache``, ``lvf_uop_lookup``,       2,048 ops in 256 lines, lookup in U0 to U3,
                   ``lvf_uop_fill``, ``lvf_uop_context``,       fill one line a cycle
                   ``lvf_uop_state``
