@@ -56,7 +56,10 @@ module lvf_ifu_request
   assign ftq_ready = rst_n && !valid_q[DEPTH-1] && !redirect && !ftq_stale;
   assign ftq_take  = ftq_valid && ftq_ready;
 
-  // Send a redirect's fetch first, then the oldest waiting request, then the FTQ's own
+  // Send a redirect's fetch first, then the oldest waiting request, then the FTQ's own. The
+  // FTQ's request goes straight through only in a cycle without an override, so that the
+  // override's pointer compare stays off the memory side's request. In an override cycle it
+  // waits in the buffer.
   always_comb begin
     if (be_flush) begin
       req_valid = be_fetch;
@@ -71,7 +74,7 @@ module lvf_ifu_request
       req_ptr   = ptr_q[0];
       req_vaddr = vaddr_q[0];
     end else begin
-      req_valid = ftq_take && !hold;
+      req_valid = ftq_valid && !override && !hold;
       req_ptr   = ftq_ptr;
       req_vaddr = ftq_vaddr;
     end
