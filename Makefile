@@ -184,24 +184,37 @@ $(BUILD)/elab/result: FORCE
 
 PORT_UNITS  ?= $(SYN_UNITS) $(SYN_PARTS) $(filter-out $(SYN_REDUCED),$(PNR_OWN_TOPS))
 PORT_KEPT   := $(SYN_DIR)/lvf_top_kept
+PORT_OUT    ?= syn/layout
 PORT_LOG    := $(BUILD)/layout_sdc.log
 
 # Margins added to the maximum delays and taken off the minimum delays
 PORT_SETUP_MARGIN ?= 100
 PORT_HOLD_MARGIN  ?= 20
 
+# Fast corner for the minimum delays
+# The RAM macros have one timing model, which both corners read.
+PORT_FF_CELL_LIBS = $(subst _SS_,_FF_,$(SYN_CELL_LIBS))
+PORT_FF_MINIMUMS := $(BUILD)/layout_sdc_ff.tsv
+
+# Settings of the FF and SS runs
+PORT_SETTINGS = PORT_NETLIST=$(PORT_KEPT)/netlist.v PORT_BLOCK_SDC=$(SYN_SDC) \
+  PORT_UNIT_SDC=syn/layout/clock.sdc PORT_OUT=$(PORT_OUT) PORT_TARGET=layout-sdc \
+  PORT_UNITS="$(PORT_UNITS)" PORT_PERIOD=3000 \
+  PORT_SETUP_MARGIN=$(PORT_SETUP_MARGIN) PORT_HOLD_MARGIN=$(PORT_HOLD_MARGIN) \
+  PORT_CELL_LIBS="$(SYN_CELL_LIBS)" PORT_FF_CELL_LIBS="$(PORT_FF_CELL_LIBS)" \
+  PORT_MACRO_LIBS="$(SYN_MACRO_LIBS)" PORT_FF_MINIMUMS=$(PORT_FF_MINIMUMS)
+
 .PHONY: layout-sdc
 layout-sdc:
 	@grep -qs '^status	done' $(PORT_KEPT)/run.txt || \
 	  { echo "layout-sdc: no finished run of make synth-kept in $(PORT_KEPT)"; exit 1; }
-	@mkdir -p $(BUILD)
-	@echo "layout-sdc: timing $(PORT_KEPT)/netlist.v, log in $(PORT_LOG)"
-	@PORT_NETLIST=$(PORT_KEPT)/netlist.v PORT_BLOCK_SDC=$(SYN_SDC) \
-	  PORT_UNIT_SDC=syn/layout/clock.sdc PORT_OUT=syn/layout PORT_TARGET=layout-sdc \
-	  PORT_UNITS="$(PORT_UNITS)" PORT_PERIOD=3000 \
-	  PORT_SETUP_MARGIN=$(PORT_SETUP_MARGIN) PORT_HOLD_MARGIN=$(PORT_HOLD_MARGIN) \
-	  PORT_CELL_LIBS="$(SYN_CELL_LIBS)" PORT_MACRO_LIBS="$(SYN_MACRO_LIBS)" \
+	@mkdir -p $(BUILD) $(PORT_OUT)
+	@rm -f $(PORT_FF_MINIMUMS)
+	@echo "layout-sdc: timing $(PORT_KEPT)/netlist.v at FF and then SS, log in $(PORT_LOG)"
+	@$(PORT_SETTINGS) PORT_CORNER=FF \
 	  sta -no_init -exit syn/layout/port_delays.tcl 2>&1 | tee $(PORT_LOG) | grep '^port_delays'
+	@$(PORT_SETTINGS) PORT_CORNER=SS \
+	  sta -no_init -exit syn/layout/port_delays.tcl 2>&1 | tee -a $(PORT_LOG) | grep '^port_delays'
 
 # ---------------------------------------------------------------------------
 # mutants: each row of the table applied to a copy of the tree and run

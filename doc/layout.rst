@@ -39,10 +39,15 @@ Every unit uses ``syn/layout/config.mk`` (WC and BC corners) and
 ``make synth-kept``. An internal input gets the latest and earliest arrival
 at the unit's edge, and an internal output the setup and hold need of its
 loads, with 100 ps added to each maximum and 20 ps taken off each minimum.
-Ports of the whole block keep the uniform budgets of
-``syn/layout/constraints.sdc`` (600/32 ps in, 600/-79 ps out), whose
-minimums hold for the flip-flops of both corners (Synthesis guide,
-Constraints). Delays count from the clock at one of
+The maximums come from timing the kept netlist at SS. The minimums must also
+hold at BC, where the peers' cells are about twice as fast, so the same
+netlist is timed a second time with the FF cell libraries. Each minimum is
+the lower of the two corners' values, which is the earlier arrival of an
+input and the larger hold need of an output's loads. The RAM macros have one
+timing model, which both runs read. Ports of the whole block keep the
+uniform budgets of ``syn/layout/constraints.sdc`` (600/32 ps in,
+600/-79 ps out), whose minimums hold for the flip-flops of both corners
+(Synthesis guide, Constraints). Delays count from the clock at one of
 the unit's flip-flops, as the peers share the tree, and skew is held to
 60 ps. There are no timing exceptions.
 
@@ -208,11 +213,8 @@ Known issues
    ``ifu.flush`` ends two feed-throughs and is cut for each, which leaves
    ``ifu.wb_valid`` to ``ifu.flush`` 130 ps where the rule gives 100 ps. The
    delay is tighter than the rule, not looser.
-7. The minimum delays of internal ports come from ``make synth-kept``,
-   which is timed at SS only, and layout applies them at BC as well. At BC
-   the peers' flip-flops and gates are about twice as fast (``DFFHQNx1``
-   switches in 32 ps against 69 ps at SS), so the hold check of an internal
-   input at BC assumes a later arrival than a peer gives, on most paths by
-   more than the 20 ps margin. Hold at the internal inputs is therefore not
-   signed off at BC. The ports of the whole block take minimums that hold
-   at both corners.
+7. The rows of Results were laid out with minimum delays from the SS timing
+   of ``make synth-kept`` alone. ``make layout-sdc`` now takes each minimum
+   from SS and FF (Settings), but the units have not been laid out again with
+   these constraints, so hold at BC on their internal ports is not signed off
+   in these rows.

@@ -18,6 +18,26 @@ set target [port_setting PORT_TARGET]
 set period [port_setting PORT_PERIOD]
 set setup_margin [port_setting PORT_SETUP_MARGIN]
 set hold_margin [port_setting PORT_HOLD_MARGIN]
+set corner [port_setting PORT_CORNER]
+set ff_minimums [port_setting PORT_FF_MINIMUMS]
+
+# Pick the corner of this run
+# The FF run writes its minimum delays to a table, and the SS run takes the
+# lower of its own and the table's for every port and writes the constraints.
+# Properties such as arrival_min_rise give the worst over every corner of a
+# run, so each corner is timed in a run of its own.
+switch -- $corner {
+  SS {
+    set cell_libs [port_setting PORT_CELL_LIBS]
+  }
+  FF {
+    set cell_libs [port_setting PORT_FF_CELL_LIBS]
+  }
+  default {
+    puts "port_delays: PORT_CORNER is $corner, expected SS or FF"
+    exit 1
+  }
+}
 
 # Block budgets, which the ports of the whole block keep
 # They are those of the block's constraints. The minimums are the fastest
@@ -34,8 +54,8 @@ set hold_uncertainty 10
 set no_path 1e20
 
 # Read the libraries and the block
-puts "port_delays: reading libraries"
-foreach lib [concat [port_setting PORT_CELL_LIBS] [port_setting PORT_MACRO_LIBS]] {
+puts "port_delays: reading the $corner libraries"
+foreach lib [concat $cell_libs [port_setting PORT_MACRO_LIBS]] {
   read_liberty $lib
 }
 puts "port_delays: reading $netlist"
@@ -54,7 +74,7 @@ if {[get_property [get_clocks clk] period] != $period} {
 # Time the block
 # A slack query comes first, because an arrival query on a block that has not
 # been timed crashes the timer.
-puts "port_delays: timing the block"
+puts "port_delays: timing the block at $corner"
 set probe [lindex [get_pins -of_objects [lindex [all_registers -edge_triggered] 0]] 0]
 get_property $probe slack_max_rise
 get_property $probe slack_min_rise
@@ -394,10 +414,99 @@ proc port_merge {rows} {
   return $merged
 }
 
+# Write the minimum delays of one unit to the FF table
+#   unit, port, direction and minimum before margin, "-" where there is none
+proc port_write_minimums {module instance channel} {
+  puts "port_delays: $module: timing the ports of [get_full_name $instance] at FF"
+  set count 0
+  set paths 0
+  foreach port [port_merge [port_unit_delays $instance]] {
+    lassign $port name direction late early source
+    if {$source eq "path"} {
+      incr paths
+    }
+    if {$early eq ""} {
+      set early "-"
+    }
+    puts $channel [join [list $module $name $direction $early] "\t"]
+    incr count
+  }
+  puts "port_delays: $module: $count ports, $paths from paths"
+  return $paths
+}
+
+# Read the FF table
+proc port_read_minimums {file} {
+  if {[catch {open $file} channel]} {
+    puts "port_delays: cannot read the FF minimum delays: $channel"
+    exit 1
+  }
+  set minimums [dict create]
+  while {[gets $channel line] >= 0} {
+    if {$line eq "" || [string index $line 0] eq "#"} {
+      continue
+    }
+    set fields [split $line "\t"]
+    lassign $fields module name direction early
+    if {[llength $fields] != 4 || ($early ne "-" && ![string is double -strict $early])} {
+      puts "port_delays: $file: cannot read: $line"
+      exit 1
+    }
+    if {$early eq "-"} {
+      set early ""
+    }
+    dict set minimums [list $module $name] [list $direction $early]
+  }
+  close $channel
+  return $minimums
+}
+
+# Take the lower minimum of SS and FF for every port
+# The lower value is the harder one for an input's earliest arrival and for
+# an output's hold need alike. The log counts a difference only above 0.5 ps,
+# half a written step, as paths of the RAM macros time alike at both corners.
+proc port_earliest {module ports} {
+  set merged {}
+  set timed 0
+  set from_ff 0
+  set later_at_ff {}
+  foreach port $ports {
+    lassign $port name direction late early source
+    set key [list $module $name]
+    if {![dict exists $::ff_table $key]} {
+      puts "port_delays: $module: $name is not in the FF minimum delays"
+      exit 1
+    }
+    lassign [dict get $::ff_table $key] ff_direction ff_early
+    if {$ff_direction ne $direction} {
+      puts "port_delays: $module: $name is an $direction at SS and an $ff_direction at FF"
+      exit 1
+    }
+    if {$source eq "path" && $ff_early ne ""} {
+      incr timed
+      if {$early eq "" || $ff_early < $early - 0.5} {
+        incr from_ff
+      } elseif {$ff_early > $early + 0.5} {
+        lappend later_at_ff $name
+      }
+      if {$early eq "" || $ff_early < $early} {
+        set early $ff_early
+      }
+    }
+    lappend merged [list $name $direction $late $early $source]
+  }
+  puts "port_delays: $module: $from_ff of $timed minimum delays lower at FF than at SS by over 0.5 ps"
+  if {$later_at_ff ne ""} {
+    puts "port_delays: $module: FF is looser than SS by over 0.5 ps on\
+      [llength $later_at_ff] minimum delays, which keep the SS value: [join $later_at_ff {, }]"
+  }
+  return $merged
+}
+
 # Write one unit's constraints
 proc port_write_unit {module instance file} {
   puts "port_delays: $module: timing the ports of [get_full_name $instance]"
-  set ports [port_merge [port_unit_delays $instance]]
+  set ports [port_earliest $module [port_merge [port_unit_delays $instance]]]
   puts "port_delays: $module: looking for paths through the unit"
   set through [dict create]
   foreach pair [port_feedthroughs $instance] {
@@ -511,6 +620,9 @@ proc port_write_unit {module instance file} {
   puts $channel "# Generated by make $::target from the whole block's synthesis, do not edit"
   puts $channel ""
   puts $channel "# $module, placed in the block as [get_full_name $instance]"
+  puts $channel "# Maximum delays come from the SS timing of the block's synthesis with its"
+  puts $channel "# units kept. Minimum delays are the earliest over its SS and FF timing, so"
+  puts $channel "# they hold at both corners."
   puts $channel "# Maximum delays carry $::setup_margin ps and minimum delays $::hold_margin ps"
   puts $channel "# of margin for the wires that synthesis does not see."
   puts $channel ""
@@ -557,6 +669,18 @@ proc port_write_unit {module instance file} {
   return [dict get $counts path]
 }
 
+# Read the FF minimum delays, or start their table
+if {$corner eq "SS"} {
+  if {[file exists $ff_minimums] && [file mtime $ff_minimums] < [file mtime $netlist]} {
+    puts "port_delays: $ff_minimums is older than $netlist"
+    exit 1
+  }
+  set ff_table [port_read_minimums $ff_minimums]
+} else {
+  set ff_channel [open $ff_minimums.part w]
+  puts $ff_channel "# Minimum delays at FF before margins, from make $target"
+}
+
 # Each unit by the module it holds
 set failed 0
 foreach module $units {
@@ -572,9 +696,22 @@ foreach module $units {
     set failed 1
     continue
   }
-  if {[port_write_unit $module [lindex $found 0] $out_dir/$module.sdc] == 0} {
+  if {$corner eq "SS"} {
+    set paths [port_write_unit $module [lindex $found 0] $out_dir/$module.sdc]
+  } else {
+    set paths [port_write_minimums $module [lindex $found 0] $ff_channel]
+  }
+  if {$paths == 0} {
     puts "port_delays: $module: no port has a timed path"
     set failed 1
+  }
+}
+
+# Keep the FF table only when every unit was timed
+if {$corner eq "FF"} {
+  close $ff_channel
+  if {!$failed} {
+    file rename -force $ff_minimums.part $ff_minimums
   }
 }
 exit $failed
