@@ -338,11 +338,13 @@ Verilator. The C reference of ``plru`` lacks an ``extern "C"`` guard, and
 the FIFO harness writes twice in the time step a reset ends. Runs that fail
 only under Verilator are in ``dv/coverage/known_issues.txt``.
 
-The 78 cover points in ``dv/coverage`` include every redirect source and
-pair, override kind, fused pair on each path and parity error, and every
-compressed form delivered at the ports (Compressed forms). The pre-landing
-run of this commit hit all 78 in 307 runs, of which only the listed known
-issue ``top_uop_fence_fill_late`` seed 1 failed.
+The 82 cover points in ``dv/coverage`` include every redirect source and
+pair, override kind, fused pair on each path and parity error, the fetch
+request buffer's waits, fill, lookup hold and redirect kill, and every
+compressed form delivered at the ports (Compressed forms). The figures of
+this section come from ``make coverage`` on the RTL of this commit. Its 307
+runs hit all 82 points, and only one of them failed, the listed known issue
+``top_uop_fence_fill_late`` seed 1, whose coverage is counted.
 
 ========================== =================== ===================
 Unit                       Lines               Branches
@@ -351,12 +353,12 @@ Unit                       Lines               Branches
 ``rtl/ftq``                450/457, 98.5%      179/183, 97.8%
 ``rtl/commit``             236/236, 100%       58/61, 95.1%
 ``rtl/mem``                750/750, 100%       294/297, 99.0%
-``rtl/ifu``                767/769, 99.7%      243/245, 99.2%
+``rtl/ifu``                784/786, 99.7%      249/251, 99.2%
 ``rtl/uop``                433/435, 99.5%      138/140, 98.6%
 ``rtl/regs``               149/151, 98.7%      53/54, 98.1%
 ``rtl/common``, ``rtl/if`` 47/47, 100%         28/28, 100%
 ``rtl/top``                32/32, 100%         none
-Block                      4,254/4,268, 99.7%  1,427/1,447, 98.6%
+Block                      4,271/4,285, 99.7%  1,433/1,453, 98.6%
 ========================== =================== ===================
 
 ``top_pair_end`` reaches the check stage's end inside a fused pair

@@ -50,7 +50,7 @@ commits real programs, with every port of its final interface.
 | FTQ | 64 entries, fetch-target, snapshot, predecode, predictor-entry and meta sub-queues, commit, hit, sent and resolution state, five pointers with the reserve entry, back-end and IFU redirects with overrides, fused-jump mapping, four PC read ports |
 | Commit and update | one block per cycle, FTB entry build and update, one training packet per block for every predictor and the committed return stack |
 | Memory side | 48-entry ITLB (Sv39, Sv48, ASIDs, global pages, four page sizes, two demand ports and a prefetch port, walker port with root PPN), 16-entry PMP, 64 KiB 4-way VIPT cache in two banks with parity, four MSHRs, 256-bit AXI4 read master, fetch-directed prefetcher that reads both lines of a block that crosses one |
-| IFU | F0 to F5, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, merge of the two fetch paths in FTQ order, check stage with IFU redirects (missed returns to the return stack's top included) |
+| IFU | F0 to F5, a two-entry fetch request buffer that keeps the memory side's ready off the FTQ's, 17-parcel predecode with the spill bit kept per FTQ entry, RVC expansion, lui/addi, auipc/jalr and slli/srli fusion, merge of the two fetch paths in FTQ order, check stage with IFU redirects (missed returns to the return stack's top included) |
 | Micro-op cache | 2,048 ops in 32 sets of 8 ways and 8-op lines, tags and ops in SRAM (data in two banks), valid, G and ASID bits in flops, pseudo-LRU, fill from the cache path, a hit's first op at the port 5 cycles after a redirect in every case (fused pairs treated as one op at block ends), a lookup verdict that parks an instruction cache miss until the micro-op cache decides, so a hit never starts or waits on a miss, `fence.i`, `sfence.vma` and PMP invalidation, tag and data parity |
 | IBuffer | 48 entries, 16 in and 8 out per cycle, registered delivery stage with bypass |
 | Registers | APB slave with ID, version, enables, status, a parity error counter and 25 writable 64-bit performance counters with a consistent two-word read, freeze and clear; C header in `include/lvf_regs.h` |
@@ -64,22 +64,22 @@ named beside it, on the RTL of this commit.
 |---|---|---|---|
 | Ops per cycle, benchmark loop, micro-op cache enabled | at least 7.2 | 7.97 at both placements, with 99.6% of the window's blocks from the micro-op cache | `make test-top_perf_uop_aligned`, `test-top_perf_uop_cross8k` |
 | Ops per cycle, benchmark loop, micro-op cache disabled | at least 5.0 | 8.00 at three placements | `make test-top_perf_cache_aligned`, `test-top_perf_cache_cross8k`, `test-top_perf_cache_shifted` |
-| Back-end redirect to first op, micro-op hit, `CTRL` at reset (micro-op cache on) | at most 5 cycles | at most 5 in every case: first op plain (2,567 and 2,571), a fused pair (111), an s3 override in the release cycle (77), and targets at every op offset and in an entry's second line; 2,951 and 2,955 redirects, mean 5.00 | `make test-top_latency_uop` |
-| Back-end redirect to first op, cache hit after a micro-op miss, `CTRL` at reset (micro-op cache on) | at most 8 cycles | 6 in each of 258 and 257 redirects, none left out for an L2 read | `make test-top_latency_uop` |
-| Back-end redirect to first op, cache hit, `CTRL.UOP_CACHE` clear | at most 8 cycles | 6 in each of 225 redirects, and in each of 2,916 over every case of the cases program | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
-| Direction mispredictions after warm-up, periodic loop exits (periods 1 to 16) and correlated branches | under 2% | 0.23%; 0.49% and 0.59% with resolution delayed 1 to 40 cycles and replays; 10.60% with the local history off (`CTRL.LOCAL` clear) | `make test-top_direction`, `test-top_direction_delays`, `test-top_direction_local_off` |
-| Direction mispredictions after warm-up, sixteen interleaved periodic patterns that are not loop exits (periods 2 to 16), correlated branches and a nested loop | under 2% | 0.61% | `make test-top_direction_patterns` |
-| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,493 and 0 of 5,496 | `make test-top_ras_calls` |
+| Back-end redirect to first op, micro-op hit, `CTRL` at reset (micro-op cache on) | at most 5 cycles | at most 5 in every case: first op plain (2,568 and 2,568), a fused pair (111), an s3 override in the release cycle (77), and targets at every op offset and in an entry's second line; 2,954 and 2,952 redirects, mean 5.00 | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit after a micro-op miss, `CTRL` at reset (micro-op cache on) | at most 8 cycles | 6 in each of 255 and 257 redirects, none left out for an L2 read | `make test-top_latency_uop` |
+| Back-end redirect to first op, cache hit, `CTRL.UOP_CACHE` clear | at most 8 cycles | at most 6 and a mean of 6.00 over 219 redirects, and 6 in each of 2,915 over every case of the cases program | `make test-top_latency_cache`, `test-top_latency_cache_cases` |
+| Direction mispredictions after warm-up, periodic loop exits (periods 1 to 16) and correlated branches | under 2% | 0.23%; 0.61% and 0.45% with resolution delayed 1 to 40 cycles and replays; 10.49% with the local history off (`CTRL.LOCAL` clear) | `make test-top_direction`, `test-top_direction_delays`, `test-top_direction_local_off` |
+| Direction mispredictions after warm-up, sixteen interleaved periodic patterns that are not loop exits (periods 2 to 16), correlated branches and a nested loop | under 2% | 0.51% | `make test-top_direction_patterns` |
+| Return mispredictions after warm-up, call depth within 32 | zero | 0 of 5,489 and 0 of 5,491 | `make test-top_ras_calls` |
 | Indirect mispredictions, targets more than 8 MiB apart | well below the FTB alone | 0.00% with ITTAGE, 100% without | `make test-top_ittage`, `test-top_ittage_off` |
-| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.75% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
+| Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.08% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 17.3% fewer empty cycles, 15.9% fewer cycles | `make test-top_pf_cold` |
 | Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.33 and 7.40 without, no read of its lines | `make test-top_uop_evict` |
 | Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 34 ps of slack | `make synth` |
 | Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, nine pass every check, `lvf_fetch_mem` misses setup by 95 ps and the IFU by 145 ps with 31 router DRC violations left (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
 | Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass | `make pnr-gates-test`, `make pnr-gates-reset` |
-| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (FTQ) to 100% per unit, 99.7% (4,254 of 4,268) for the block; branches 95.1% (commit) to 100%, 98.6% (1,427 of 1,447) for the block | `make coverage` |
-| Cover points of the test plan | every one hit | 78 of 78 | `make coverage` |
-| BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 1.00 scattered over 64 KiB, 0.965 over 1 MiB, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
+| Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (FTQ) to 100% per unit, 99.7% (4,271 of 4,285) for the block; branches 95.1% (commit) to 100%, 98.6% (1,433 of 1,453) for the block | `make coverage` |
+| Cover points of the test plan | every one hit | 82 of 82 | `make coverage` |
+| BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 0.965 scattered over 64 KiB and 0.972 over 1 MiB, each within the plan's 27 lost cycles per iteration, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
 Synthesis of the whole block at full size (840,371 cells, 153,743 flops)
 meets 333 MHz at the ASAP7 slow corner before layout with 34 ps of slack
