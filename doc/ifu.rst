@@ -281,20 +281,19 @@ units kept as hierarchy, on this commit's RTL.
 =========================================== ============ =================================================
 Boundary                                    Worst slack  Worst path
 =========================================== ============ =================================================
-IFU to FTQ                                  +499 ps      ``wb_ptr_q`` to the FTQ's fetch targets
-FTQ to IFU and micro-op cache               +210 ps      ``ifu_ptr`` to the micro-op cache's skid
+IFU to FTQ                                  +315 ps      ``wb_ptr_q`` to the FTQ's fetch targets
+FTQ to IFU and micro-op cache               +290 ps      ``commit_ptr`` to the micro-op cache's skid
                                                          register
-BPU to the F5 registers                     +956 ps      s3 to ``f5_fresh``
-BPU to the IFU by any way                   +92 ps       s3 through the FTQ's override flush to the
+BPU to the F5 registers                     +752 ps      s3 to ``f5_fresh``
+BPU to the IFU by any way                   +133 ps      s3 through the FTQ's override flush to the
                                                          micro-op cache's skid register
 =========================================== ============ =================================================
 
-Before the writeback register, the worst IFU to FTQ path missed by 696 ps
-(``f5_pred`` through the check into the FTQ's restart register), and the
-override flush from s2 into U1 by 265 ps while it carried the override's
-next PC. Inside the IFU, paths from ``f5_block`` to ``f5_lanes`` miss by up
-to 532 ps in the same run, while the IFU synthesized alone meets with
-192 ps (``doc/synthesis.rst``, Known issues).
+The FTQ's ``req_ready`` comes from the request buffer's flops and the FTQ's
+own flush, so no path runs from the FTQ through the memory side's kill
+compares and back. The FTQ's request enters the memory side only in a cycle
+without an override, which keeps the override's pointer compare off the
+memory side's F1 registers.
 
 Micro-op cache
 --------------

@@ -50,10 +50,10 @@ loads by fan-out. Every row was run on the RTL of this commit.
 =================  ========  =======  ==========  ===============================
 Top                Cells     Flops    Slack (ps)  Worst path
 =================  ========  =======  ==========  ===============================
-``lvf_top``        840,371   153,743  34          micro-op cache ``u3_block`` to
-                                                  ``f5_target``
-``lvf_top_kept``   859,842   156,437  -532        the IFU's ``f5_block`` to
-                                                  ``f5_lanes``
+``lvf_top``        846,395   153,859  20          the IFU's ``f5_pred`` to the
+                                                  instruction buffer's count
+``lvf_top_kept``   859,680   156,553  -147        the BPU core's ``s2_pc_q`` to
+                                                  the FTQ's snapshots
 ``lvf_bpu``        274,764   47,926   67          ``ftq.restart`` port to the
                                                   return stack state
 ``lvf_ftq``        256,067   51,144   23          ``bpu.s3_ptr`` port to the
@@ -63,7 +63,7 @@ Top                Cells     Flops    Slack (ps)  Worst path
                                                   counter
 ``lvf_fetch_mem``  131,794   22,139   181         a tag RAM's ``read_row_q`` to
                                                   the MSHR state
-``lvf_ifu``        123,781   20,209   192         ``f5_lanes`` to the micro-op
+``lvf_ifu``        124,037   20,325   210         ``f5_lanes`` to the micro-op
                                                   fill
 ``lvf_ibuf``       70,429    11,802   456         ``rd_bank`` to ``dlv_pc``
 ``lvf_uop_cache``  59,145    14,773   405         ``w_set`` to ``u1_written``
@@ -79,15 +79,13 @@ Known issues
 1. Slack moves by up to about 200 ps with edits elsewhere in the block,
    because synthesis trades spare time for area against its own layout
    estimate.
-2. ``make synth-kept`` misses by 532 ps (250 ps on the RTL before this
-   commit's check stage, micro-op fill, FTQ and commit changes). Its 1,000
-   worst endpoints lie in two groups: paths inside the IFU from ``f5_block``
-   through the check stage to ``f5_lanes`` (-532 ps, -127 ps before), and
-   the BPU core's s1 into TAGE-SC's RAM addresses (-461 ps, -250 ps before,
-   with no BPU change). The IFU and the BPU synthesized alone meet (192 and
-   67 ps), as does the flat block. The boundaries that the run reports meet:
-   the BPU into F5 (956 ps), the BPU and the FTQ into the micro-op cache's
-   skid register (92 and 210 ps) and the IFU into the FTQ (499 ps).
+2. ``make synth-kept`` misses by 147 ps. Its 1,000 worst endpoints are the
+   FTQ's redirect snapshots, written from the BPU core's ``s2_pc_q``
+   (-147 ps), and the micro-op lookup's ``u1_set_hot`` from the read port's
+   FTQ pointer. The flat block and the IFU and the BPU synthesized alone
+   meet (20, 210 and 67 ps). The boundaries that the run reports meet: the
+   BPU into F5 (752 ps), the BPU and the FTQ into the micro-op cache's skid
+   register (133 and 290 ps) and the IFU into the FTQ (315 ps).
 3. Synthesis warns, as expected, that kept address copies share gates or
    names (the FTB ways, the FTQ's back-end fire, the micro-op cache's
    slices).
