@@ -64,6 +64,14 @@ export MACRO_PLACE_HALO = 8 2
 export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
 endif
 
+# Repair hold with 10 ps to spare in the micro-op cache and the IFU
+# Hold is repaired on estimated wires, and a fill register's path to a data
+# register file's write pin, which needs 50 ps of hold, came out 0.2 ps short
+# at BC after routing.
+ifneq ($(filter lvf_uop_cache lvf_ifu,$(LAYOUT_TOP)),)
+export HOLD_SLACK_MARGIN = 10
+endif
+
 # Threads of one run
 # The machine is shared, so one run takes three at most.
 export NUM_CORES ?= 3
