@@ -98,29 +98,30 @@ Run time
 --------
 
 The machine has 8 cores and 23 GB, shared with other work. Every unit of
-this commit was laid out with two threads (``NUM_CORES=2``), two or three at
-a time beside simulations, with the load average between 4 and 16. From the
-first start to the last proof the eleven runs took 35 minutes.
+this commit was laid out with two threads (``NUM_CORES=2``), three or four
+at a time beside simulations and coverage runs, with the load average
+between 8 and 16. The seven units that do not belong to the BPU took 45
+minutes from the first start to the last proof, and the four BPU parts
+23 minutes.
 
 ==============================  =======  ==========
 Target                          Synth.   Layout
 ==============================  =======  ==========
-``make pnr-lvf_ifu``            102 s    943 s
-``make pnr-lvf_bpu_core``       58 s     584 s
-``make pnr-lvf_fetch_mem``      24 s     405 s
-``make pnr-lvf_ftq_8``          16 s     351 s
-``make pnr-lvf_uop_cache``      10 s     256 s
-``make pnr-lvf_ibuf``           10 s     213 s
-``make pnr-lvf_tage_sc``        12 s     156 s
-``make pnr-lvf_ittage``         1 s      113 s
-``make pnr-lvf_ftb``            4 s      90 s
-``make pnr-lvf_commit``         1 s      61 s
-``make pnr-lvf_regs``           1 s      60 s
+``make pnr-lvf_fetch_mem``      92 s     748 s
+``make pnr-lvf_ifu``            64 s     734 s
+``make pnr-lvf_bpu_core``       72 s     696 s
+``make pnr-lvf_ibuf``           43 s     575 s
+``make pnr-lvf_ftq_8``          26 s     459 s
+``make pnr-lvf_uop_cache``      20 s     405 s
+``make pnr-lvf_tage_sc``        16 s     292 s
+``make pnr-lvf_ftb``            7 s      157 s
+``make pnr-lvf_commit``         7 s      103 s
+``make pnr-lvf_ittage``         2 s      101 s
+``make pnr-lvf_regs``           6 s      90 s
 ==============================  =======  ==========
 
-Each proof of both pieces took under six minutes. The gate-level runs of
-the whole block's synthesized netlist simulated for 16 s (``top_straight``)
-and 4 s (reset from X).
+The gate-level runs of the whole block's synthesized netlist simulated for
+19 s (``top_straight``) and 6 s (reset from X).
 
 TAGE-SC and the micro-op cache place register file macros
 (``fakeregfile_128x64``, ``fakeregfile_32x46``), which have over 200 signal
@@ -129,10 +130,15 @@ its pins. Where the channel beside the pins was busy, the router landed the
 via up from a pin at the pin's centre, off the M5 tracks, and its M4 landing
 came 13 nm from a strap. Every such via is a fixed spacing violation, and
 with an 8 um channel alone TAGE-SC still had 2,250 of them after five router
-iterations. For these two units ``syn/layout/macro_pin_access.tcl`` runs
-after the macro snap and blocks M5 over a 72 nm strip along each pin edge,
+iterations. For these two units and the IFU, which holds the micro-op
+cache, ``syn/layout/macro_pin_access.tcl`` runs after the macro snap and blocks M5 over a 72 nm strip along each pin edge,
 so every pin is led out on M4 to a track beside the macro, and the macros
-get an 8 um halo on the pin side for these wires.
+get an 8 um halo on the pin side for these wires. Without them the IFU's
+router left 31 violations over the micro-op cache's data macros. The
+micro-op cache and the IFU also repair hold with 10 ps to spare
+(``HOLD_SLACK_MARGIN``), because hold is repaired on estimated wires and a
+fill register's path to a data register file's write pin, which needs 50 ps
+of hold, came out 0.2 ps short at BC after routing.
 
 Synthesis of TAGE-SC leaves 13,699 register bits where its reference of the
 RTL has 14,083, as it removes bits that nothing reads and merges bits that
@@ -153,68 +159,46 @@ register bits, most of them the per-way copies of the one-hot sets
 Results
 -------
 
-Each row comes from ``make pnr-UNIT`` on this commit's RTL with the port
-delays that ``make layout-sdc`` generated from it, with slacks in
-picoseconds. Free registers start from any value in the proof, which is one
-way (replace) where synthesis merged registers.
+Each row comes from ``make pnr-UNIT`` on this commit's RTL, layout settings
+and the port delays that ``make layout-sdc`` generated from it, with slacks
+in picoseconds. Free registers start from any value in the proof, which is
+one way (replace) where synthesis merged registers.
 
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 Unit                  Cells    Macros  Setup WC/BC  Hold WC/BC  DRC    Routed   Equivalence
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
-lvf_bpu_core          200,196  0       624 / 745    18 / 15     0      all      replace
-lvf_fetch_mem         153,882  40      -95 / 160    20 / 10     0      all      replace
-lvf_ifu               148,016  46      -145 / -72   36 / 5      31     all      not counted [1]_
-lvf_ibuf              89,366   0       269 / 555    38 / 10     0      all      equivalent
-lvf_uop_cache         71,435   46      104 / 159    23 / 11     0      all      replace
-lvf_tage_sc           66,472   16      455 / 599    64 / 21     0      all      replace
-lvf_ftq_8             55,400   0       57 / 201     48 / 17     0      all      replace
-lvf_ftb               23,429   24      518 / 689    66 / 7      0      all      equivalent [2]_
-lvf_commit            14,122   0       201 / 323    49 / 15     0      all      replace
-lvf_regs              9,815    0       332 / 584    33 / 22     0      all      replace
-lvf_ittage            6,069    6       879 / 972    46 / 29     0      all      replace
+lvf_bpu_core          202,482  0       294 / 411    17 / 6      0      all      replace
+lvf_fetch_mem         152,653  40      37 / 303     18 / 13     0      all      replace
+lvf_ifu               147,622  46      92 / 200     30 / 12     0      all      replace
+lvf_ibuf              90,032   0       205 / 480    57 / 16     0      all      equivalent
+lvf_uop_cache         75,703   46      38 / 90      17 / 6      0      all      replace
+lvf_tage_sc           66,611   16      307 / 429    32 / 16     0      all      replace
+lvf_ftq_8             55,459   0       83 / 251     48 / 19     0      all      replace
+lvf_ftb               23,572   24      224 / 393    45 / 10     0      all      equivalent [1]_
+lvf_commit            14,209   0       521 / 645    46 / 22     0      all      replace
+lvf_regs              9,823    0       90 / 337     26 / 14     0      all      replace
+lvf_ittage            6,179    6       908 / 1,005  25 / 7      0      all      replace
 ====================  =======  ======  ===========  ==========  =====  =======  ===============
 
-.. [1] The router left DRC violations, so extraction refused the layout and
-   the slacks come from estimated parasitics. Both pieces of the proof pass
-   on the netlist written after routing, but a layout that did not finish
-   counts as not proved.
-.. [2] With the pulse rule off, because a bit of ``s1_entry`` can pulse
+.. [1] With the pulse rule off, because a bit of ``s1_entry`` can pulse
    between edges.
 
-The gate-level checks pass on this commit's synthesized block
-(``make pnr-gates-test``, ``make pnr-gates-reset``).
+Every unit passes every check. The gate-level checks pass on this commit's
+synthesized block (``make pnr-gates-test``, ``make pnr-gates-reset``).
 
 Known issues
 ------------
 
-1. Nine of the eleven layouts pass every check. ``lvf_fetch_mem`` and the
-   IFU miss on one chain of paths without a register, the fetch request's
-   ready. It runs from the memory side's ``ifu.kill_ptr`` input to its
-   ``ifu.req_ready`` output (-95 ps at WC), and in the IFU from
-   ``mem.req_ready`` to ``ftq.req_ready`` (-145 ps at WC, -72 ps at BC).
-   In ``make synth-kept`` both paths have 71 ps of slack, less than one
-   wire margin, so the generated port delays leave each unit less time
-   than the path takes after layout. Registering the ready is an RTL change
-   of the request path.
-2. The IFU holds the micro-op cache and its 46 register file macros. Every
-   net is routed, and the router left 31 DRC violations on M5 and its vias,
-   most of them over one data macro of the micro-op cache. The router's own
-   report says a further pass could close them, which was not tried. The
-   IFU's own logic could be laid out without the micro-op cache, which
-   ``lvf_uop_cache`` covers as a unit of its own, but that needs a layout
-   top with the cache's ports at its edge, which is an RTL change.
-3. The full-size FTQ's back-end redirect path is timed only in synthesis.
-4. ``make synth-kept`` misses by 532 ps on paths that the flat block meets
-   (Synthesis guide, Known issues), so the port delays are pessimistic for
-   the BPU parts and the IFU, and the 100 ps wire margin is a chosen value.
-5. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
+1. The full-size FTQ's back-end redirect path is timed only in synthesis.
+2. ``make synth-kept`` misses by 147 ps on paths that the flat block meets
+   (Synthesis guide, Known issues), so the port delays of the BPU core and
+   the FTQ are pessimistic, and the 100 ps wire margin is a chosen value.
+3. The gate-level ``top_straight`` run omits the return-stack, TAGE-SC and
    return prediction checks.
-6. ``compare_port_delays.py`` fails on ``lvf_ftq``'s file, because
+4. ``compare_port_delays.py`` fails on ``lvf_ftq``'s file, because
    ``ifu.flush`` ends two feed-throughs and is cut for each, which leaves
    ``ifu.wb_valid`` to ``ifu.flush`` 130 ps where the rule gives 100 ps. The
    delay is tighter than the rule, not looser.
-7. The rows of Results were laid out with minimum delays from the SS timing
-   of ``make synth-kept`` alone. ``make layout-sdc`` now takes each minimum
-   from SS and FF (Settings), but the units have not been laid out again with
-   these constraints, so hold at BC on their internal ports is not signed off
-   in these rows.
+5. The minimum delays of internal ports come from the kept synthesis, timed
+   with an ideal clock, so skew between a unit's clock tree and its peers'
+   is covered only by the 20 ps hold margin.

@@ -74,26 +74,30 @@ named beside it, on the RTL of this commit.
 | Indirect mispredictions, targets on outcomes older than four branches | well below the FTB alone | 0.00% with ITTAGE, 75.08% without | `make test-top_ittage_long`, `test-top_ittage_long_off` |
 | Cold code, prefetcher on against off | fewer miss stalls | 17.3% fewer empty cycles, 15.9% fewer cycles | `make test-top_pf_cold` |
 | Hot loop whose instruction cache lines are evicted while the micro-op cache holds it | ops per cycle unchanged, no miss | 7.96 ops per cycle after eviction against 7.33 and 7.40 without, no read of its lines | `make test-top_uop_evict` |
-| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 34 ps of slack | `make synth` |
-| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | missed: of eleven units and parts, nine pass every check, `lvf_fetch_mem` misses setup by 95 ps and the IFU by 145 ps with 31 router DRC violations left (the rows below) | `make pnr-UNIT`, `doc/layout.rst` |
+| Clock of the whole block at full size, ASAP7 slow corner, before layout | 333 MHz | met, 20 ps of slack | `make synth` |
+| Layout of each unit: every net routed, no router DRC violation, no negative setup or hold slack at WC and BC, routed netlist proved equal to its RTL | every unit | met: all eleven units and parts pass every check, worst setup 37 ps (`lvf_fetch_mem`, WC) and worst hold 6 ps (BC) | `make pnr-UNIT`, `doc/layout.rst` |
 | Synthesized netlist of the whole block: one top-level test, and reset from X with every control output known | pass | pass | `make pnr-gates-test`, `make pnr-gates-reset` |
 | Line and branch coverage of the shipped RTL, each unit and the block | at least 90% each | lines 98.5% (FTQ) to 100% per unit, 99.7% (4,271 of 4,285) for the block; branches 95.1% (commit) to 100%, 98.6% (1,433 of 1,453) for the block | `make coverage` |
 | Cover points of the test plan | every one hit | 82 of 82 | `make coverage` |
 | BPU blocks per cycle, benchmark loop, TAGE-SC off (the BPU testbench does not model it) | 1.0 (plan) | 1.00 contiguous, 0.965 scattered over 64 KiB and 0.972 over 1 MiB, each within the plan's 27 lost cycles per iteration, 1.00 in two pieces 512 KiB apart | `make test-bpu_bench_aligned` and the other `bpu_bench_*` |
 
-Synthesis of the whole block at full size (840,371 cells, 153,743 flops)
-meets 333 MHz at the ASAP7 slow corner before layout with 34 ps of slack
+Synthesis of the whole block at full size (846,395 cells, 153,859 flops)
+meets 333 MHz at the ASAP7 slow corner before layout with 20 ps of slack
 (`make synth`). With the units kept as hierarchy, so that no logic moves
-across their edges, it misses by 532 ps (`make synth-kept`), on paths inside
-the IFU and from the BPU's s1 into TAGE-SC's RAM addresses, although the IFU
-and the BPU synthesized alone meet. The unit tops, each timed alone with the
-block's port budgets, are in `doc/synthesis.rst`.
+across their edges, it misses by 147 ps (`make synth-kept`), on the BPU
+core's writes of the FTQ's redirect snapshots, although the BPU and the FTQ
+synthesized alone meet. The unit tops, each timed alone with the block's
+port budgets, are in `doc/synthesis.rst`.
 
 Place and route lays the block out unit by unit on ASAP7 at 333 MHz from one
-config (`syn/layout`), because the block is about 840,000 cells. The BPU is
+config (`syn/layout`), because the block is about 846,000 cells. The BPU is
 laid out as its core (`lvf_bpu_core`) and its TAGE-SC, FTB and ITTAGE parts,
-and the FTQ at 8 of its 64 entries. The port delays of each unit are
-generated from the block's synthesis with the units kept as hierarchy. Each
+the IFU with the micro-op cache inside it and the micro-op cache once more
+alone, and the FTQ at 8 of its 64 entries. The port delays of each unit are
+generated from the block's synthesis with the units kept as hierarchy, the
+maximums at SS and the minimums over SS and FF, so hold is checked at BC with
+delays the fast corner can give. `make pnr` fails when any unit misses a
+check. Each
 routed netlist is proved equal to its synthesized netlist, and that to the
 RTL, one way where synthesis merged registers. Every row below comes from
 `make pnr-UNIT` on the RTL and port delays of this commit, and
@@ -105,8 +109,8 @@ RTL, one way where synthesis merged registers. Every row below comes from
 | FTQ at 8 entries | passes every check |
 | `lvf_commit`, `lvf_regs`, `lvf_ibuf` | pass every check |
 | micro-op cache | passes every check |
-| `lvf_fetch_mem` | routed, no DRC violation, proved equal; setup -95 ps at WC on the fetch request's ready, a path through the unit |
-| `lvf_ifu` | every net routed, 31 router DRC violations left; setup -145 ps at WC and -72 ps at BC on the same ready chain, with estimated parasitics |
+| `lvf_fetch_mem` | passes every check |
+| `lvf_ifu` | passes every check |
 
 The FTQ's pointer order, no reuse of an entry before commit,
 exactly-once commit, its send within the cycle and its BPU restart in the
@@ -198,15 +202,12 @@ Checks and features not built yet:
 
 Misses and weaknesses:
 
-- Layout misses the requirements' figure: `lvf_fetch_mem` and the IFU miss
-  setup on the fetch request's ready chain, and the IFU, which holds the
-  micro-op cache's macros, leaves 31 router DRC violations
+- The full-size FTQ is laid out only at 8 entries, so its back-end redirect
+  path at 64 entries is timed only in synthesis, and skew between units is
+  covered only by the 20 ps hold margin of the port delays
   (`doc/layout.rst`, Known issues).
-- Hold at the units' internal inputs is not signed off at BC, because their
-  minimum delays come from a synthesis timed at SS (`doc/layout.rst`, Known
-  issues).
-- `make synth-kept` misses by 532 ps on paths that the flat block meets, so
-  the generated port delays of the BPU parts and the IFU are pessimistic
+- `make synth-kept` misses by 147 ps on paths that the flat block meets, so
+  the generated port delays of the BPU core and the FTQ are pessimistic
   (`doc/synthesis.rst`, Known issues).
 - `top_uop_fence_fill_late` seed 1 reaches 177 micro-op hits against its
   bound of 200 since the check stage's writeback is registered, for a cause
