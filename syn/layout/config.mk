@@ -59,16 +59,12 @@ endif
 # Lead the micro-op cache's register file pins out beside the macros
 # The data and tag arrays use the same register files as TAGE-SC. The IFU
 # holds the micro-op cache, so its layout places the same macros.
+# Hold is repaired on estimated wires with 10 ps to spare, because a fill
+# register's path to a data register file's write pin, which needs 50 ps of
+# hold, came out 0.2 ps short at BC after routing.
 ifneq ($(filter lvf_uop_cache lvf_ifu,$(LAYOUT_TOP)),)
 export MACRO_PLACE_HALO = 8 2
 export POST_MACRO_PLACE_TCL = $(LAYOUT_ROOT)/syn/layout/macro_pin_access.tcl
-endif
-
-# Repair hold with 10 ps to spare in the micro-op cache and the IFU
-# Hold is repaired on estimated wires, and a fill register's path to a data
-# register file's write pin, which needs 50 ps of hold, came out 0.2 ps short
-# at BC after routing.
-ifneq ($(filter lvf_uop_cache lvf_ifu,$(LAYOUT_TOP)),)
 export HOLD_SLACK_MARGIN = 10
 endif
 
