@@ -472,8 +472,7 @@ Limitations
 * When both skip forms are cached and the block ahead was not found, U1
   expects skip 0, and a block that needs skip 1 takes the cache path.
 * The s2 and s3 overrides reach the IFU's kills from the BPU through the FTQ
-  without a flop (+92 ps with the units kept, Timing at the unit
-  boundaries).
+  without a flop (Timing at the unit boundaries).
 * A micro-op fill that completes while line 1 of the previous fill waits is
   dropped, because the fill holds one block at a time (Fill).
 * An ``sfence.vma`` that names an address clears every valid line with G
